@@ -106,6 +106,18 @@ package wr_pkg;
     track_stage = 3'd7 - ((rate > 3'd5) ? 3'd5 : rate);
   endfunction
 
+  // Group delay from the input to the tracking tap, in ns, per rate
+  function automatic logic [31:0] chain_delay_ns(input rate_t rate);
+    case (rate)
+      3'd0: chain_delay_ns = 32'd0;
+      3'd1: chain_delay_ns = 32'd0;
+      3'd2: chain_delay_ns = 32'd0;
+      3'd3: chain_delay_ns = 32'd0;
+      3'd4: chain_delay_ns = 32'd0;
+      default: chain_delay_ns = 32'd0;
+    endcase
+  endfunction
+
   // Channel states
   typedef enum logic [2:0] {
     ST_OFF    = 3'd0,
@@ -125,10 +137,9 @@ package wr_pkg;
     EV_SYNC           = 4'd4,
     EV_NO_SYNC        = 4'd5,
     EV_BUSY           = 4'd6,
-    EV_HEADER_REQUEST = 4'd7,
-    EV_FRAME_COMPLETE = 4'd8,
-    EV_HEADER         = 4'd9,
-    EV_DECODE_DONE    = 4'd10
+    EV_FRAME_COMPLETE = 4'd7,
+    EV_HEADER         = 4'd8,
+    EV_DECODE_DONE    = 4'd9
   } event_code_e;
 
   // Record status codes
@@ -217,7 +228,6 @@ package wr_pkg;
     logic [SOFT_W-1:0]    soft_value;
     logic [FRAME_W-1:0]   frame;
     logic [STAMP_W-1:0]   stamp;
-    logic [3:0]           phase;
     logic [NCO_W-1:0]     loop_word;
     logic [ESN0_W-1:0]    esn0;
     logic                 locked;

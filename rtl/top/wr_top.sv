@@ -153,6 +153,7 @@ module wr_top
   wr_vit u_vit (
       .clk    (clk),
       .rst_n  (rst_n),
+      .taps   (taps),
       .jobs   (vit_jobs),
       .payload(payload),
       .events (vit_events)

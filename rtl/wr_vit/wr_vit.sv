@@ -5,6 +5,7 @@ module wr_vit
 (
     input logic        clk,
     input logic        rst_n,
+    wr_tap_if.sink     taps,
     wr_vitjob_if.vit   jobs,
     wr_payload_if.vit  payload,
     wr_event_if.source events

@@ -1,0 +1,238 @@
+Unit interfaces
+===============
+
+The units of Wallowa-RX talk through the SystemVerilog interfaces in ``rtl/common``.
+Every type and constant named here is defined in ``wr_pkg``.
+This page gives the rules that each side of an interface can rely on.
+The ports and registers seen from outside the block are in the interface specification (``interface.rst``).
+
+Air format and conventions
+--------------------------
+
+A burst is sent as BPSK symbols in this order:
+
+#. 64 symbols of unmodulated carrier, each carrying bit 0.
+#. 32 alternating symbols, starting with bit 1 (1, 0, 1, 0 and so on).
+#. The 32-bit sync word, most significant bit first.
+#. The coded block.
+
+Bit 0 is sent as phase 0 and bit 1 as phase 180 degrees.
+Inside the receiver a soft symbol is a 4-bit two's complement value from -8 to +7.
+A positive value means bit 0, a negative value bit 1, so a hard decision is the sign bit.
+
+The coded block carries the info bits, most significant bit first: node ID (8 bits), payload length L in bytes (8 bits), L payload bytes, the CRC-32 and six zero tail bits.
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) computed over the two header bytes and the payload bytes.
+Because the info bits go out most significant bit first, the CRC is sent as its 32-bit result, bit 31 first.
+The encoder is the K = 7, rate-1/2 code with generators 171 and 133 (octal), starting in state 0.
+For every info bit it sends the G1 (171) symbol first and the G2 (133) symbol second.
+The six tail bits return the encoder to state 0.
+A frame of L payload bytes is therefore 2 x (16 + 8L + 32 + 6) coded symbols long.
+
+The encoder state is the last six info bits, newest in the most significant position.
+G1 and G2 are applied to the seven bits formed by the new bit (most significant, the octal ``1`` in ``171``) and the state.
+
+Frequencies
+-----------
+
+Channel k (0 to 31) is centred at (k + 1/2) x 32 kHz from the radio's centre for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.
+Inside the block a carrier frequency is carried as an NCO word at the channel rate of 64 kS/s: f = word x 64,000 / 2^32 Hz, the word taken as two's complement.
+The DDC mixer multiplies the channel samples by exp(-j 2 pi f t), so a carrier at f is moved to 0 Hz.
+
+Frames, slots and tokens
+------------------------
+
+``wr_chan`` finishes one frame of 32 channel samples every 16 input samples (1,250 cycles at the nominal input rate).
+It then pulses ``frames.done`` for one cycle with the frame's bank, number and stamp.
+Frame numbers count from 0 after reset and wrap at 2^16.
+The stamp is the timebase value latched by ``wr_ingress`` when it accepted the last input sample of the frame (the sample with ``frame_end`` set).
+The bank named in the pulse holds the frame's 32 outputs, unchanged until the next-but-one pulse.
+A read (``rd_en`` with bank and channel) returns ``rd_i`` and ``rd_q`` on the next cycle.
+
+After each ``done`` pulse the ``wr_ctx`` scheduler sends one token for every channel that is not OFF, in ascending channel order.
+The token carries the frame number and bank of that frame.
+``wr_ddc`` takes a token whenever it can start a slot, and must finish the 32 slots of a frame within 1,100 cycles of the ``done`` pulse.
+
+Token fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``channel``, ``epoch``
+     - The channel and the epoch of its active settings.
+   * - ``state``
+     - The channel's state for this slot.
+   * - ``first``
+     - Set on the first token after the channel's state or epoch changed. Every unit reinitialises its own context for the channel on such a slot.
+   * - ``frame``, ``bank``
+     - The channelizer frame that the slot processes.
+   * - ``cfg``
+     - The channel's active settings.
+   * - ``nco_word``
+     - The mixer frequency. Zero in SEARCH. From TIMING on, the coarse frequency of the search hit.
+   * - ``timing_offset``
+     - The symbol boundary found by ``wr_tsrch``. Valid from TRACK on.
+   * - ``coded_length``
+     - The frame length in coded symbols, from the decoded header. Zero until the header result has been applied.
+
+Taps
+----
+
+``wr_ddc`` ends every slot with exactly one ``taps.valid`` pulse, in token order, carrying the token and the frame stamp.
+``search_valid`` is set when stage 4 produced an output in the slot (4 kS/s, every 16th frame of the channel).
+``track_valid`` is set when stage 7 - r produced an output (16 samples per symbol).
+Both taps are complex 16-bit values.
+The NCO phase and the halfband delay lines are part of the channel's context and are cleared on a ``first`` slot whose state is SEARCH or TIMING.
+``wr_ddc`` also runs its stages in TRACK, FRAME and DRAIN, so the tracking tap never stops during a burst.
+
+The tap pulse of a channel comes at least 1,088 cycles after its previous one.
+Every unit on the tap bus (``wr_acqbuf``, ``wr_tsrch``, ``wr_trk``, ``wr_fsync``, ``wr_vit``) must accept every pulse, and must finish its read-modify-write of the channel's context within 1,088 cycles.
+
+Tracking tap samples of a burst are counted from n = 0, the first sample with ``track_valid`` in the first TIMING slot.
+A symbol boundary offset o (0 to 15) means that a symbol ends with each sample whose n mod 16 equals o.
+
+Search windows
+--------------
+
+``wr_acqbuf`` quantises each search tap sample to 4-bit I and Q and stores four samples a 32-bit word in the channel's ring of 768 words.
+Within a word the oldest sample is in bits 7:0, I in the low nibble and Q in the high nibble of each byte.
+A quantised value q stands for q x 2^scale, where the scale is the channel's quantiser scale when the sample was written.
+The scale changes only at a hop boundary, by at most one step.
+
+A window of N = 2^log2_points samples completes every N/2 samples, once N samples have been written since the last restart.
+Its request names the last ring word of the window (``end_word``), so the window is the N/4 words that end there, modulo 768.
+``scale_first`` and ``scale_second`` are the scales of the window's older and newer halves.
+``end_frame`` and ``end_stamp`` are the frame number and stamp of the slot that wrote the window's last sample.
+The request also carries the channel's search range and threshold.
+``wr_fft`` accepts a request within a few cycles; a second request from a channel whose earlier request has not started replaces it and pulses ``missed_window``.
+
+The ring restarts on a ``first`` slot with state SEARCH, and ``wr_acqbuf`` then pulses ``clear_valid`` for the channel, which drops that channel's waiting request in ``wr_fft``.
+After a restart ``wr_acqbuf`` discards the cascade's settling samples before it counts the window.
+
+Ring reads are always accepted and return ``rd_data`` ``RING_READ_LATENCY`` cycles after ``rd_en``, flagged by ``rd_valid``.
+
+Detection results
+-----------------
+
+``wr_fft`` sends one result for every window it processes, hit or not.
+The search covers the bins within the search range around 0 Hz.
+The range is programmed in units of 4,000 / 2,048 Hz, which is one bin at N = 2,048, and is converted to bins by a right shift of 11 - log2(N).
+The noise floor is the sum S of |X|^2 over the bins in range, excluding the peak bin and its two neighbours, with C the count of those bins.
+The window is a hit when the peak bin lies in range and peak x C x 256 > threshold x S, the threshold being an unsigned 8.8 ratio.
+``nco_word`` is the interpolated peak frequency as an NCO word.
+``peak`` and ``floor_level`` are the peak's |X|^2 and the mean S / C, both at the window's block exponent ``exponent``.
+``window_frame`` and ``window_stamp`` are copied from the request.
+
+``wr_ctx`` applies a result exactly ``HIT_APPLY_FRAMES`` frames after ``window_frame``, counted in the channel's own tokens.
+A result that arrives later is counted as an error and flagged by an assertion.
+
+Events
+------
+
+Each lane unit and the decoder report events on its own ``wr_event_if``.
+The source holds an event until ``ready``.
+``frame`` is the frame number of the slot that produced the event.
+``wr_ctx`` applies a lane event before it sends the channel's next token, and drops an event whose epoch is not the channel's current epoch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Source
+     - Data
+   * - ``EV_TIMING_DONE``
+     - ``wr_tsrch``
+     - ``aux[3:0]``: the boundary offset o.
+   * - ``EV_NO_TIMING``
+     - ``wr_tsrch``
+     - None. Sent when no test passed within 96 symbols of the start of TIMING.
+   * - ``EV_LOSS_OF_LOCK``
+     - ``wr_trk``
+     - None. Sent after ``lock_windows`` consecutive lock windows below threshold, in TRACK or FRAME.
+   * - ``EV_SYNC``
+     - ``wr_fsync``
+     - ``data``: the sync stamp. ``aux[0]``: inverted polarity.
+   * - ``EV_NO_SYNC``
+     - ``wr_fsync``
+     - None. Sent when no sync was found within 128 symbols of the start of TRACK.
+   * - ``EV_BUSY``
+     - ``wr_fsync``
+     - None. A sync was found while the channel's previous frame was still owned by ``wr_vit``.
+   * - ``EV_FRAME_COMPLETE``
+     - ``wr_fsync``
+     - ``data[31:0]``: the tracked carrier frequency as an NCO word. ``aux[15:0]``: Es/N0.
+   * - ``EV_HEADER``
+     - ``wr_vit``
+     - ``data[15:0]``: node ID (15:8) and length (7:0). ``frame``: the job's frame.
+   * - ``EV_DECODE_DONE``
+     - ``wr_vit``
+     - ``data[15:0]``: the header as decoded in the frame job. ``aux[0]``: CRC good. ``aux[1]``: a payload buffer was filled. ``aux[2]``: its buffer number.
+
+``wr_ctx`` applies ``EV_HEADER`` exactly ``HEADER_APPLY_FRAMES`` frames after the job's frame.
+A header is good when its length is 8 to 128 and at most the channel's length limit.
+
+Symbols
+-------
+
+In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_if``, which has no backpressure.
+``soft_value`` is the 4-bit soft decision, scaled by the amplitude estimate so that a symbol at the mean amplitude maps to +/-4.
+``stamp`` is the frame stamp of the tap sample that ended the symbol.
+``loop_word`` is the carrier frequency estimate as an NCO word (the token's ``nco_word`` plus the loop's correction).
+``esn0`` is the Es/N0 estimate as an unsigned 8.8 linear ratio.
+``locked`` is the lock detector's state.
+
+Frame sync and decoder jobs
+---------------------------
+
+``wr_fsync`` correlates the last 32 hard decisions against the sync word, most significant bit first.
+A distance of at most the tolerance is a sync, a distance of at least 32 minus the tolerance an inverted sync, and after an inverted sync every soft symbol is negated before it is stored.
+The sync stamp is the ``stamp`` of the symbol that ends the sync word, less the chain's group delay for the rate (``chain_delay_ns`` in ``wr_pkg``).
+
+After the sync the coded symbols go into the channel's buffer of 288 words, eight symbols a word, symbol j of word w in bits 4j+3:4j.
+After 128 coded symbols ``wr_fsync`` posts a header job (``is_frame`` = 0, 64 steps).
+Once the header result has been applied, the token's ``coded_length`` gives the frame length.
+When the last coded symbol is stored, ``wr_fsync`` sends ``EV_FRAME_COMPLETE``, posts the frame job (``is_frame`` = 1, ``coded_length`` / 2 steps) and sets the channel's owner bit.
+A job's ``frame`` is the frame number of the slot that posted it.
+``wr_vit`` clears the owner bit with ``release_valid`` when it no longer reads the buffer, including when it drops a stale job.
+Buffer reads are always accepted and return ``rd_data`` ``SOFT_READ_LATENCY`` cycles after ``rd_en``.
+
+``wr_vit`` watches the tap bus for each channel's current epoch and drops a job whose epoch is stale when the job would start.
+Header jobs go ahead of frame jobs, and a job is never pre-empted.
+
+Payloads and records
+--------------------
+
+``wr_dma`` has two payload buffers, and ``payload.free`` shows which are free.
+``wr_vit`` claims a free buffer with a one-cycle ``claim_valid`` and then sends the payload as 64-bit beats, byte k of the payload in bits 8(k mod 8)+7:8(k mod 8) of beat k / 8, with ``beat_last`` on the final beat.
+Bytes past the payload length are zero.
+A buffer stays claimed until ``wr_ctx`` commits or discards it.
+
+``wr_ctx`` sends every record through ``wr_record_if``.
+A header-only record has ``has_payload`` = 0.
+A decoded frame's record has ``has_payload`` = 1 and names the buffer, and ``wr_dma`` writes the payload first and the header last.
+A discard has ``discard`` = 1 and names the buffer, and writes nothing.
+``wr_dma`` never holds ``ready`` low waiting on the AXI bus for more than the few cycles it takes to copy a payload into its staging.
+When a ring's staging is full a record for that ring is dropped and counted.
+
+Host side
+---------
+
+A COMMIT write makes ``wr_regs`` pulse ``commit_valid`` with the channel mask, the abort bit and the new epoch.
+The shadow words of every channel in the mask are locked until ``wr_ctx`` pulses ``unlock_valid`` for the channel, which it does when the channel's pending flag clears.
+``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.
+A status read holds ``status_req`` and ``status_channel`` until ``wr_ctx`` answers with a one-cycle ``status_valid``, within four cycles.
+
+``wr_regs`` gives ``wr_dma`` each ring's settings.
+A write to a ring's APPLY register pulses ``apply``, and ``wr_dma`` switches to the new base and size between two records with no write outstanding.
+It then restarts the producer index at 0 and reports the old ring's final producer index as ``last_producer``.
+``restart`` clears a halted ring.
+``irq_records`` in a ring's status is a one-cycle pulse each time the ring's coalescing condition fires.
+
+Clock gates and reset
+---------------------
+
+Each shared engine (``wr_ddc``, ``wr_fft``, ``wr_vit``) runs on a clock from its own ``wr_clkgate``.
+The gate is enabled while the engine has a job queued or in flight, and always while ``rst_n`` is low, so every gated flop sees clock edges during reset.
+It is never enabled by a channel's enable bit.
+Reset must be held for at least 16 cycles.
