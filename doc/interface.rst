@@ -1,0 +1,608 @@
+Interface specification
+=======================
+
+Wallowa-RX receives a 1.024 MS/s complex stream, splits it into 32 channels and writes one record to memory for every burst it detects.
+You configure it through an APB4 register port, and it writes records over a 64-bit AXI4 manager into four rings in system memory.
+Everything runs on the single clock ``clk`` at 80 MHz, with the synchronous active-low reset ``rst_n``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 80 MHz nominal.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low. Hold it for at least 16 cycles.
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - IQ stream valid.
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - High whenever the block is out of reset, low in reset.
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - I in bits 15:0 and Q in bits 31:16, each a 12-bit two's complement value sign-extended to 16 bits.
+   * - ``m_axi_aw*``
+     - out
+     - 
+     - Write address channel: ``awid`` (4, always 0), ``awaddr`` (64), ``awlen`` (8), ``awsize`` (3, always 3), ``awburst`` (2, always INCR), ``awlock``, ``awcache``, ``awprot``, ``awqos``, ``awregion`` (all 0), ``awvalid``, with ``awready`` in.
+   * - ``m_axi_w*``
+     - out
+     - 
+     - Write data channel: ``wdata`` (64), ``wstrb`` (8, always all ones), ``wlast``, ``wvalid``, with ``wready`` in.
+   * - ``m_axi_b*``
+     - in
+     - 
+     - Write response channel: ``bid`` (4), ``bresp`` (2), ``bvalid``, with ``bready`` out.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB4 data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Write strobes. A write with any strobe clear returns PSLVERR and changes nothing.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response.
+   * - ``pps``
+     - in
+     - 1
+     - Pulse per second, asynchronous. Its rising edge is taken after a two-flop synchronizer.
+   * - ``irq_records``
+     - out
+     - 1
+     - Level interrupt: enabled ring record bits of IRQ_STATUS.
+   * - ``irq_events``
+     - out
+     - 1
+     - Level interrupt: enabled event bits of IRQ_STATUS.
+
+The AXI4 manager only writes.
+It uses one ID, issues INCR bursts of 64-bit beats that never cross a 256-byte slot, and has at most four writes outstanding.
+AW and W are independent, so the first W beat can come before its AW.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``s_axis_tready`` and ``pready`` are low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and both interrupts are low.
+Reset returns every register to the value in the register map, every channel to OFF, every ring to unapplied, and the timebase to zero.
+A record or AXI write in progress when reset is asserted is lost.
+There is one reset domain, so nothing in the block keeps state across a reset.
+In the first cycle after ``rst_n`` rises the block accepts a stream transfer and an APB access.
+
+IQ stream and channels
+----------------------
+
+The block accepts one sample per transfer at up to the nominal 1.024 MS/s, with jitter.
+An eight-entry FIFO follows the port.
+A sample that arrives while the FIFO is full is dropped, counted in OVERFLOWS, and sets the overflow bit of IRQ_STATUS.
+The DC remover, power meter and AGC act on the whole stream.
+
+The stream is split into 32 channels 32 kHz apart.
+Channel k is centred at (k + 1/2) x 32 kHz from the stream's 0 Hz for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.
+A burst on channel k may have its carrier anywhere within +/-1.5 kHz of the centre and a symbol clock within +/-20 ppm.
+
+Bursts
+------
+
+A burst is sent as BPSK at the channel's symbol rate, 1,000 / 2^(5 - r) symbols per second for the rate code r = 0 to 5 (31.25 to 1,000 symbols/s).
+It contains, in order:
+
+#. 64 symbols of unmodulated carrier, bit 0 each.
+#. 32 alternating symbols, 1, 0, 1, 0 and so on.
+#. The 32-bit sync word, most significant bit first.
+#. The coded block.
+
+Bit 0 is sent at phase 0 and bit 1 at 180 degrees.
+The receiver also accepts a burst received with inverted phase, which it recognises by the inverted sync word.
+
+The coded block carries these info bits, most significant bit first: node ID (8 bits), payload length L (8 bits, 8 to 128), L payload bytes, the CRC-32 and six zero tail bits.
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) over the two header bytes and the payload, sent as a 32-bit value most significant bit first.
+The info bits are encoded with the K = 7, rate-1/2 convolutional code with generators 171 and 133 (octal), starting in state 0, sending the 171 symbol before the 133 symbol for every info bit.
+The encoder's shift register holds the new bit in its most significant position, which the octal ``1`` in ``171`` taps.
+A burst with L payload bytes therefore has 2 x (16 + 8L + 32 + 6) coded symbols.
+
+Records
+-------
+
+The block writes exactly one record for every burst that it detects, in burst order per channel.
+Ring n (0 to 3) takes the records of channels 8n to 8n + 7.
+A ring is a power-of-two number of 256-byte slots, and each record fills one slot.
+The 32-byte header sits at offset 0 and the payload at offset 32.
+Only the bytes of a record are written: 32 bytes for a header-only record, and 32 bytes plus the payload rounded up to 8 bytes for a decoded one.
+The payload is written before the header, and the producer index moves only after the header's write response.
+
+Record header, as four little-endian 64-bit words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 0
+     - Valid, always 1.
+   * - 0
+     - 7:4
+     - Status, from the table below.
+   * - 0
+     - 12:8
+     - Channel.
+   * - 0
+     - 31:16
+     - Epoch of the settings under which the whole burst was received.
+   * - 0
+     - 47:32
+     - Sequence number of the record within its channel. It starts at 0 after reset and counts every record of the channel, whatever its status.
+   * - 0
+     - 55:48
+     - Node ID from the decoded header, 0 if no header was decoded.
+   * - 0
+     - 63:56
+     - Payload length from the decoded header, 0 if no header was decoded.
+   * - 1
+     - 63:0
+     - Sync stamp in ns of the timebase, 0 if no sync word was found.
+   * - 2
+     - 31:0
+     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). It is the tracked frequency once the burst reached TRACK, and the search estimate before that.
+   * - 2
+     - 47:32
+     - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the burst never reached TRACK.
+   * - 2
+     - 56
+     - Inverted: the sync word was received inverted.
+   * - 2
+     - 57
+     - In progress: an aborted record whose channel was inside a burst.
+   * - 2
+     - 58
+     - Has payload.
+   * - 2
+     - 63:59
+     - Block exponent of peak and floor.
+   * - 3
+     - 31:0
+     - Search peak |X|^2 at the block exponent.
+   * - 3
+     - 63:32
+     - Search noise floor (mean |X|^2 over the search range) at the block exponent.
+
+Reserved bits are written as 0.
+
+Record status:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - DECODED
+     - The frame decoded and its CRC is good. The payload follows.
+   * - 1
+     - CRC_ERROR
+     - The frame decoded but its CRC failed. The decoded payload follows.
+   * - 2
+     - HEADER
+     - The header's length is outside 8 to 128 or above the channel's length limit.
+   * - 3
+     - NO_TIMING
+     - No symbol timing was found within 96 symbols of the detection.
+   * - 4
+     - NO_SYNC
+     - No sync word within 128 symbols of the start of tracking.
+   * - 5
+     - LOST_LOCK
+     - The carrier loop lost lock inside the burst.
+   * - 6
+     - BUSY
+     - The sync word came while the channel's previous frame was still being decoded.
+   * - 7
+     - ABORTED
+     - The channel was aborted. One record per aborted channel, whether or not it was inside a burst.
+
+The checks on a record are these.
+Payload, node, length, status, channel, epoch and sequence number must match exactly.
+The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset.
+The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
+The sync stamp must be within 1/8 symbol of the time at which the last sample of the sync word's last symbol entered ``s_axis_tdata``, as stamped by the timebase.
+
+Suppressed records
+~~~~~~~~~~~~~~~~~~
+
+A burst that ends early leaves the rest of its symbols on the air, and its payload can look like carrier to the search.
+The block therefore writes no NO_TIMING or NO_SYNC record for a detection within the longest burst time (2 x (16 + 1,024 + 32 + 6) coded symbols) after a LOST_LOCK, a HEADER record with an invalid length, or an abort of a burst in progress.
+After a HEADER record whose length is valid (8 to 128) but above the channel's limit, the channel waits for the end of that burst before it searches again.
+
+Rings
+-----
+
+Each ring has a base address (256-byte aligned), a size of 2^SIZE slots, a producer index that the block advances, and a consumer index that you write.
+Both indices are 16-bit counts that wrap at 2^16, and a record with index i sits in slot i mod 2^SIZE.
+The ring holds PRODUCER - CONSUMER records (modulo 2^16) and is full when that equals its slot count.
+You read the records between CONSUMER and PRODUCER, then write the new CONSUMER.
+
+A ring does nothing until its first APPLY.
+Records for a ring that has never been applied are dropped and counted in its DROPS register.
+
+Moving or resizing a ring
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Write BASE_LO, BASE_HI and SIZE, which are held, then write APPLY.
+The block switches to the held base and size between two records of that ring, when no write of the ring is outstanding.
+At that point PRODUCER and CONSUMER restart at 0, and LAST_PRODUCER holds the old ring's final producer index so that you can drain the old ring.
+APPLY reads as 1 until the switch has happened.
+A write of BASE_LO, BASE_HI or SIZE never changes the ring in use by itself.
+
+Full rings and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A full ring holds up to eight complete records in the block's staging buffer for that ring.
+When the staging is full as well, a new record for that ring is dropped and counted in DROPS, and the drop bit of IRQ_STATUS is set.
+Other rings are not affected.
+A record is never held back waiting for the bus, so a stalled bus ends in drops, not in lost bursts.
+
+An error response (SLVERR or DECERR) halts the ring.
+The block records the address of the failed burst and the response, sets the ring's error bit in IRQ_STATUS, and drops and counts every further record of that ring until you write RESTART.
+The producer index does not move for a record whose writes had an error.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+A ring raises its record bit in IRQ_STATUS when COALESCE_COUNT records have been written since it was last raised, or when COALESCE_TIMEOUT cycles have passed since the first record not yet signalled was written.
+A COALESCE_TIMEOUT of 0 turns the timeout off.
+
+Channel settings, commit and abort
+----------------------------------
+
+Every channel has a shadow bank of settings, which you write, and an active bank, which the channel uses.
+A write to COMMIT increments the 16-bit epoch counter and makes every channel in COMMIT_MASK pending with the new epoch.
+From then on the shadow words of a pending channel are locked, and a write to them returns PSLVERR and changes nothing.
+A pending channel adopts its shadow bank when it reaches its next idle point:
+
+* A channel that is OFF adopts at once.
+* A searching channel adopts 512 frames (8 ms) after the COMMIT, unless a burst detected in a window that ended before the COMMIT begins first; it then adopts when that burst ends. This is always within one window hop.
+* A channel inside a burst adopts when the burst's record has been written.
+
+Adoption copies the shadow bank into the active bank in one step, sets the channel's epoch to the pending epoch, restarts its search, and unlocks its shadow words when no newer commit is pending.
+The channel status then shows the new epoch and settings.
+Every record carries the epoch under which its whole burst was received.
+
+With the abort bit set, the change takes effect at once in every state.
+The channel's burst is ended, any record or decode of the old epoch is discarded, and an ABORTED record with the old epoch is written (flag In progress set if a burst was in progress).
+No other channel's state, records or timing are affected by a commit or an abort.
+
+When requests meet on one channel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A second COMMIT names a channel that is still pending.
+     - The pending epoch becomes the newer one. An abort bit, once set, stays set until the channel adopts.
+   * - A COMMIT names a channel in the cycle it adopts an older epoch.
+     - The older epoch is adopted, the channel stays pending with the newer epoch, and its shadow stays locked.
+   * - Two aborts of one channel before its first ABORTED record has gone out.
+     - Two ABORTED records, each with the epoch it ended, in order.
+   * - An abort while the channel's frame is being decoded.
+     - The decode is discarded and the ABORTED record carries the old epoch with In progress set.
+   * - A burst's result and an abort in the same cycle.
+     - The abort wins, and the burst gets the ABORTED record only.
+   * - A shadow write to a locked channel.
+     - PSLVERR, nothing changes.
+   * - COMMIT with an empty mask.
+     - The epoch counter increments and nothing else happens.
+
+Global settings (gain target, AGC freeze, ring addresses, coalescing, timebase step) take effect on the next cycle and never touch channel state.
+
+Timebase and PPS
+----------------
+
+The timebase is a 64-bit count of nanoseconds with a 32-bit fraction, advanced every cycle by TB_STEP_NS plus TB_STEP_FRAC / 2^32 (12.5 ns at reset).
+The rising edge of ``pps``, taken after the synchronizer, copies the timebase into PPS_CAPTURE and sets the PPS bit of IRQ_STATUS.
+If TB_CTRL.ARM is set, the same edge loads TB_LOAD into the timebase (fraction cleared) and clears ARM.
+The capture holds the value before the load.
+
+A record's sync stamp is the timebase value at which the last input sample of the sync word's final symbol was accepted, as estimated to 1/16 symbol.
+The block computes it from the frame stamps that travel with the samples, less the chain's group delay for the symbol rate.
+
+Registers
+---------
+
+All registers are 32 bits wide and respond without wait states, except the channel status block, which takes up to six wait states.
+An address not in the map returns PSLVERR, and reads as 0.
+Read-only registers ignore writes without an error.
+W1C bits are cleared by writing 1.
+The C header ``sw/wr_regs.h`` gives the same map.
+
+Global registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x57520001
+     - Block identifier.
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000AA0
+     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n.
+   * - 0x008
+     - GAIN_TARGET
+     - RW
+     - 0x00000800
+     - 15:0: the power meter reading that the AGC aims for after gain.
+   * - 0x00C
+     - POWER
+     - RO
+     - 0
+     - Mean \|x\|^2 of the last power block after gain.
+   * - 0x010
+     - GAIN
+     - RO
+     - 0
+     - 15:0: the AGC's current gain.
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 3:0: ring record. 7:4: ring error. 11:8: ring drop. 12: overflow. 13: missed window. 14: PPS.
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS.
+   * - 0x020
+     - COMMIT_MASK
+     - RW
+     - 0
+     - Channel mask for the next COMMIT.
+   * - 0x024
+     - COMMIT
+     - WO
+     - 
+     - 0: ABORT. Any write commits COMMIT_MASK. Reads as 0.
+   * - 0x028
+     - EPOCH
+     - RO
+     - 0
+     - 15:0: the epoch of the last COMMIT.
+   * - 0x02C
+     - MISSED_WINDOWS
+     - RO
+     - 0
+     - Search windows replaced before they were processed, saturating.
+   * - 0x030
+     - OVERFLOWS
+     - RO
+     - 0
+     - Input samples dropped, saturating.
+   * - 0x040
+     - TB_STEP_NS
+     - RW
+     - 12
+     - 7:0: whole ns added per cycle.
+   * - 0x044
+     - TB_STEP_FRAC
+     - RW
+     - 0x80000000
+     - Fraction of a ns added per cycle, in 2^-32 ns.
+   * - 0x048
+     - TB_NOW_LO
+     - RO
+     - 
+     - Timebase bits 31:0. Reading it captures bits 63:32 for TB_NOW_HI.
+   * - 0x04C
+     - TB_NOW_HI
+     - RO
+     - 
+     - Timebase bits 63:32 as captured by the last TB_NOW_LO read.
+   * - 0x050
+     - TB_LOAD_LO
+     - RW
+     - 0
+     - Value loaded at an armed PPS edge, bits 31:0.
+   * - 0x054
+     - TB_LOAD_HI
+     - RW
+     - 0
+     - Bits 63:32.
+   * - 0x058
+     - TB_CTRL
+     - RW
+     - 0
+     - 0: ARM. Cleared by the PPS edge that loads.
+   * - 0x05C
+     - PPS_CAPTURE_LO
+     - RO
+     - 0
+     - Timebase at the last PPS edge, bits 31:0.
+   * - 0x060
+     - PPS_CAPTURE_HI
+     - RO
+     - 0
+     - Bits 63:32.
+
+Ring registers, at 0x100 + 0x40 x n for ring n:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - BASE_LO
+     - RW
+     - 0
+     - Held base bits 31:8. Bits 7:0 read as 0.
+   * - 0x04
+     - BASE_HI
+     - RW
+     - 0
+     - Held base bits 63:32.
+   * - 0x08
+     - SIZE
+     - RW
+     - 0
+     - 3:0: held log2 of the slot count (1 to 32,768 slots).
+   * - 0x0C
+     - APPLY
+     - RW
+     - 0
+     - Write: switch to the held base and size. Read, bit 0: switch pending.
+   * - 0x10
+     - PRODUCER
+     - RO
+     - 0
+     - 15:0: producer index.
+   * - 0x14
+     - CONSUMER
+     - RW
+     - 0
+     - 15:0: consumer index. Cleared by the switch of an APPLY.
+   * - 0x18
+     - STATUS
+     - RO
+     - 0
+     - 0: applied. 1: halted. 3:2: the error response.
+   * - 0x1C
+     - RESTART
+     - WO
+     - 
+     - Any write clears the halt.
+   * - 0x20
+     - DROPS
+     - RO
+     - 0
+     - Records dropped, saturating.
+   * - 0x24
+     - ERROR_ADDR_LO
+     - RO
+     - 0
+     - Address of the burst that got the error, bits 31:0.
+   * - 0x28
+     - ERROR_ADDR_HI
+     - RO
+     - 0
+     - Bits 63:32.
+   * - 0x2C
+     - COALESCE_COUNT
+     - RW
+     - 1
+     - 15:0: records per record interrupt.
+   * - 0x30
+     - COALESCE_TIMEOUT
+     - RW
+     - 0
+     - Cycles, 0 for off.
+   * - 0x34
+     - LAST_PRODUCER
+     - RO
+     - 0
+     - 15:0: the old ring's final producer index at the last switch.
+
+Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 8 14 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CFG
+     - RW
+     - 0x0080021A
+     - 0: ENABLE. 3:1: RATE, r = 0 to 5. 5:4: TIMING_BLOCK, 8 x (n + 1) symbols. 10:8: TOLERANCE, sync word bit errors. 23:16: LENGTH_LIMIT, bytes.
+   * - 0x04
+     - SEARCH
+     - RW
+     - 0x0C000300
+     - 9:0: SEARCH_RANGE, +/- in units of 4,000 / 2,048 Hz. 31:16: THRESHOLD, peak to floor ratio, unsigned 8.8.
+   * - 0x08
+     - SYNC
+     - RW
+     - 0x1ACFFC1D
+     - The sync word.
+   * - 0x0C
+     - LOOP
+     - RW
+     - 0x00008A46
+     - 3:0: LOOP_KP. 7:4: LOOP_KI. 11:8: TIMING_GAIN. 15:12: LOCK_WINDOWS.
+
+The shadow words of a pending channel are locked.
+Channel status, at 0x2000 + 0x20 x c for channel c, read-only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - STATE
+     - 2:0: state (0 OFF, 1 SEARCH, 2 TIMING, 3 TRACK, 4 FRAME, 5 DRAIN). 3: pending. 31:16: epoch.
+   * - 0x04
+     - ACTIVE_CFG
+     - The active CFG word.
+   * - 0x08
+     - ACTIVE_SEARCH
+     - The active SEARCH word.
+   * - 0x0C
+     - ACTIVE_SYNC
+     - The active SYNC word.
+   * - 0x10
+     - ACTIVE_LOOP
+     - The active LOOP word.
