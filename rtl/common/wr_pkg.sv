@@ -302,6 +302,8 @@ package wr_pkg;
     logic [1:0]              error_response;
     logic [AXI_ADDR_W-1:0]   error_address;
     logic                    irq_records;
+    logic                    applied;
+    logic                    switched;
   } ring_status_t;
 
 endpackage

@@ -11,7 +11,10 @@ module wr_regs
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
     input  logic [3:0]            pstrb,
+    // Protection attributes are accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [2:0]            pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -27,4 +30,538 @@ module wr_regs
     output logic                  irq_records,
     output logic                  irq_events
 );
+
+  localparam logic [31:0] ID_VALUE = 32'h5752_0001;
+  localparam int unsigned IRQ_W = 15;
+  localparam logic [IRQ_W-1:0] IRQ_RECORDS_MASK = 15'h000F;
+  localparam logic [IRQ_W-1:0] IRQ_EVENTS_MASK = 15'h7FF0;
+  localparam int unsigned IRQ_OVERFLOW = 12;
+  localparam int unsigned IRQ_MISSED = 13;
+  localparam int unsigned IRQ_PPS = 14;
+
+  // Register offsets
+  localparam logic [7:0] A_ID = 8'h00;
+  localparam logic [7:0] A_CTRL = 8'h04;
+  localparam logic [7:0] A_GAIN_TARGET = 8'h08;
+  localparam logic [7:0] A_POWER = 8'h0C;
+  localparam logic [7:0] A_GAIN = 8'h10;
+  localparam logic [7:0] A_IRQ_STATUS = 8'h14;
+  localparam logic [7:0] A_IRQ_ENABLE = 8'h18;
+  localparam logic [7:0] A_COMMIT_MASK = 8'h20;
+  localparam logic [7:0] A_COMMIT = 8'h24;
+  localparam logic [7:0] A_EPOCH = 8'h28;
+  localparam logic [7:0] A_MISSED = 8'h2C;
+  localparam logic [7:0] A_OVERFLOWS = 8'h30;
+  localparam logic [7:0] A_TB_STEP_NS = 8'h40;
+  localparam logic [7:0] A_TB_STEP_FRAC = 8'h44;
+  localparam logic [7:0] A_TB_NOW_LO = 8'h48;
+  localparam logic [7:0] A_TB_NOW_HI = 8'h4C;
+  localparam logic [7:0] A_TB_LOAD_LO = 8'h50;
+  localparam logic [7:0] A_TB_LOAD_HI = 8'h54;
+  localparam logic [7:0] A_TB_CTRL = 8'h58;
+  localparam logic [7:0] A_PPS_LO = 8'h5C;
+  localparam logic [7:0] A_PPS_HI = 8'h60;
+
+  localparam logic [5:0] R_BASE_LO = 6'h00;
+  localparam logic [5:0] R_BASE_HI = 6'h04;
+  localparam logic [5:0] R_SIZE = 6'h08;
+  localparam logic [5:0] R_APPLY = 6'h0C;
+  localparam logic [5:0] R_PRODUCER = 6'h10;
+  localparam logic [5:0] R_CONSUMER = 6'h14;
+  localparam logic [5:0] R_STATUS = 6'h18;
+  localparam logic [5:0] R_RESTART = 6'h1C;
+  localparam logic [5:0] R_DROPS = 6'h20;
+  localparam logic [5:0] R_ERROR_LO = 6'h24;
+  localparam logic [5:0] R_ERROR_HI = 6'h28;
+  localparam logic [5:0] R_COALESCE_COUNT = 6'h2C;
+  localparam logic [5:0] R_COALESCE_TIMEOUT = 6'h30;
+  localparam logic [5:0] R_LAST_PRODUCER = 6'h34;
+
+  localparam logic [31:0] CFG_RESET = 32'h0080_021A;
+  localparam logic [31:0] SEARCH_RESET = 32'h0C00_0300;
+  localparam logic [31:0] SYNC_RESET = 32'h1ACF_FC1D;
+  localparam logic [31:0] LOOP_RESET = 32'h0000_8A46;
+  localparam logic [31:0] CFG_MASK = 32'h00FF_073F;
+  localparam logic [31:0] SEARCH_MASK = 32'hFFFF_03FF;
+  localparam logic [31:0] LOOP_MASK = 32'h0000_FFFF;
+
+  // Shadow bank
+  logic [31:0] shadow_cfg_word[NUM_CHANNELS];
+  logic [31:0] shadow_search_word[NUM_CHANNELS];
+  logic [31:0] shadow_sync_word[NUM_CHANNELS];
+  logic [31:0] shadow_loop_word[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] locked;
+
+  // Global registers
+  logic [31:0] ctrl;
+  logic [15:0] gain_target;
+  logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_enable;
+  logic [NUM_CHANNELS-1:0] commit_mask;
+  logic [EPOCH_W-1:0] epoch;
+  logic [31:0] missed_count;
+  logic [31:0] overflow_count;
+
+  // Timebase
+  logic [7:0] step_ns;
+  logic [STAMP_FRAC_W-1:0] step_frac;
+  logic [STAMP_FRAC_W-1:0] timebase_frac;
+  logic [STAMP_W-1:0] load_value;
+  logic load_armed;
+  logic [STAMP_W-1:0] pps_capture;
+  logic [31:0] now_high_capture;
+  logic pps_synced;
+  logic pps_previous;
+  logic pps_edge;
+
+  // Rings
+  logic [AXI_ADDR_W-1:0] ring_base[NUM_RINGS];
+  logic [3:0] ring_size[NUM_RINGS];
+  logic [RING_INDEX_W-1:0] ring_consumer[NUM_RINGS];
+  logic [15:0] ring_coalesce_count[NUM_RINGS];
+  logic [31:0] ring_coalesce_timeout[NUM_RINGS];
+  logic [NUM_RINGS-1:0] ring_apply_pending;
+  logic [NUM_RINGS-1:0] ring_halted_previous;
+  logic [31:0] ring_drops_previous[NUM_RINGS];
+
+  // Access decode
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic strobe_error;
+  logic [3:0] region;
+  logic [7:0] global_offset;
+  logic [1:0] ring_index;
+  logic [5:0] ring_offset;
+  logic [CHANNEL_W-1:0] channel_index;
+  logic [2:0] channel_word;
+  logic is_global;
+  logic is_ring;
+  logic is_shadow;
+  logic is_status;
+  logic decode_hit;
+  logic read_only_write;
+  logic locked_write;
+  logic status_wait;
+  logic status_done;
+  logic [31:0] status_data[5];
+  logic [31:0] read_data;
+  logic accept;
+
+  assign access = psel && penable && rst_n;
+  assign region = paddr[15:12];
+  assign global_offset = paddr[7:0];
+  assign ring_index = paddr[7:6];
+  assign ring_offset = paddr[5:0];
+  assign channel_index = paddr[9:5];
+  assign channel_word = paddr[4:2];
+  assign is_global = (region == 4'h0) && (paddr[11:8] == 4'h0);
+  assign is_ring = (region == 4'h0) && (paddr[11:8] == 4'h1);
+  assign is_shadow = (region == 4'h1) && (paddr[11:10] == 2'b00) && (channel_word < 3'd4);
+  assign is_status = (region == 4'h2) && (paddr[11:10] == 2'b00) && (channel_word < 3'd5);
+
+  // Decide which addresses exist
+  always_comb begin
+    decode_hit = 1'b0;
+    read_only_write = 1'b0;
+    if (is_global) begin
+      unique case (global_offset)
+        A_ID, A_POWER, A_GAIN, A_EPOCH, A_MISSED, A_OVERFLOWS, A_TB_NOW_LO, A_TB_NOW_HI, A_PPS_LO,
+        A_PPS_HI: begin
+          decode_hit = 1'b1;
+          read_only_write = 1'b1;
+        end
+        A_CTRL, A_GAIN_TARGET, A_IRQ_STATUS, A_IRQ_ENABLE, A_COMMIT_MASK, A_COMMIT, A_TB_STEP_NS,
+        A_TB_STEP_FRAC, A_TB_LOAD_LO, A_TB_LOAD_HI, A_TB_CTRL: begin
+          decode_hit = 1'b1;
+        end
+        default: decode_hit = 1'b0;
+      endcase
+    end else if (is_ring) begin
+      unique case (ring_offset)
+        R_PRODUCER, R_STATUS, R_DROPS, R_ERROR_LO, R_ERROR_HI, R_LAST_PRODUCER: begin
+          decode_hit = 1'b1;
+          read_only_write = 1'b1;
+        end
+        R_BASE_LO, R_BASE_HI, R_SIZE, R_APPLY, R_CONSUMER, R_RESTART, R_COALESCE_COUNT,
+        R_COALESCE_TIMEOUT: begin
+          decode_hit = 1'b1;
+        end
+        default: decode_hit = 1'b0;
+      endcase
+    end else if (is_shadow) begin
+      decode_hit = 1'b1;
+    end else if (is_status) begin
+      decode_hit = 1'b1;
+      read_only_write = 1'b1;
+    end
+  end
+
+  assign strobe_error = pwrite && (pstrb != 4'hF);
+  assign locked_write = pwrite && is_shadow && locked[channel_index];
+  assign status_wait = is_status && !pwrite && !status_done;
+  assign accept = access && !status_wait;
+  assign write_access = accept && pwrite && decode_hit && !strobe_error && !locked_write &&
+      !read_only_write;
+  assign read_access = accept && !pwrite && decode_hit;
+
+  // Respond
+  assign pready = accept;
+  assign pslverr = accept && (!decode_hit || strobe_error || locked_write);
+  assign prdata = (read_access) ? read_data : '0;
+
+  // Fetch channel status from the control unit
+  assign host.status_req = access && is_status && !pwrite && !status_done;
+  assign host.status_channel = channel_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_done <= 1'b0;
+    end else if (accept) begin
+      status_done <= 1'b0;
+    end else if (host.status_valid && host.status_req) begin
+      status_done <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host.status_valid && host.status_req) begin
+      status_data[0] <= {host.status_epoch, 12'd0, host.status_pending, host.status_state};
+      status_data[1] <= {
+        8'd0,
+        host.status_cfg.length_limit,
+        5'd0,
+        host.status_cfg.tolerance,
+        2'd0,
+        host.status_cfg.timing_block,
+        host.status_cfg.rate,
+        host.status_cfg.enable
+      };
+      status_data[2] <= {host.status_cfg.threshold, 6'd0, host.status_cfg.search_range};
+      status_data[3] <= host.status_cfg.sync_word;
+      status_data[4] <= {
+        16'd0,
+        host.status_cfg.lock_windows,
+        host.status_cfg.timing_gain,
+        host.status_cfg.loop_ki,
+        host.status_cfg.loop_kp
+      };
+    end
+  end
+
+  // Unpack the shadow words for the control unit
+  always_comb begin
+    host.shadow_cfg.enable = shadow_cfg_word[host.shadow_channel][0];
+    host.shadow_cfg.rate = shadow_cfg_word[host.shadow_channel][3:1];
+    host.shadow_cfg.timing_block = shadow_cfg_word[host.shadow_channel][5:4];
+    host.shadow_cfg.tolerance = shadow_cfg_word[host.shadow_channel][10:8];
+    host.shadow_cfg.length_limit = shadow_cfg_word[host.shadow_channel][23:16];
+    host.shadow_cfg.search_range = shadow_search_word[host.shadow_channel][9:0];
+    host.shadow_cfg.threshold = shadow_search_word[host.shadow_channel][31:16];
+    host.shadow_cfg.sync_word = shadow_sync_word[host.shadow_channel];
+    host.shadow_cfg.loop_kp = shadow_loop_word[host.shadow_channel][3:0];
+    host.shadow_cfg.loop_ki = shadow_loop_word[host.shadow_channel][7:4];
+    host.shadow_cfg.timing_gain = shadow_loop_word[host.shadow_channel][11:8];
+    host.shadow_cfg.lock_windows = shadow_loop_word[host.shadow_channel][15:12];
+  end
+
+  // Select read data
+  always_comb begin
+    read_data = '0;
+    if (is_global) begin
+      unique case (global_offset)
+        A_ID: read_data = ID_VALUE;
+        A_CTRL: read_data = ctrl;
+        A_GAIN_TARGET: read_data = {16'd0, gain_target};
+        A_POWER: read_data = power_level;
+        A_GAIN: read_data = {16'd0, gain_level};
+        A_IRQ_STATUS: read_data = {17'd0, irq_status};
+        A_IRQ_ENABLE: read_data = {17'd0, irq_enable};
+        A_COMMIT_MASK: read_data = commit_mask;
+        A_EPOCH: read_data = {16'd0, epoch};
+        A_MISSED: read_data = missed_count;
+        A_OVERFLOWS: read_data = overflow_count;
+        A_TB_STEP_NS: read_data = {24'd0, step_ns};
+        A_TB_STEP_FRAC: read_data = step_frac;
+        A_TB_NOW_LO: read_data = timebase[31:0];
+        A_TB_NOW_HI: read_data = now_high_capture;
+        A_TB_LOAD_LO: read_data = load_value[31:0];
+        A_TB_LOAD_HI: read_data = load_value[63:32];
+        A_TB_CTRL: read_data = {31'd0, load_armed};
+        A_PPS_LO: read_data = pps_capture[31:0];
+        A_PPS_HI: read_data = pps_capture[63:32];
+        default: read_data = '0;
+      endcase
+    end else if (is_ring) begin
+      unique case (ring_offset)
+        R_BASE_LO: read_data = {ring_base[ring_index][31:8], 8'd0};
+        R_BASE_HI: read_data = ring_base[ring_index][63:32];
+        R_SIZE: read_data = {28'd0, ring_size[ring_index]};
+        R_APPLY: read_data = {31'd0, ring_apply_pending[ring_index]};
+        R_PRODUCER: read_data = {16'd0, rings.status[ring_index].producer};
+        R_CONSUMER: read_data = {16'd0, ring_consumer[ring_index]};
+        R_STATUS: begin
+          read_data = {
+            28'd0,
+            rings.status[ring_index].error_response,
+            rings.status[ring_index].halted,
+            rings.status[ring_index].applied
+          };
+        end
+        R_DROPS: read_data = rings.status[ring_index].drops;
+        R_ERROR_LO: read_data = rings.status[ring_index].error_address[31:0];
+        R_ERROR_HI: read_data = rings.status[ring_index].error_address[63:32];
+        R_COALESCE_COUNT: read_data = {16'd0, ring_coalesce_count[ring_index]};
+        R_COALESCE_TIMEOUT: read_data = ring_coalesce_timeout[ring_index];
+        R_LAST_PRODUCER: read_data = {16'd0, rings.status[ring_index].last_producer};
+        default: read_data = '0;
+      endcase
+    end else if (is_shadow) begin
+      unique case (channel_word[1:0])
+        2'd0: read_data = shadow_cfg_word[channel_index];
+        2'd1: read_data = shadow_search_word[channel_index];
+        2'd2: read_data = shadow_sync_word[channel_index];
+        default: read_data = shadow_loop_word[channel_index];
+      endcase
+    end else if (is_status) begin
+      read_data = status_data[channel_word];
+    end
+  end
+
+  // Write global registers
+  logic commit_write;
+
+  assign commit_write = write_access && is_global && (global_offset == A_COMMIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl <= 32'h0000_0AA0;
+      gain_target <= 16'h0800;
+      irq_enable <= '0;
+      commit_mask <= '0;
+      step_ns <= 8'd12;
+      step_frac <= 32'h8000_0000;
+      load_value <= '0;
+    end else if (write_access && is_global) begin
+      unique case (global_offset)
+        A_CTRL: ctrl <= pwdata & 32'h0000_0FF1;
+        A_GAIN_TARGET: gain_target <= pwdata[15:0];
+        A_IRQ_ENABLE: irq_enable <= pwdata[IRQ_W-1:0];
+        A_COMMIT_MASK: commit_mask <= pwdata;
+        A_TB_STEP_NS: step_ns <= pwdata[7:0];
+        A_TB_STEP_FRAC: step_frac <= pwdata;
+        A_TB_LOAD_LO: load_value[31:0] <= pwdata;
+        A_TB_LOAD_HI: load_value[63:32] <= pwdata;
+        default: ;
+      endcase
+    end
+  end
+
+  assign global_cfg.agc_freeze = ctrl[0];
+  assign global_cfg.power_log2 = ctrl[7:4];
+  assign global_cfg.dc_shift = ctrl[11:8];
+  assign global_cfg.gain_target = gain_target;
+
+  // Issue commits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch <= '0;
+      host.commit_valid <= 1'b0;
+      host.commit_mask <= '0;
+      host.commit_abort <= 1'b0;
+      host.commit_epoch <= '0;
+    end else begin
+      host.commit_valid <= commit_write;
+      if (commit_write) begin
+        epoch <= epoch + 1'b1;
+        host.commit_mask <= commit_mask;
+        host.commit_abort <= pwdata[0];
+        host.commit_epoch <= epoch + 1'b1;
+      end
+    end
+  end
+
+  // Lock and unlock shadow words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (commit_write && commit_mask[channel]) begin
+          locked[channel] <= 1'b1;
+        end else if (host.unlock_valid && (host.unlock_channel == CHANNEL_W'(channel)) &&
+                     !(host.commit_valid && host.commit_mask[channel])) begin
+          locked[channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write the shadow bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        shadow_cfg_word[channel] <= CFG_RESET;
+        shadow_search_word[channel] <= SEARCH_RESET;
+        shadow_sync_word[channel] <= SYNC_RESET;
+        shadow_loop_word[channel] <= LOOP_RESET;
+      end
+    end else if (write_access && is_shadow) begin
+      unique case (channel_word[1:0])
+        2'd0: shadow_cfg_word[channel_index] <= pwdata & CFG_MASK;
+        2'd1: shadow_search_word[channel_index] <= pwdata & SEARCH_MASK;
+        2'd2: shadow_sync_word[channel_index] <= pwdata;
+        default: shadow_loop_word[channel_index] <= pwdata & LOOP_MASK;
+      endcase
+    end
+  end
+
+  // Advance the timebase
+  wr_sync #(
+      .WIDTH(1)
+  ) u_pps_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (pps),
+      .q    (pps_synced)
+  );
+
+  assign pps_edge = pps_synced && !pps_previous;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pps_previous <= 1'b0;
+      timebase <= '0;
+      timebase_frac <= '0;
+      load_armed <= 1'b0;
+      pps_capture <= '0;
+      now_high_capture <= '0;
+    end else begin
+      pps_previous <= pps_synced;
+      if (pps_edge && load_armed) begin
+        timebase <= load_value;
+        timebase_frac <= '0;
+      end else begin
+        {timebase, timebase_frac} <= {timebase, timebase_frac} +
+            {{(STAMP_W - 8) {1'b0}}, step_ns, step_frac};
+      end
+      if (pps_edge) begin
+        pps_capture <= timebase;
+      end
+      if (pps_edge && load_armed) begin
+        load_armed <= 1'b0;
+      end else if (write_access && is_global && (global_offset == A_TB_CTRL)) begin
+        load_armed <= pwdata[0];
+      end
+      if (read_access && is_global && (global_offset == A_TB_NOW_LO)) begin
+        now_high_capture <= timebase[63:32];
+      end
+    end
+  end
+
+  // Count missed windows and dropped samples
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      missed_count <= '0;
+      overflow_count <= '0;
+    end else begin
+      if (missed_window && (missed_count != '1)) begin
+        missed_count <= missed_count + 1'b1;
+      end
+      if (overflow_event && (overflow_count != '1)) begin
+        overflow_count <= overflow_count + 1'b1;
+      end
+    end
+  end
+
+  // Write ring registers
+  logic ring_write;
+
+  assign ring_write = write_access && is_ring;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        ring_base[ring] <= '0;
+        ring_size[ring] <= '0;
+        ring_consumer[ring] <= '0;
+        ring_coalesce_count[ring] <= 16'd1;
+        ring_coalesce_timeout[ring] <= '0;
+        ring_apply_pending[ring] <= 1'b0;
+        rings.apply[ring] <= 1'b0;
+        rings.restart[ring] <= 1'b0;
+      end
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        rings.apply[ring] <= ring_write && (ring_index == 2'(ring)) && (ring_offset == R_APPLY);
+        rings.restart[ring] <= ring_write && (ring_index == 2'(ring)) &&
+            (ring_offset == R_RESTART);
+        if (rings.status[ring].switched) begin
+          ring_apply_pending[ring] <= 1'b0;
+          ring_consumer[ring] <= '0;
+        end else if (ring_write && (ring_index == 2'(ring))) begin
+          unique case (ring_offset)
+            R_BASE_LO: ring_base[ring][31:8] <= pwdata[31:8];
+            R_BASE_HI: ring_base[ring][63:32] <= pwdata;
+            R_SIZE: ring_size[ring] <= pwdata[3:0];
+            R_APPLY: ring_apply_pending[ring] <= 1'b1;
+            R_CONSUMER: ring_consumer[ring] <= pwdata[RING_INDEX_W-1:0];
+            R_COALESCE_COUNT: ring_coalesce_count[ring] <= pwdata[15:0];
+            R_COALESCE_TIMEOUT: ring_coalesce_timeout[ring] <= pwdata;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      rings.cfg[ring].base = {ring_base[ring][63:8], 8'd0};
+      rings.cfg[ring].size_log2 = {1'b0, ring_size[ring]};
+      rings.cfg[ring].consumer = ring_consumer[ring];
+      rings.cfg[ring].coalesce_count = ring_coalesce_count[ring];
+      rings.cfg[ring].coalesce_timeout = ring_coalesce_timeout[ring];
+    end
+  end
+
+  // Collect interrupt sources
+  logic [IRQ_W-1:0] irq_set;
+
+  always_comb begin
+    irq_set = '0;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      irq_set[ring] = rings.status[ring].irq_records;
+      irq_set[4+ring] = rings.status[ring].halted && !ring_halted_previous[ring];
+      irq_set[8+ring] = (rings.status[ring].drops != ring_drops_previous[ring]);
+    end
+    irq_set[IRQ_OVERFLOW] = overflow_event;
+    irq_set[IRQ_MISSED] = missed_window;
+    irq_set[IRQ_PPS] = pps_edge;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_records <= 1'b0;
+      irq_events <= 1'b0;
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        ring_halted_previous[ring] <= 1'b0;
+        ring_drops_previous[ring] <= '0;
+      end
+    end else begin
+      if (write_access && is_global && (global_offset == A_IRQ_STATUS)) begin
+        irq_status <= (irq_status & ~pwdata[IRQ_W-1:0]) | irq_set;
+      end else begin
+        irq_status <= irq_status | irq_set;
+      end
+      irq_records <= |(irq_status & irq_enable & IRQ_RECORDS_MASK);
+      irq_events <= |(irq_status & irq_enable & IRQ_EVENTS_MASK);
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        ring_halted_previous[ring] <= rings.status[ring].halted;
+        ring_drops_previous[ring] <= rings.status[ring].drops;
+      end
+    end
+  end
+
 endmodule
