@@ -5,32 +5,32 @@ module wr_dma
 #(
     parameter int unsigned RINGS = NUM_RINGS
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    wr_record_if.sink             records,
-    wr_payload_if.dma             payload,
-    wr_ring_if.dma                rings,
-    output logic [AXI_ID_W-1:0]   m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [7:0]            m_axi_awlen,
-    output logic [2:0]            m_axi_awsize,
-    output logic [1:0]            m_axi_awburst,
-    output logic                  m_axi_awlock,
-    output logic [3:0]            m_axi_awcache,
-    output logic [2:0]            m_axi_awprot,
-    output logic [3:0]            m_axi_awqos,
-    output logic [3:0]            m_axi_awregion,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [7:0]            m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [AXI_ID_W-1:0]   m_axi_bid,
-    input  logic [1:0]            m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready
+    input  logic                              clk,
+    input  logic                              rst_n,
+           wr_record_if.sink                  records,
+           wr_payload_if.dma                  payload,
+           wr_ring_if.dma                     rings,
+    output logic             [  AXI_ID_W-1:0] m_axi_awid,
+    output logic             [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic             [           7:0] m_axi_awlen,
+    output logic             [           2:0] m_axi_awsize,
+    output logic             [           1:0] m_axi_awburst,
+    output logic                              m_axi_awlock,
+    output logic             [           3:0] m_axi_awcache,
+    output logic             [           2:0] m_axi_awprot,
+    output logic             [           3:0] m_axi_awqos,
+    output logic             [           3:0] m_axi_awregion,
+    output logic                              m_axi_awvalid,
+    input  logic                              m_axi_awready,
+    output logic             [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic             [           7:0] m_axi_wstrb,
+    output logic                              m_axi_wlast,
+    output logic                              m_axi_wvalid,
+    input  logic                              m_axi_wready,
+    input  logic             [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic             [           1:0] m_axi_bresp,
+    input  logic                              m_axi_bvalid,
+    output logic                              m_axi_bready
 );
 
   localparam int unsigned RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1;
@@ -106,8 +106,8 @@ module wr_dma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int ring = 0; ring < RINGS; ring++) begin
-        stage_head[ring] <= '0;
-        stage_tail[ring] <= '0;
+        stage_head[ring]  <= '0;
+        stage_tail[ring]  <= '0;
         stage_count[ring] <= '0;
       end
     end else begin
@@ -247,7 +247,7 @@ module wr_dma
     if (intake_beat < BEAT_W'(HEADER_BEATS)) begin
       stage_write_data = intake_header[intake_beat[1:0]*AXI_DATA_W+:AXI_DATA_W];
     end else begin
-      stage_write_data = payload_data[intake_buffer][4'(intake_beat - BEAT_W'(HEADER_BEATS))];
+      stage_write_data = payload_data[intake_buffer][4'(intake_beat-BEAT_W'(HEADER_BEATS))];
     end
   end
 

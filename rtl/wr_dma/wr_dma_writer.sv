@@ -11,42 +11,42 @@ module wr_dma_writer
     parameter int unsigned STAGE_W = $clog2(STAGE_DEPTH),
     parameter int unsigned BEAT_W = $clog2(ENTRY_BEATS)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    wr_ring_if.dma                  rings,
-    input  logic [RINGS-1:0]        stage_empty,
-    input  logic [STAGE_W-1:0]      stage_head[RINGS],
-    input  logic [BEAT_W-1:0]       head_payload_beats[RINGS],
-    output logic [RINGS-1:0]        stage_pop,
-    input  logic [RINGS-1:0]        intake_drop,
-    output logic [RINGS-1:0]        ring_accepting,
-    output logic                    stage_read,
-    output logic [STAGE_ADDR_W-1:0] stage_read_addr,
-    input  logic [AXI_DATA_W-1:0]   stage_read_data,
-    output logic [AXI_ID_W-1:0]     m_axi_awid,
-    output logic [AXI_ADDR_W-1:0]   m_axi_awaddr,
-    output logic [7:0]              m_axi_awlen,
-    output logic [2:0]              m_axi_awsize,
-    output logic [1:0]              m_axi_awburst,
-    output logic                    m_axi_awlock,
-    output logic [3:0]              m_axi_awcache,
-    output logic [2:0]              m_axi_awprot,
-    output logic [3:0]              m_axi_awqos,
-    output logic [3:0]              m_axi_awregion,
-    output logic                    m_axi_awvalid,
-    input  logic                    m_axi_awready,
-    output logic [AXI_DATA_W-1:0]   m_axi_wdata,
-    output logic [7:0]              m_axi_wstrb,
-    output logic                    m_axi_wlast,
-    output logic                    m_axi_wvalid,
-    input  logic                    m_axi_wready,
+    input  logic                             clk,
+    input  logic                             rst_n,
+           wr_ring_if.dma                    rings,
+    input  logic          [       RINGS-1:0] stage_empty,
+    input  logic          [     STAGE_W-1:0] stage_head        [RINGS],
+    input  logic          [      BEAT_W-1:0] head_payload_beats[RINGS],
+    output logic          [       RINGS-1:0] stage_pop,
+    input  logic          [       RINGS-1:0] intake_drop,
+    output logic          [       RINGS-1:0] ring_accepting,
+    output logic                             stage_read,
+    output logic          [STAGE_ADDR_W-1:0] stage_read_addr,
+    input  logic          [  AXI_DATA_W-1:0] stage_read_data,
+    output logic          [    AXI_ID_W-1:0] m_axi_awid,
+    output logic          [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic          [             7:0] m_axi_awlen,
+    output logic          [             2:0] m_axi_awsize,
+    output logic          [             1:0] m_axi_awburst,
+    output logic                             m_axi_awlock,
+    output logic          [             3:0] m_axi_awcache,
+    output logic          [             2:0] m_axi_awprot,
+    output logic          [             3:0] m_axi_awqos,
+    output logic          [             3:0] m_axi_awregion,
+    output logic                             m_axi_awvalid,
+    input  logic                             m_axi_awready,
+    output logic          [  AXI_DATA_W-1:0] m_axi_wdata,
+    output logic          [             7:0] m_axi_wstrb,
+    output logic                             m_axi_wlast,
+    output logic                             m_axi_wvalid,
+    input  logic                             m_axi_wready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Single-ID manager, so the response ID carries nothing
-    input  logic [AXI_ID_W-1:0]     m_axi_bid,
+    input  logic          [    AXI_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [1:0]              m_axi_bresp,
-    input  logic                    m_axi_bvalid,
-    output logic                    m_axi_bready
+    input  logic          [             1:0] m_axi_bresp,
+    input  logic                             m_axi_bvalid,
+    output logic                             m_axi_bready
 );
 
   localparam int unsigned MAX_OUTSTANDING = 4;
@@ -126,21 +126,21 @@ module wr_dma_writer
   // Pick the next ring round-robin, and any halted ring to flush
   always_comb begin
     select_valid = 1'b0;
-    select_ring = '0;
-    flush_valid = 1'b0;
-    flush_ring = '0;
+    select_ring  = '0;
+    flush_valid  = 1'b0;
+    flush_ring   = '0;
     for (int offset = RINGS - 1; offset >= 0; offset--) begin
       logic [RING_BITS-1:0] candidate;
       candidate = round_robin + RING_BITS'(offset);
       if (serve_ready[candidate]) begin
         select_valid = 1'b1;
-        select_ring = candidate;
+        select_ring  = candidate;
       end
     end
     for (int ring = RINGS - 1; ring >= 0; ring--) begin
       if (flush_ready[ring]) begin
         flush_valid = 1'b1;
-        flush_ring = RING_BITS'(ring);
+        flush_ring  = RING_BITS'(ring);
       end
     end
   end
@@ -156,25 +156,25 @@ module wr_dma_writer
     if (!rst_n) begin
       writer_state <= WRITER_SELECT;
       current_ring <= '0;
-      round_robin <= '0;
+      round_robin  <= '0;
       slot_address <= '0;
-      burst_beats <= '0;
-      first_beat <= '0;
+      burst_beats  <= '0;
+      first_beat   <= '0;
     end else begin
       unique case (writer_state)
         WRITER_SELECT: begin
           if (!flush_valid && select_valid) begin
             current_ring <= select_ring;
-            round_robin <= (select_ring == RING_BITS'(RINGS - 1)) ? '0 : select_ring + 1'b1;
+            round_robin  <= (select_ring == RING_BITS'(RINGS - 1)) ? '0 : select_ring + 1'b1;
             slot_address <= select_slot_address;
             if (head_payload_beats[select_ring] != '0) begin
               writer_state <= WRITER_PAYLOAD_ADDRESS;
-              burst_beats <= head_payload_beats[select_ring];
-              first_beat <= BEAT_W'(HEADER_BEATS);
+              burst_beats  <= head_payload_beats[select_ring];
+              first_beat   <= BEAT_W'(HEADER_BEATS);
             end else begin
               writer_state <= WRITER_HEADER_ADDRESS;
-              burst_beats <= BEAT_W'(HEADER_BEATS);
-              first_beat <= '0;
+              burst_beats  <= BEAT_W'(HEADER_BEATS);
+              first_beat   <= '0;
             end
           end
         end
@@ -186,8 +186,8 @@ module wr_dma_writer
         WRITER_PAYLOAD_DATA: begin
           if (data_issue_done) begin
             writer_state <= WRITER_HEADER_ADDRESS;
-            burst_beats <= BEAT_W'(HEADER_BEATS);
-            first_beat <= '0;
+            burst_beats  <= BEAT_W'(HEADER_BEATS);
+            first_beat   <= '0;
           end
         end
         WRITER_HEADER_ADDRESS: begin
@@ -223,7 +223,7 @@ module wr_dma_writer
       (writer_state == WRITER_HEADER_ADDRESS);
   assign address_load = address_state && (!aw_pending || m_axi_awready) &&
       (outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
-  assign m_axi_awvalid = aw_pending;
+  assign m_axi_awvalid = aw_pending && rst_n;
   assign m_axi_awid = '0;
   assign m_axi_awsize = SIZE_8_BYTES;
   assign m_axi_awburst = BURST_INCR;
@@ -235,9 +235,9 @@ module wr_dma_writer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_pending <= 1'b0;
+      aw_pending   <= 1'b0;
       m_axi_awaddr <= '0;
-      m_axi_awlen <= '0;
+      m_axi_awlen  <= '0;
     end else if (address_load) begin
       aw_pending <= 1'b1;
       m_axi_awaddr <= slot_address +
@@ -258,12 +258,15 @@ module wr_dma_writer
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_state;
   logic beat_last;
+  logic w_out_valid;
 
-  assign data_state = (writer_state == WRITER_PAYLOAD_DATA) ||
-      (writer_state == WRITER_HEADER_DATA);
+  assign data_state = (writer_state == WRITER_PAYLOAD_DATA) || (writer_state == WRITER_HEADER_DATA);
   assign beat_last = (beats_issued == burst_beats - 1'b1);
-  assign stage_read = data_state && (beats_issued != burst_beats) &&
-      ((w_count + ($clog2(W_FIFO_DEPTH + 1))'(read_pending)) < ($clog2(W_FIFO_DEPTH + 1))'(W_FIFO_DEPTH));
+  assign stage_read = data_state && (beats_issued != burst_beats) && ((w_count + ($clog2(
+      W_FIFO_DEPTH + 1
+  ))'(read_pending)) < ($clog2(
+      W_FIFO_DEPTH + 1
+  ))'(W_FIFO_DEPTH));
   assign stage_read_addr = {current_ring, stage_head[current_ring], first_beat + beats_issued};
   assign data_issue_done = data_state && stage_read && beat_last;
 
@@ -292,13 +295,14 @@ module wr_dma_writer
       .in_valid (read_pending),
       .in_ready (w_in_ready),
       .in_data  ({read_last, stage_read_data}),
-      .out_valid(m_axi_wvalid),
-      .out_ready(m_axi_wready),
+      .out_valid(w_out_valid),
+      .out_ready(m_axi_wready && rst_n),
       .out_data ({m_axi_wlast, m_axi_wdata}),
       .count    (w_count)
   );
 
-  assign m_axi_wstrb = '1;
+  assign m_axi_wvalid = w_out_valid && rst_n;
+  assign m_axi_wstrb  = '1;
 
   // Track bursts until their responses
   typedef struct packed {
@@ -457,7 +461,7 @@ module wr_dma_writer
         irq_pulse[ring] <= coalesce_fire;
         if (coalesce_fire) begin
           coalesce_pending[ring] <= '0;
-          coalesce_timer[ring] <= '0;
+          coalesce_timer[ring]   <= '0;
         end else begin
           if (record_written) begin
             coalesce_pending[ring] <= coalesce_pending[ring] + 1'b1;

@@ -3,32 +3,32 @@
 module wr_regs
   import wr_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  psel,
-    input  logic                  penable,
-    input  logic                  pwrite,
-    input  logic [APB_ADDR_W-1:0] paddr,
-    input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [3:0]            pstrb,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            psel,
+    input  logic                            penable,
+    input  logic                            pwrite,
+    input  logic           [APB_ADDR_W-1:0] paddr,
+    input  logic           [APB_DATA_W-1:0] pwdata,
+    input  logic           [           3:0] pstrb,
     // Protection attributes are accepted and ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [2:0]            pprot,
+    input  logic           [           2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [APB_DATA_W-1:0] prdata,
-    output logic                  pready,
-    output logic                  pslverr,
-    input  logic                  pps,
-    wr_host_if.regs               host,
-    wr_ring_if.regs               rings,
-    output global_cfg_t           global_cfg,
-    output logic [STAMP_W-1:0]    timebase,
-    input  logic                  overflow_event,
-    input  logic [31:0]           power_level,
-    input  logic [15:0]           gain_level,
-    input  logic                  missed_window,
-    output logic                  irq_records,
-    output logic                  irq_events
+    output logic           [APB_DATA_W-1:0] prdata,
+    output logic                            pready,
+    output logic                            pslverr,
+    input  logic                            pps,
+           wr_host_if.regs                  host,
+           wr_ring_if.regs                  rings,
+    output global_cfg_t                     global_cfg,
+    output logic           [   STAMP_W-1:0] timebase,
+    input  logic                            overflow_event,
+    input  logic           [          31:0] power_level,
+    input  logic           [          15:0] gain_level,
+    input  logic                            missed_window,
+    output logic                            irq_records,
+    output logic                            irq_events
 );
 
   localparam logic [31:0] ID_VALUE = 32'h5752_0001;
@@ -462,7 +462,7 @@ module wr_regs
   // Count missed windows and dropped samples
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      missed_count <= '0;
+      missed_count   <= '0;
       overflow_count <= '0;
     end else begin
       if (missed_window && (missed_count != '1)) begin
@@ -494,8 +494,7 @@ module wr_regs
     end else begin
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         rings.apply[ring] <= ring_write && (ring_index == 2'(ring)) && (ring_offset == R_APPLY);
-        rings.restart[ring] <= ring_write && (ring_index == 2'(ring)) &&
-            (ring_offset == R_RESTART);
+        rings.restart[ring] <= ring_write && (ring_index == 2'(ring)) && (ring_offset == R_RESTART);
         if (rings.status[ring].switched) begin
           ring_apply_pending[ring] <= 1'b0;
           ring_consumer[ring] <= '0;
@@ -531,7 +530,7 @@ module wr_regs
   always_comb begin
     irq_set = '0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      irq_set[ring] = rings.status[ring].irq_records;
+      irq_set[ring]   = rings.status[ring].irq_records;
       irq_set[4+ring] = rings.status[ring].halted && !ring_halted_previous[ring];
       irq_set[8+ring] = (rings.status[ring].drops != ring_drops_previous[ring]);
     end
@@ -542,12 +541,12 @@ module wr_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_status <= '0;
+      irq_status  <= '0;
       irq_records <= 1'b0;
-      irq_events <= 1'b0;
+      irq_events  <= 1'b0;
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         ring_halted_previous[ring] <= 1'b0;
-        ring_drops_previous[ring] <= '0;
+        ring_drops_previous[ring]  <= '0;
       end
     end else begin
       if (write_access && is_global && (global_offset == A_IRQ_STATUS)) begin
@@ -556,10 +555,10 @@ module wr_regs
         irq_status <= irq_status | irq_set;
       end
       irq_records <= |(irq_status & irq_enable & IRQ_RECORDS_MASK);
-      irq_events <= |(irq_status & irq_enable & IRQ_EVENTS_MASK);
+      irq_events  <= |(irq_status & irq_enable & IRQ_EVENTS_MASK);
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         ring_halted_previous[ring] <= rings.status[ring].halted;
-        ring_drops_previous[ring] <= rings.status[ring].drops;
+        ring_drops_previous[ring]  <= rings.status[ring].drops;
       end
     end
   end

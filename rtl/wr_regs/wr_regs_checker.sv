@@ -1,0 +1,45 @@
+// Register block assertions
+
+module wr_regs_checker
+  import wr_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic                    status_req,
+    input logic                    status_valid,
+    input logic                    commit_valid,
+    input logic [NUM_CHANNELS-1:0] commit_mask,
+    input logic                    unlock_valid,
+    input logic [   CHANNEL_W-1:0] unlock_channel
+);
+
+  // Accept nothing in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("%m: pready in reset");
+
+  // Answer only in the access phase
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("%m: pready outside an access phase");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("%m: pslverr without pready");
+
+  // Channel status answers within the wait-state limit
+  a_status_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) status_req |-> ##[0:4] status_valid)
+  else $error("%m: channel status not answered within four cycles");
+
+  // Never unlock a channel in the cycle it is committed again
+  a_unlock_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && unlock_valid |-> !commit_mask[unlock_channel])
+  else $error("%m: unlock of a channel named by the commit in flight");
+
+endmodule
