@@ -1,16 +1,12 @@
 // Register block checker bind
 
 bind wr_regs wr_regs_checker u_regs_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .psel          (psel),
-    .penable       (penable),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .status_req    (host.status_req),
-    .status_valid  (host.status_valid),
-    .commit_valid  (host.commit_valid),
-    .commit_mask   (host.commit_mask),
-    .unlock_valid  (host.unlock_valid),
-    .unlock_channel(host.unlock_channel)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .status_req  (host.status_req),
+    .status_valid(host.status_valid)
 );

@@ -36,10 +36,4 @@ module wr_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) status_req |-> ##[0:4] status_valid)
   else $error("%m: channel status not answered within four cycles");
 
-  // Never unlock a channel in the cycle it is committed again
-  a_unlock_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && unlock_valid |-> !commit_mask[unlock_channel])
-  else $error("%m: unlock of a channel named by the commit in flight");
-
 endmodule

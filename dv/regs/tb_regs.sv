@@ -1,0 +1,170 @@
+// Register block testbench wrapper
+
+module tb_regs
+  import wr_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+
+    // APB
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [APB_ADDR_W-1:0]   paddr,
+    input  logic [APB_DATA_W-1:0]   pwdata,
+    input  logic [3:0]              pstrb,
+    output logic [APB_DATA_W-1:0]   prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+    input  logic                    pps,
+
+    // Commit and shadow
+    output logic                    commit_valid,
+    output logic [NUM_CHANNELS-1:0] commit_mask,
+    output logic                    commit_abort,
+    output logic [EPOCH_W-1:0]      commit_epoch,
+    input  logic [CHANNEL_W-1:0]    shadow_channel,
+    output logic [31:0]             shadow_cfg_word,
+    output logic [31:0]             shadow_search_word,
+    output logic [31:0]             shadow_sync_word,
+    output logic [31:0]             shadow_loop_word,
+    input  logic                    unlock_valid,
+    input  logic [CHANNEL_W-1:0]    unlock_channel,
+
+    // Channel status
+    output logic                    status_req,
+    output logic [CHANNEL_W-1:0]    status_channel,
+    input  logic                    status_valid,
+    input  logic [2:0]              status_state,
+    input  logic [EPOCH_W-1:0]      status_epoch,
+    input  logic                    status_pending,
+    input  logic [31:0]             status_sync_word,
+    input  logic [2:0]              status_rate,
+
+    // Rings
+    output logic [NUM_RINGS*64-1:0] ring_base,
+    output logic [NUM_RINGS*5-1:0]  ring_size,
+    output logic [NUM_RINGS*16-1:0] ring_consumer,
+    output logic [NUM_RINGS*16-1:0] ring_coalesce_count,
+    output logic [NUM_RINGS*32-1:0] ring_coalesce_timeout,
+    output logic [NUM_RINGS-1:0]    ring_apply,
+    output logic [NUM_RINGS-1:0]    ring_restart,
+    input  logic [NUM_RINGS*16-1:0] ring_producer,
+    input  logic [NUM_RINGS*32-1:0] ring_drops,
+    input  logic [NUM_RINGS-1:0]    ring_halted,
+    input  logic [NUM_RINGS-1:0]    ring_irq,
+    input  logic [NUM_RINGS-1:0]    ring_applied,
+    input  logic [NUM_RINGS-1:0]    ring_switched,
+
+    // Global settings and status
+    output logic [15:0]             gain_target,
+    output logic                    agc_freeze,
+    output logic [3:0]              power_log2,
+    output logic [3:0]              dc_shift,
+    output logic [STAMP_W-1:0]      timebase,
+    input  logic                    overflow_event,
+    input  logic [31:0]             power_level,
+    input  logic [15:0]             gain_level,
+    input  logic                    missed_window,
+    output logic                    irq_records,
+    output logic                    irq_events
+);
+
+  wr_host_if host ();
+  wr_ring_if rings ();
+  global_cfg_t global_cfg;
+
+  // Flatten the interfaces
+  assign commit_valid = host.commit_valid;
+  assign commit_mask = host.commit_mask;
+  assign commit_abort = host.commit_abort;
+  assign commit_epoch = host.commit_epoch;
+  assign host.shadow_channel = shadow_channel;
+  assign shadow_cfg_word = {
+    8'd0,
+    host.shadow_cfg.length_limit,
+    5'd0,
+    host.shadow_cfg.tolerance,
+    2'd0,
+    host.shadow_cfg.timing_block,
+    host.shadow_cfg.rate,
+    host.shadow_cfg.enable
+  };
+  assign shadow_search_word = {host.shadow_cfg.threshold, 6'd0, host.shadow_cfg.search_range};
+  assign shadow_sync_word = host.shadow_cfg.sync_word;
+  assign shadow_loop_word = {
+    16'd0,
+    host.shadow_cfg.lock_windows,
+    host.shadow_cfg.timing_gain,
+    host.shadow_cfg.loop_ki,
+    host.shadow_cfg.loop_kp
+  };
+  assign host.unlock_valid = unlock_valid;
+  assign host.unlock_channel = unlock_channel;
+  assign status_req = host.status_req;
+  assign status_channel = host.status_channel;
+  assign host.status_valid = status_valid;
+  assign host.status_state = chan_state_e'(status_state);
+  assign host.status_epoch = status_epoch;
+  assign host.status_pending = status_pending;
+
+  always_comb begin
+    host.status_cfg = '0;
+    host.status_cfg.sync_word = status_sync_word;
+    host.status_cfg.rate = status_rate;
+  end
+
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      ring_base[ring*64+:64] = rings.cfg[ring].base;
+      ring_size[ring*5+:5] = rings.cfg[ring].size_log2;
+      ring_consumer[ring*16+:16] = rings.cfg[ring].consumer;
+      ring_coalesce_count[ring*16+:16] = rings.cfg[ring].coalesce_count;
+      ring_coalesce_timeout[ring*32+:32] = rings.cfg[ring].coalesce_timeout;
+      rings.status[ring] = '0;
+      rings.status[ring].producer = ring_producer[ring*16+:16];
+      rings.status[ring].last_producer = ring_producer[ring*16+:16] ^ 16'h00FF;
+      rings.status[ring].drops = ring_drops[ring*32+:32];
+      rings.status[ring].halted = ring_halted[ring];
+      rings.status[ring].error_response = {ring_halted[ring], 1'b0};
+      rings.status[ring].error_address = {32'h0000_0001, 24'd0, 8'(ring)};
+      rings.status[ring].irq_records = ring_irq[ring];
+      rings.status[ring].applied = ring_applied[ring];
+      rings.status[ring].switched = ring_switched[ring];
+    end
+  end
+
+  assign ring_apply = rings.apply;
+  assign ring_restart = rings.restart;
+  assign gain_target = global_cfg.gain_target;
+  assign agc_freeze = global_cfg.agc_freeze;
+  assign power_log2 = global_cfg.power_log2;
+  assign dc_shift = global_cfg.dc_shift;
+
+  wr_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (3'b000),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .pps           (pps),
+      .host          (host),
+      .rings         (rings),
+      .global_cfg    (global_cfg),
+      .timebase      (timebase),
+      .overflow_event(overflow_event),
+      .power_level   (power_level),
+      .gain_level    (gain_level),
+      .missed_window (missed_window),
+      .irq_records   (irq_records),
+      .irq_events    (irq_events)
+  );
+
+endmodule

@@ -1,0 +1,14 @@
+# Register block unit tests
+
+REGS_SCENARIOS := regs_map regs_lock regs_ring_apply regs_timebase regs_irq regs_reset
+
+define regs_test
+TESTS += $(1)
+$(1)_TOP     := tb_regs
+$(1)_F       := dv/regs/tb_regs.f
+$(1)_CPP     := dv/regs/test_regs.cpp
+$(1)_ARGS    := +seed=1 +scenario=$(1)
+$(1)_TIMEOUT := 120
+endef
+
+$(foreach scenario,$(REGS_SCENARIOS),$(eval $(call regs_test,$(scenario))))

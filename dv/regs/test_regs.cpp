@@ -1,0 +1,435 @@
+// Register block unit test
+
+#include <memory>
+#include <string>
+
+#include "../../sw/wr_regs.h"
+#include "Vtb_regs.h"
+#include "tb_util.h"
+
+namespace {
+
+struct Access {
+  uint32_t data = 0;
+  bool error = false;
+  int waits = 0;
+};
+
+class RegsTest {
+ public:
+  RegsTest(VerilatedContext* context, const std::string& scenario)
+      : context_(context), dut_(new Vtb_regs(context)), bench_(context, scenario.c_str(), 200000),
+        scenario_(scenario) {}
+
+  int run() {
+    clear_inputs();
+    reset(16);
+    if (scenario_ == "regs_map") {
+      register_map();
+    } else if (scenario_ == "regs_lock") {
+      locking();
+    } else if (scenario_ == "regs_ring_apply") {
+      ring_apply();
+    } else if (scenario_ == "regs_timebase") {
+      timebase();
+    } else if (scenario_ == "regs_irq") {
+      interrupts();
+    } else if (scenario_ == "regs_reset") {
+      reset_access();
+    } else {
+      bench_.error("unknown scenario %s", scenario_.c_str());
+    }
+    dut_->final();
+    return bench_.finish();
+  }
+
+ private:
+  // Clock once, answering channel status requests after a short delay
+  void cycle() {
+    if (dut_->status_req && !dut_->status_valid) {
+      if (++status_delay_ >= 3) {
+        dut_->status_valid = 1;
+        unsigned channel = dut_->status_channel;
+        dut_->status_state = channel % 6;
+        dut_->status_epoch = 0x100 + channel;
+        dut_->status_pending = channel & 1;
+        dut_->status_sync_word = 0xC0DE0000u | channel;
+        dut_->status_rate = channel % 6;
+      }
+    } else {
+      dut_->status_valid = 0;
+      status_delay_ = 0;
+    }
+    dut_->eval();
+    if (dut_->commit_valid) {
+      ++commits_seen_;
+      last_mask_ = dut_->commit_mask;
+      last_abort_ = dut_->commit_abort;
+      last_epoch_ = dut_->commit_epoch;
+    }
+    apply_seen_ |= dut_->ring_apply;
+    tb::tick(context_, dut_.get());
+    bench_.step();
+    dut_->unlock_valid = 0;
+    dut_->ring_switched = 0;
+    dut_->overflow_event = 0;
+    dut_->missed_window = 0;
+    dut_->ring_irq = 0;
+  }
+
+  // Start every stimulus input from zero
+  void clear_inputs() {
+    dut_->pps = 0;
+    dut_->shadow_channel = 0;
+    dut_->unlock_valid = 0;
+    dut_->unlock_channel = 0;
+    dut_->status_valid = 0;
+    dut_->status_state = 0;
+    dut_->status_epoch = 0;
+    dut_->status_pending = 0;
+    dut_->status_sync_word = 0;
+    dut_->status_rate = 0;
+    dut_->ring_producer = 0;
+    for (int word = 0; word < 4; ++word) {
+      dut_->ring_drops[word] = 0;
+    }
+    dut_->ring_halted = 0;
+    dut_->ring_irq = 0;
+    dut_->ring_applied = 0;
+    dut_->ring_switched = 0;
+    dut_->overflow_event = 0;
+    dut_->power_level = 0;
+    dut_->gain_level = 0;
+    dut_->missed_window = 0;
+  }
+
+  void reset(int cycles) {
+    dut_->rst_n = 0;
+    dut_->psel = 0;
+    dut_->penable = 0;
+    dut_->pstrb = 0xF;
+    for (int index = 0; index < cycles; ++index) {
+      dut_->eval();
+      if (dut_->pready) {
+        bench_.error("pready in reset");
+      }
+      tb::tick(context_, dut_.get());
+      bench_.step();
+    }
+    dut_->rst_n = 1;
+  }
+
+  // One APB transfer: setup, then access until pready
+  Access transfer(bool write, uint32_t address, uint32_t data, unsigned strobes = 0xF) {
+    Access result;
+    dut_->psel = 1;
+    dut_->penable = 0;
+    dut_->pwrite = write;
+    dut_->paddr = address;
+    dut_->pwdata = data;
+    dut_->pstrb = strobes;
+    cycle();
+    dut_->penable = 1;
+    for (int wait = 0; wait < 16 && bench_.running(); ++wait) {
+      dut_->eval();
+      if (dut_->pready) {
+        result.data = dut_->prdata;
+        result.error = dut_->pslverr;
+        result.waits = wait;
+        cycle();
+        dut_->psel = 0;
+        dut_->penable = 0;
+        return result;
+      }
+      cycle();
+    }
+    bench_.error("no pready for address 0x%04x", address);
+    dut_->psel = 0;
+    dut_->penable = 0;
+    return result;
+  }
+
+  uint32_t read(uint32_t address) {
+    Access access = transfer(false, address, 0);
+    if (access.error) {
+      bench_.error("read of 0x%04x returned PSLVERR", address);
+    }
+    return access.data;
+  }
+
+  void write(uint32_t address, uint32_t data) {
+    if (transfer(true, address, data).error) {
+      bench_.error("write of 0x%04x returned PSLVERR", address);
+    }
+  }
+
+  void expect_read(uint32_t address, uint32_t expected, const char* what) {
+    bench_.expect(read(address), expected, what);
+  }
+
+  void register_map() {
+    bench_.progress("reset values");
+    expect_read(WR_ID, WR_ID_VALUE, "ID");
+    expect_read(WR_CTRL, WR_CTRL_RESET, "CTRL");
+    expect_read(WR_GAIN_TARGET, WR_GAIN_TARGET_RESET, "GAIN_TARGET");
+    expect_read(WR_IRQ_STATUS, 0, "IRQ_STATUS");
+    expect_read(WR_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    expect_read(WR_COMMIT_MASK, 0, "COMMIT_MASK");
+    expect_read(WR_EPOCH, 0, "EPOCH");
+    expect_read(WR_TB_STEP_NS, WR_TB_STEP_NS_RESET, "TB_STEP_NS");
+    expect_read(WR_TB_STEP_FRAC, WR_TB_STEP_FRAC_RESET, "TB_STEP_FRAC");
+    for (unsigned channel = 0; channel < WR_NUM_CHANNELS; channel += 7) {
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_CFG, WR_CFG_RESET, "CFG");
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_SEARCH, WR_SEARCH_RESET, "SEARCH");
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_SYNC, WR_SYNC_RESET, "SYNC");
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_LOOP, WR_LOOP_RESET, "LOOP");
+    }
+    for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+      expect_read(WR_RING_BASE(ring) + WR_RING_COALESCE_COUNT, 1, "COALESCE_COUNT");
+      expect_read(WR_RING_BASE(ring) + WR_RING_SIZE, 0, "SIZE");
+    }
+
+    bench_.progress("read-write registers");
+    write(WR_CTRL, 0x0000035Fu);
+    expect_read(WR_CTRL, 0x00000351u, "CTRL masked");
+    bench_.expect(dut_->agc_freeze, 1, "agc_freeze");
+    bench_.expect(dut_->power_log2, 5, "power_log2");
+    bench_.expect(dut_->dc_shift, 3, "dc_shift");
+    write(WR_GAIN_TARGET, 0xFFFF1234u);
+    expect_read(WR_GAIN_TARGET, 0x1234u, "GAIN_TARGET masked");
+    bench_.expect(dut_->gain_target, 0x1234u, "gain_target output");
+    write(WR_CHAN_SHADOW(9) + WR_CHAN_SYNC, 0xDEADBEEFu);
+    expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_SYNC, 0xDEADBEEFu, "SYNC");
+    write(WR_CHAN_SHADOW(9) + WR_CHAN_CFG, 0xFFFFFFFFu);
+    expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_CFG, 0x00FF073Fu, "CFG masked");
+    dut_->shadow_channel = 9;
+    dut_->eval();
+    bench_.expect(dut_->shadow_sync_word, 0xDEADBEEFu, "shadow_cfg sync word");
+    bench_.expect(dut_->shadow_cfg_word, 0x00FF073Fu, "shadow_cfg fields");
+
+    bench_.progress("errors");
+    bench_.expect(transfer(false, 0x0070, 0).error, 1, "unmapped global read");
+    bench_.expect(transfer(true, 0x0900, 5).error, 1, "unmapped write");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(2) + 0x10, 5).error, 1, "unmapped shadow word");
+    bench_.expect(transfer(true, WR_GAIN_TARGET, 0x55, 0x3).error, 1, "partial strobes");
+    expect_read(WR_GAIN_TARGET, 0x1234u, "partial write changed nothing");
+    bench_.expect(transfer(true, WR_ID, 5).error, 0, "read-only write");
+    expect_read(WR_ID, WR_ID_VALUE, "ID unchanged");
+
+    bench_.progress("channel status with wait states");
+    Access status = transfer(false, WR_CHAN_STATUS(13) + WR_CHAN_STATE, 0);
+    bench_.expect(status.data, (0x10Du << 16) | WR_STATE_PENDING | 1u, "STATE of channel 13");
+    if (status.waits < 1) {
+      bench_.error("channel status answered without waiting for the control unit");
+    }
+    expect_read(WR_CHAN_STATUS(4) + WR_CHAN_ACTIVE_SYNC, 0xC0DE0004u, "ACTIVE_SYNC");
+    expect_read(WR_CHAN_STATUS(3) + WR_CHAN_ACTIVE_CFG, 3u << 1, "ACTIVE_CFG rate");
+  }
+
+  void locking() {
+    write(WR_COMMIT_MASK, (1u << 5) | (1u << 6));
+    write(WR_COMMIT, 0);
+    cycle();
+    bench_.expect(commits_seen_, 1, "one commit pulse");
+    bench_.expect(last_mask_, 0x60u, "commit mask");
+    bench_.expect(last_abort_, 0, "commit abort");
+    bench_.expect(last_epoch_, 1, "commit epoch");
+    expect_read(WR_EPOCH, 1, "EPOCH");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(5) + WR_CHAN_CFG, 0x3).error, 1,
+                  "locked shadow write");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(7) + WR_CHAN_CFG, 0x3).error, 0,
+                  "other channel unlocked");
+    expect_read(WR_CHAN_SHADOW(5) + WR_CHAN_CFG, WR_CFG_RESET, "locked word unchanged");
+
+    bench_.progress("unlock channel 5 only");
+    dut_->unlock_valid = 1;
+    dut_->unlock_channel = 5;
+    cycle();
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(5) + WR_CHAN_CFG, 0x3).error, 0,
+                  "unlocked shadow write");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(6) + WR_CHAN_CFG, 0x3).error, 1,
+                  "channel 6 still locked");
+
+    bench_.progress("an unlock in the cycle of a new commit leaves the channel locked");
+    write(WR_COMMIT_MASK, 1u << 5);
+    dut_->psel = 1;
+    dut_->penable = 0;
+    dut_->pwrite = 1;
+    dut_->paddr = WR_COMMIT;
+    dut_->pwdata = WR_COMMIT_ABORT;
+    cycle();
+    dut_->penable = 1;
+    cycle();
+    dut_->psel = 0;
+    dut_->penable = 0;
+    dut_->unlock_valid = 1;
+    dut_->unlock_channel = 5;
+    cycle();
+    bench_.expect(last_abort_, 1, "abort bit");
+    bench_.expect(last_epoch_, 2, "second epoch");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(5) + WR_CHAN_SYNC, 0x3).error, 1,
+                  "channel 5 locked by the newer commit");
+
+    bench_.progress("empty mask");
+    write(WR_COMMIT_MASK, 0);
+    write(WR_COMMIT, 0);
+    cycle();
+    expect_read(WR_EPOCH, 3, "EPOCH after an empty commit");
+    bench_.expect(last_mask_, 0, "empty mask");
+  }
+
+  void ring_apply() {
+    unsigned ring = 2;
+    uint32_t block = WR_RING_BASE(ring);
+    write(block + WR_RING_BASE_LO, 0x000000FFu);
+    write(block + WR_RING_BASE_HI, 0x1u);
+    write(block + WR_RING_SIZE, 5);
+    expect_read(block + WR_RING_BASE_LO, 0, "BASE_LO low bits read as 0");
+    bench_.expect(apply_seen_, 0, "no apply before APPLY");
+    write(block + WR_RING_CONSUMER, 7);
+    expect_read(block + WR_RING_CONSUMER, 7, "CONSUMER");
+    write(block + WR_RING_APPLY, 1);
+    cycle();
+    bench_.expect(apply_seen_, 1u << ring, "apply pulse for ring 2 only");
+    expect_read(block + WR_RING_APPLY, 1, "APPLY pending");
+    dut_->ring_switched = 1u << ring;
+    cycle();
+    expect_read(block + WR_RING_APPLY, 0, "APPLY done");
+    expect_read(block + WR_RING_CONSUMER, 0, "CONSUMER cleared by the switch");
+    uint64_t base = 0;
+    for (int word = 0; word < 2; ++word) {
+      base |= uint64_t(dut_->ring_base[ring * 2 + word]) << (32 * word);
+    }
+    bench_.expect(base, 0x100000000ull, "base above 4 GB");
+    dut_->ring_producer = uint64_t(0x1234) << (16 * ring);
+    dut_->ring_applied = 1u << ring;
+    expect_read(block + WR_RING_PRODUCER, 0x1234, "PRODUCER");
+    expect_read(block + WR_RING_STATUS, WR_RING_STATUS_APPLIED, "STATUS applied");
+    expect_read(block + WR_RING_LAST_PRODUCER, 0x1234 ^ 0xFF, "LAST_PRODUCER");
+    write(block + WR_RING_RESTART, 1);
+  }
+
+  void timebase() {
+    uint64_t start = dut_->timebase;
+    for (int index = 0; index < 100; ++index) {
+      cycle();
+    }
+    bench_.expect(dut_->timebase - start, 1250, "100 cycles of 12.5 ns");
+    write(WR_TB_STEP_NS, 10);
+    write(WR_TB_STEP_FRAC, 0);
+    start = dut_->timebase;
+    for (int index = 0; index < 10; ++index) {
+      cycle();
+    }
+    bench_.expect(dut_->timebase - start, 100, "10 cycles of 10 ns");
+
+    bench_.progress("PPS capture and armed load");
+    write(WR_TB_LOAD_LO, 0x89ABCDEFu);
+    write(WR_TB_LOAD_HI, 0x01234567u);
+    write(WR_TB_CTRL, WR_TB_CTRL_ARM);
+    dut_->pps = 1;
+    uint64_t raised = dut_->timebase;
+    for (int index = 0; index < 4; ++index) {
+      cycle();
+    }
+    dut_->pps = 0;
+    uint64_t capture = read(WR_PPS_CAPTURE_LO) | (uint64_t(read(WR_PPS_CAPTURE_HI)) << 32);
+    if (capture < raised || capture > raised + 40) {
+      bench_.error("PPS capture 0x%llx not at the edge", (unsigned long long)capture);
+    }
+    expect_read(WR_TB_CTRL, 0, "ARM cleared by the loading edge");
+    uint32_t low = read(WR_TB_NOW_LO);
+    uint32_t high = read(WR_TB_NOW_HI);
+    bench_.expect(high, 0x01234567u, "timebase high after load");
+    if (low < 0x89ABCDEFu || low > 0x89ABCDEFu + 400) {
+      bench_.error("timebase low 0x%08x after load", low);
+    }
+    bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_PPS, WR_IRQ_PPS, "PPS interrupt bit");
+  }
+
+  void interrupts() {
+    write(WR_IRQ_ENABLE, WR_IRQ_RING_RECORDS(1) | WR_IRQ_OVERFLOW);
+    dut_->ring_irq = 1u << 1;
+    cycle();
+    cycle();
+    cycle();
+    bench_.expect(dut_->irq_records, 1, "irq_records");
+    bench_.expect(dut_->irq_events, 0, "irq_events quiet");
+    dut_->overflow_event = 1;
+    cycle();
+    cycle();
+    cycle();
+    bench_.expect(dut_->irq_events, 1, "irq_events on overflow");
+    expect_read(WR_OVERFLOWS, 1, "OVERFLOWS");
+    dut_->missed_window = 1;
+    cycle();
+    expect_read(WR_MISSED_WINDOWS, 1, "MISSED_WINDOWS");
+    dut_->ring_drops[1] = 3;
+    cycle();
+    cycle();
+    uint32_t status = read(WR_IRQ_STATUS);
+    bench_.expect(status & (WR_IRQ_RING_DROP(1) | WR_IRQ_MISSED_WINDOW | WR_IRQ_OVERFLOW),
+                  WR_IRQ_RING_DROP(1) | WR_IRQ_MISSED_WINDOW | WR_IRQ_OVERFLOW, "event bits");
+    write(WR_IRQ_STATUS, status);
+    cycle();
+    cycle();
+    expect_read(WR_IRQ_STATUS, 0, "W1C clears");
+    bench_.expect(dut_->irq_records, 0, "irq_records cleared");
+    bench_.expect(dut_->irq_events, 0, "irq_events cleared");
+    dut_->ring_halted = 1u << 3;
+    cycle();
+    cycle();
+    bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_RING_ERROR(3), WR_IRQ_RING_ERROR(3), "ring error");
+    bench_.expect(read(WR_RING_BASE(3) + WR_RING_DROPS), 0, "DROPS of ring 3");
+  }
+
+  void reset_access() {
+    write(WR_GAIN_TARGET, 0x4321);
+    write(WR_COMMIT_MASK, 0xFFFF);
+    dut_->psel = 1;
+    dut_->penable = 0;
+    dut_->pwrite = 1;
+    dut_->paddr = WR_GAIN_TARGET;
+    dut_->pwdata = 0x777;
+    cycle();
+    dut_->penable = 1;
+    dut_->rst_n = 0;
+    for (int index = 0; index < 16; ++index) {
+      dut_->eval();
+      if (dut_->pready) {
+        bench_.error("pready in reset with an access pending");
+      }
+      cycle();
+    }
+    dut_->psel = 0;
+    dut_->penable = 0;
+    dut_->rst_n = 1;
+    bench_.progress("access in the first cycle after reset");
+    Access first = transfer(true, WR_GAIN_TARGET, 0x99);
+    bench_.expect(first.error, 0, "first write after reset");
+    expect_read(WR_GAIN_TARGET, 0x99, "written in the first cycle after reset");
+    expect_read(WR_COMMIT_MASK, 0, "COMMIT_MASK reset");
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_regs> dut_;
+  tb::Bench bench_;
+  std::string scenario_;
+  int status_delay_ = 0;
+  unsigned commits_seen_ = 0;
+  uint32_t last_mask_ = 0;
+  unsigned last_abort_ = 0;
+  unsigned last_epoch_ = 0;
+  unsigned apply_seen_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* match = context->commandArgsPlusMatch("scenario=");
+  std::string scenario = (match && *match) ? std::string(match + 10) : "regs_map";
+  RegsTest test(context.get(), scenario);
+  return test.run();
+}
