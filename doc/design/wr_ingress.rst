@@ -1,0 +1,160 @@
+wr_ingress
+==========
+
+The ingress accepts the IQ stream, removes its DC, applies the digital gain and queues the samples for ``wr_chan``.
+A power meter after the gain drives the AGC, which moves the gain towards the host's target by at most one 0.5 dB step per power block.
+Every sample passes the same fixed pipeline, so the datapath never stalls the stream.
+
+Stream intake
+-------------
+
+``s_axis_tready`` is ``rst_n`` itself, so the port is ready in every cycle out of reset, including the first, and never in reset.
+The 12-bit rails are taken from bits 11:0 (I) and 27:16 (Q).
+Bits 15:12 and 31:28 are ignored, because they only repeat the sign.
+
+Accepted samples are counted from reset, and every 16th one carries ``frame_end``.
+For such a sample the timebase is latched in the cycle of its transfer, and that value leaves with the sample as ``samples.stamp``.
+``samples.stamp`` has no meaning on other samples.
+A sample dropped at the queue still counts, so the frame count follows the stream, not the queue.
+
+Pipeline
+--------
+
+Cycles are counted from the cycle of the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Transfer on the stream; rails and, for a frame end, the timebase are registered.
+   * - 1
+     - DC remover.
+   * - 2 to 3
+     - Gain multiply, two register stages.
+   * - 4
+     - Rounding shift.
+   * - 5
+     - Saturation to 16 bits.
+   * - 6
+     - Push into the queue, or drop.
+   * - 7
+     - ``overflow_event`` for a dropped sample. Earliest ``samples.valid``.
+   * - 7 to 8
+     - Squares for the power meter.
+   * - 8
+     - Block sum.
+   * - 10
+     - ``power_level`` shows the block mean.
+   * - 11
+     - ``gain_level`` shows the new step.
+
+A gain step therefore applies to every sample accepted 10 or more cycles after the last sample of the block that caused it.
+At the nominal rate of one sample per 78 cycles this is always the next sample.
+
+DC remover
+----------
+
+Each rail has its own first-order high-pass with the coefficient 2^-s, where s is ``global_cfg.dc_shift``.
+The estimate d is a 30-bit word with 16 fraction bits, cleared by reset.
+For an input x (ADC steps) the remover computes:
+
+* e = x x 2^16 - d
+* d becomes d + floor(e / 2^s)
+* the output is floor(e / 2^12), an 18-bit word with four fraction bits
+
+With s = 0 the remover is off: the output is x x 2^4 and d is held at zero.
+The time constant is 2^s samples, so the notch is about 1.024 MHz / (2 pi 2^s) wide (160 Hz at s = 10).
+
+Gain
+----
+
+The gain is set in steps g of 0.5 dB, from 0 to 127 (0 to 63.5 dB), and is 24 dB (g = 48) after reset.
+Gain g is 10^(g / 40) from ADC steps to output steps.
+A generated table (``wr_ingress_gain_table.py`` writes ``wr_ingress_gain_pkg.sv``) holds it as a 16-bit mantissa m and a shift e with m = round(10^(g / 40) x 2^(15 - e)) and m in [2^15, 2^16).
+For an 18-bit level y from the DC remover the output is
+
+  out = saturate(floor((y x m + 2^(18 - e)) / 2^(19 - e)))
+
+saturated to -32,768 and 32,767.
+At g = 48, ADC full scale lands 0.1 dB under the 16-bit full scale.
+
+Power meter
+-----------
+
+The meter sums I^2 + Q^2 of the saturated output over a block of 2^p samples, where p is ``global_cfg.power_log2`` (0 to 15).
+``power_level`` is the block sum divided by 2^p, rounded down, and is updated once per block.
+A sample ends its block when its position in the block, n, has n AND (2^p - 1) = 2^p - 1.
+A smaller p written in the middle of a block therefore ends that block early rather than running it past its new length.
+Reset clears the sum, the position and ``power_level``.
+
+AGC
+---
+
+``global_cfg.gain_target`` is the wanted ``power_level`` divided by 2^16.
+A target T asks for a mean \|x\|^2 of T x 65,536 at the output, so T = 2,048 puts the RMS of the complex output at 11,585, 9.0 dB below full scale.
+
+At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the new ``power_level`` P with a dead band:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - P > 71,424 T (+0.37 dB)
+     - One step down, unless g = 0.
+   * - P < 60,160 T (-0.37 dB)
+     - One step up, unless g = 127.
+   * - Otherwise
+     - No change.
+
+The dead band is 0.74 dB wide, wider than a step, so a steady input does not make the gain dither.
+A change of target moves the gain one step per block until the power is inside the new dead band, so a large change never reaches the channels as a jump.
+``gain_level`` shows g in bits 6:0.
+Freezing holds g, and the power meter keeps running.
+
+Queue and overflow
+------------------
+
+A ``wr_fifo`` of eight entries of 97 bits (I, Q, ``frame_end`` and the stamp) decouples the pipeline from ``wr_chan``.
+A sample that reaches the queue while it holds eight entries is dropped, even if an entry leaves in the same cycle, and ``overflow_event`` is high for one cycle, seven cycles after that sample's transfer.
+``wr_regs`` keeps the sticky flag, the count and the interrupt.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x width
+     - Port type
+   * - Queue
+     - 8 x 97
+     - Flops (``wr_fifo``)
+
+Synthesized alone at the slow corner, the unit takes about 12,400 cells (182,600 um^2, 1,631 flops) and meets the 12.5 ns clock.
+
+Assertions
+----------
+
+``wr_ingress_checker`` is bound to the unit by ``wr_ingress_bind.sv`` and checks that:
+
+* ``s_axis_tready`` equals ``rst_n``.
+* The queue output holds its sample until it is taken.
+* ``overflow_event`` follows exactly the samples that met a full queue.
+* ``power_level`` changes only at a block end, and ``gain_level`` only after a block end, by one step, and not while frozen.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ingress_model``
+     - 12,300 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
+   * - ``ingress_flow``
+     - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.

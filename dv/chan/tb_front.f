@@ -1,0 +1,9 @@
+-F ../../rtl/common.f
+-F ../../rtl/common_sim.f
+-F ../../rtl/wr_ingress/wr_ingress.f
+../../rtl/wr_ingress/wr_ingress_checker.sv
+../../rtl/wr_ingress/wr_ingress_bind.sv
+-F ../../rtl/wr_chan/wr_chan.f
+../../rtl/wr_chan/wr_chan_checker.sv
+../../rtl/wr_chan/wr_chan_bind.sv
+tb_front.sv

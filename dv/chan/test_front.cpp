@@ -1,0 +1,276 @@
+// Front-end intake test: ingress and channelizer at the full input rate with jitter
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+#include <vector>
+
+#include "Vtb_front.h"
+#include "tb_util.h"
+#include "wr_rng.h"
+
+namespace {
+
+constexpr int kChannels = 32;
+constexpr int kFrameSamples = 16;
+constexpr double kCyclesPerSample = 78.125;
+constexpr int kJitter = 39;
+constexpr int kBurstLength = 8;
+constexpr int kBurstEvery = 37 * kFrameSamples;
+constexpr uint64_t kFrameBudget = 1250;
+constexpr int kResetCycles = 16;
+constexpr int kSampleWidth = 18;
+
+int sign_extend(uint32_t value, int width) {
+  const int shift = 32 - width;
+  return static_cast<int32_t>(value << shift) >> shift;
+}
+
+class FrontTest {
+ public:
+  FrontTest(VerilatedContext* context, Vtb_front* dut, tb::Bench* bench, wr::Rng* rng)
+      : context_(context), dut_(dut), bench_(bench), rng_(rng) {
+    inputs_ = std::fopen("input.txt", "w");
+    frames_ = std::fopen("frames.txt", "w");
+    if (inputs_ == nullptr || frames_ == nullptr) {
+      bench_->error("cannot open the output files in the run folder");
+    }
+    dut_->rst_n = 0;
+    dut_->s_axis_tvalid = 0;
+    dut_->rd_en = 0;
+    dut_->dc_shift = 8;
+    dut_->power_log2 = 8;
+    dut_->gain_target = 1024;
+    dut_->agc_freeze = 1;
+  }
+
+  ~FrontTest() {
+    if (inputs_ != nullptr) std::fclose(inputs_);
+    if (frames_ != nullptr) std::fclose(frames_);
+  }
+
+  // Arrival cycles at the nominal rate with jitter, and bursts after upstream stalls
+  void schedule(uint64_t count) {
+    due_.clear();
+    const uint64_t start = bench_->cycles();
+    for (uint64_t n = 0; n < count; ++n) {
+      int64_t at = static_cast<int64_t>(std::floor(static_cast<double>(n) * kCyclesPerSample)) +
+                   rng_->range(-kJitter, kJitter);
+      const uint64_t burst_start = (n / kBurstEvery) * kBurstEvery + kBurstEvery / 2;
+      if (n >= burst_start && n < burst_start + kBurstLength) {
+        const uint64_t last = burst_start + kBurstLength - 1;
+        at = static_cast<int64_t>(std::floor(static_cast<double>(last) * kCyclesPerSample)) +
+             static_cast<int64_t>(n - burst_start);
+      }
+      if (n == 0) at = 0;
+      at = std::max<int64_t>(at, 0);
+      uint64_t due = start + static_cast<uint64_t>(at);
+      if (!due_.empty()) due = std::max(due, due_.back() + 1);
+      due_.push_back(due);
+    }
+    accepted_ = 0;
+  }
+
+  void reset() {
+    dut_->rst_n = 0;
+    for (int n = 0; n < kResetCycles && bench_->running(); ++n) cycle(true);
+    dut_->rst_n = 1;
+    ++segment_;
+    frames_done_ = 0;
+    frame_end_cycles_.clear();
+    frame_end_stamps_.clear();
+    reader_active_ = false;
+  }
+
+  // Send until `count` samples are taken; the first may be due in the first cycle
+  void send(uint64_t count, bool first_cycle_check) {
+    bool first = first_cycle_check;
+    while (accepted_ < count && accepted_ < due_.size() && bench_->running()) {
+      const bool taken = cycle(bench_->cycles() >= due_[accepted_]);
+      if (first) {
+        if (!taken) bench_->error("a transfer in the first cycle after reset was not taken");
+        first = false;
+      }
+    }
+  }
+
+  void drain() {
+    const uint64_t limit = bench_->cycles() + 4 * kFrameBudget;
+    while ((frames_done_ < accepted_ / kFrameSamples || reader_active_) && bench_->running()) {
+      cycle(false);
+      if (bench_->cycles() > limit) {
+        bench_->error("frames missing: %llu of %llu", (unsigned long long)frames_done_,
+                      (unsigned long long)(accepted_ / kFrameSamples));
+        break;
+      }
+    }
+  }
+
+  void report() const {
+    bench_->progress("frame latency %llu to %llu cycles from the last sample on the stream, "
+                     "queue peak %u of 8, %u overflow pulses",
+                     (unsigned long long)latency_min_, (unsigned long long)latency_max_,
+                     queue_peak_, overflows_);
+  }
+
+  uint64_t accepted() const { return accepted_; }
+  uint64_t frames_done() const { return frames_done_; }
+
+ private:
+  // Each rail: noise, a tone and an offset, as 12-bit values
+  uint32_t sample_data(uint64_t index) {
+    const double angle = 2.0 * M_PI * 0.0371 * static_cast<double>(index);
+    const double i = 100.0 + 300.0 * std::cos(angle) + 200.0 * rng_->normal();
+    const double q = -80.0 + 300.0 * std::sin(angle) + 200.0 * rng_->normal();
+    const auto rail = [](double value) {
+      return static_cast<uint16_t>(static_cast<int16_t>(std::lround(std::clamp(value, -2048.0, 2047.0))));
+    };
+    return (static_cast<uint32_t>(rail(q)) << 16) | rail(i);
+  }
+
+  bool cycle(bool offer) {
+    const uint64_t now = bench_->cycles();
+    dut_->timebase = 1'000'000'000ull + now * 25 / 2;
+    if (offer && !dut_->s_axis_tvalid) {
+      dut_->s_axis_tdata = sample_data(accepted_);
+    }
+    dut_->s_axis_tvalid = offer;
+    dut_->rd_en = reader_active_;
+    dut_->rd_bank = reader_bank_;
+    dut_->rd_channel = reader_channel_;
+
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+    if (dut_->s_axis_tready != dut_->rst_n) {
+      bench_->error("s_axis_tready %u with rst_n %u", dut_->s_axis_tready, dut_->rst_n);
+    }
+    const bool taken = dut_->rst_n && dut_->s_axis_tvalid && dut_->s_axis_tready;
+    if (taken) {
+      const uint64_t index = accepted_;
+      std::fprintf(inputs_, "%d %llu %d %d\n", segment_, (unsigned long long)index,
+                   sign_extend(dut_->s_axis_tdata & 0xfff, 12),
+                   sign_extend((dut_->s_axis_tdata >> 16) & 0xfff, 12));
+      if (index % kFrameSamples == kFrameSamples - 1) {
+        frame_end_cycles_.push_back(now);
+        frame_end_stamps_.push_back(dut_->timebase);
+      }
+      ++accepted_;
+    }
+    if (dut_->rst_n && dut_->overflow_event) {
+      ++overflows_;
+      bench_->error("overflow at the full input rate");
+    }
+    if (dut_->rst_n) queue_peak_ = std::max<unsigned>(queue_peak_, dut_->queue_level);
+    const bool read_issued = reader_active_;
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    bench_->step();
+    if (taken) dut_->s_axis_tvalid = 0;
+
+    if (read_issued) {
+      row_[2 * reader_channel_] = sign_extend(dut_->rd_i, kSampleWidth);
+      row_[2 * reader_channel_ + 1] = sign_extend(dut_->rd_q, kSampleWidth);
+      if (reader_channel_ == kChannels - 1) {
+        std::fprintf(frames_, "%d %u %llu", segment_, row_frame_, (unsigned long long)row_stamp_);
+        for (int value : row_) std::fprintf(frames_, " %d", value);
+        std::fprintf(frames_, "\n");
+        reader_active_ = false;
+      } else {
+        ++reader_channel_;
+      }
+    }
+    if (dut_->rst_n && dut_->done) check_done();
+    return taken;
+  }
+
+  void check_done() {
+    const uint64_t expected = frames_done_;
+    if (dut_->frame != (expected & 0xffff) || dut_->bank != (dut_->frame & 1)) {
+      bench_->error("frame %u bank %u, expected frame %llu", dut_->frame, dut_->bank,
+                    (unsigned long long)expected);
+    }
+    if (expected >= frame_end_cycles_.size()) {
+      bench_->error("done pulse for frame %llu before its last sample",
+                    (unsigned long long)expected);
+    } else {
+      if (dut_->stamp != frame_end_stamps_[expected]) {
+        bench_->error("frame %llu stamp %llu, expected %llu", (unsigned long long)expected,
+                      (unsigned long long)dut_->stamp,
+                      (unsigned long long)frame_end_stamps_[expected]);
+      }
+      const uint64_t latency = bench_->cycles() - frame_end_cycles_[expected];
+      latency_min_ = std::min(latency_min_, latency);
+      latency_max_ = std::max(latency_max_, latency);
+      if (latency > kFrameBudget) {
+        bench_->error("frame %llu took %llu cycles", (unsigned long long)expected,
+                      (unsigned long long)latency);
+      }
+    }
+    ++frames_done_;
+    reader_active_ = true;
+    reader_bank_ = dut_->bank;
+    reader_channel_ = 0;
+    row_frame_ = dut_->frame;
+    row_stamp_ = dut_->stamp;
+    if (frames_done_ % 64 == 0) {
+      bench_->progress("segment %d: %llu frames", segment_, (unsigned long long)frames_done_);
+    }
+  }
+
+  VerilatedContext* context_;
+  Vtb_front* dut_;
+  tb::Bench* bench_;
+  wr::Rng* rng_;
+  FILE* inputs_ = nullptr;
+  FILE* frames_ = nullptr;
+  int segment_ = -1;
+  std::vector<uint64_t> due_;
+  uint64_t accepted_ = 0;
+  uint64_t frames_done_ = 0;
+  std::vector<uint64_t> frame_end_cycles_;
+  std::vector<uint64_t> frame_end_stamps_;
+  bool reader_active_ = false;
+  unsigned reader_bank_ = 0;
+  unsigned reader_channel_ = 0;
+  unsigned row_frame_ = 0;
+  uint64_t row_stamp_ = 0;
+  int row_[2 * kChannels] = {};
+  uint64_t latency_min_ = ~0ull;
+  uint64_t latency_max_ = 0;
+  unsigned queue_peak_ = 0;
+  unsigned overflows_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto dut = std::make_unique<Vtb_front>(context.get());
+  tb::Bench bench(context.get(), "chan_intake", 1500000);
+  wr::Rng rng(bench.seed());
+  FrontTest test(context.get(), dut.get(), &bench, &rng);
+
+  // Full rate with jitter of +/-39 cycles and a burst of 8 every 37 frames
+  const uint64_t first_frames = 300;
+  test.reset();
+  test.schedule(first_frames * kFrameSamples + 40);
+  bench.progress("%llu frames at 1.024 MS/s, jitter +/-%d cycles, bursts of %d",
+                 (unsigned long long)first_frames, kJitter, kBurstLength);
+  test.send(first_frames * kFrameSamples + 2, false);
+  bench.progress("reset in mid-stream after %llu samples and %llu frames",
+                 (unsigned long long)test.accepted(), (unsigned long long)test.frames_done());
+
+  // Reset, then a transfer in the first cycle after it
+  test.reset();
+  const uint64_t second_frames = 200;
+  test.schedule(second_frames * kFrameSamples);
+  test.send(second_frames * kFrameSamples, true);
+  test.drain();
+  test.report();
+  dut->final();
+  return bench.finish();
+}

@@ -1,0 +1,280 @@
+#!/usr/bin/env python3
+"""Check the ingress outputs, drops, power meter and AGC against a bit-exact model.
+
+Usage: check_ingress.py RUN_DIR
+"""
+
+import math
+import os
+import sys
+from collections import deque
+
+FRAME_SAMPLES = 16
+FIFO_DEPTH = 8
+GAIN_STEPS = 128
+GAIN_RESET = 48
+PUSH_DELAY = 6
+LEVEL_DELAY = 11
+SAMPLE_MAX = 32767
+SAMPLE_MIN = -32768
+SETTLED_SAMPLES = 1000
+SETTLED_BLOCKS = 16
+SETTLED_LIMIT_DB = 0.5
+DC_PHASE_SAMPLES = 800
+DC_PRESENT = 100.0
+DC_RESIDUE_LIMIT = 40.0
+
+
+def gain_entry(step):
+    """Mantissa and shift of 10^(step / 40): m x 2^(shift - 15), m in [2^15, 2^16)."""
+    gain = 10.0 ** (step / 40.0)
+    shift = math.floor(math.log2(gain))
+    mantissa = math.floor(gain * 2.0 ** (15 - shift) + 0.5)
+    if mantissa >= 1 << 16:
+        shift += 1
+        mantissa = math.floor(gain * 2.0 ** (15 - shift) + 0.5)
+    return mantissa, shift
+
+
+GAIN_TABLE = [gain_entry(step) for step in range(GAIN_STEPS)]
+
+
+def thresholds(target):
+    """Dead band of the AGC around target x 2^16."""
+    scaled = target << 16
+    high = scaled + (scaled >> 4) + (scaled >> 5) - (scaled >> 8)
+    low = scaled - (scaled >> 4) - (scaled >> 6) - (scaled >> 8)
+    return high, low
+
+
+class Model:
+    """The ingress datapath, one accepted sample at a time."""
+
+    def __init__(self):
+        self.estimate = [0, 0]
+        self.step = GAIN_RESET
+        self.power = 0
+        self.sum = 0
+        self.count = 0
+        self.history = []
+
+    def remove_dc(self, rail, sample, shift):
+        if shift == 0:
+            error = sample << 16
+            self.estimate[rail] = 0
+        else:
+            error = (sample << 16) - self.estimate[rail]
+            self.estimate[rail] += error >> shift
+        return error >> 12
+
+    def apply_gain(self, level):
+        mantissa, shift = GAIN_TABLE[self.step]
+        down = 19 - shift
+        value = (level * mantissa + (1 << (down - 1))) >> down
+        return max(SAMPLE_MIN, min(SAMPLE_MAX, value))
+
+    def process(self, i, q, dc_shift, power_log2, target, freeze):
+        out_i = self.apply_gain(self.remove_dc(0, i, dc_shift))
+        out_q = self.apply_gain(self.remove_dc(1, q, dc_shift))
+        energy = out_i * out_i + out_q * out_q
+        mask = (1 << power_log2) - 1
+        block_end = (self.count & mask) == mask
+        if block_end:
+            total = self.sum + energy
+            self.sum = 0
+            self.count = 0
+            self.power = total >> power_log2
+            self.history.append(self.power)
+            if not freeze:
+                high, low = thresholds(target)
+                if self.power > high:
+                    self.step = max(self.step - 1, 0)
+                elif self.power < low:
+                    self.step = min(self.step + 1, GAIN_STEPS - 1)
+        else:
+            self.sum += energy
+            self.count += 1
+        return out_i, out_q, block_end
+
+
+def read_rows(path):
+    rows = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            if line.strip():
+                rows.append([int(word) for word in line.split()])
+    return rows
+
+
+class Checker:
+    def __init__(self):
+        self.failures = 0
+        self.reported = 0
+
+    def fail(self, message):
+        self.failures += 1
+        if self.reported < 20:
+            print(f"  FAILED: {message}")
+            self.reported += 1
+
+    def expect(self, condition, message):
+        if condition:
+            print(f"  ok: {message}")
+        else:
+            self.fail(message)
+
+
+def check_segment(check, segment, inputs, outputs, drops, reset_cycle):
+    model = Model()
+    expected = []
+    previous_cycle = None
+    level_checks = 0
+    steps = []
+    phase_start = 0
+    phase_key = None
+    referred = []
+    for index, row in enumerate(inputs):
+        (_, cycle, i, q, dc_shift, power_log2, target, freeze, timebase, power_seen,
+         gain_seen) = row
+        key = (dc_shift, power_log2, target, freeze)
+        if key != phase_key:
+            check_settled(check, segment, inputs, phase_start, index, model)
+            check_dc(check, segment, inputs, phase_start, index, referred)
+            phase_key = key
+            phase_start = index
+            model.history = []
+        # Levels seen at acceptance reflect every block that ended long enough before
+        if previous_cycle is None or cycle - previous_cycle >= LEVEL_DELAY:
+            level_checks += 1
+            if (power_seen, gain_seen) != (model.power, model.step):
+                check.fail(f"segment {segment} sample {index}: power {power_seen} gain "
+                           f"{gain_seen}, model {model.power} {model.step}")
+        before = model.step
+        out_i, out_q, block_end = model.process(i, q, dc_shift, power_log2, target, freeze)
+        gain = 10.0 ** (before / 40.0)
+        referred.append((out_i / gain, out_q / gain))
+        if block_end:
+            steps.append(model.step - before)
+        frame_end = index % FRAME_SAMPLES == FRAME_SAMPLES - 1
+        expected.append((cycle, out_i, out_q, frame_end, timebase))
+        previous_cycle = cycle
+    check_settled(check, segment, inputs, phase_start, len(inputs), model)
+    check_dc(check, segment, inputs, phase_start, len(inputs), referred)
+
+    # Queue model: push PUSH_DELAY cycles after acceptance, pops as observed
+    pops = {row[1]: row for row in outputs}
+    pushes = {entry[0] + PUSH_DELAY: entry for entry in expected
+              if entry[0] + PUSH_DELAY < reset_cycle}
+    lost = len(expected) - len(pushes)
+    queue = deque()
+    predicted_drops = []
+    popped = 0
+    edges = sorted(set(pushes) | set(pops))
+    for edge in edges:
+        occupancy = len(queue)
+        if edge in pops:
+            if occupancy == 0:
+                check.fail(f"segment {segment}: output at cycle {edge} from an empty queue")
+                continue
+        if edge in pushes:
+            if occupancy < FIFO_DEPTH:
+                queue.append(pushes[edge])
+            else:
+                predicted_drops.append(edge + 1)
+        if edge in pops:
+            entry = queue.popleft()
+            popped += 1
+            _, cycle, out_i, out_q, frame_end, stamp = pops[edge]
+            want = (entry[1], entry[2], 1 if entry[3] else 0)
+            if (out_i, out_q, frame_end) != want:
+                check.fail(f"segment {segment} output at cycle {cycle}: "
+                           f"({out_i}, {out_q}, end {frame_end}), model {want}")
+            if entry[3] and stamp != entry[4]:
+                check.fail(f"segment {segment} frame end at cycle {cycle}: stamp {stamp}, "
+                           f"model {entry[4]}")
+    observed_drops = [row[1] for row in drops]
+    if observed_drops != predicted_drops:
+        check.fail(f"segment {segment}: overflow pulses at {observed_drops[:8]}, "
+                   f"model {predicted_drops[:8]}")
+    stepped = max((abs(step) for step in steps), default=0)
+    frame_ends = sum(1 for entry in expected if entry[3])
+    print(f"segment {segment}: {len(inputs)} in, {popped} out, {len(observed_drops)} dropped, "
+          f"{len(queue)} left, {lost} lost to reset, {frame_ends} frame ends, {len(steps)} blocks, "
+          f"{level_checks} level checks, largest step {stepped}")
+    if stepped > 1:
+        check.fail(f"segment {segment}: a block moved the gain by {stepped} steps")
+    return popped + len(queue) + len(observed_drops) + lost == len(inputs)
+
+
+def check_dc(check, segment, inputs, start, end, referred):
+    """Over the last quarter of a long phase the output keeps or loses the input's DC."""
+    if end - start < DC_PHASE_SAMPLES:
+        return
+    tail = slice(end - (end - start) // 4, end)
+    dc_shift = inputs[start][4]
+    for rail, name in ((0, "I"), (1, "Q")):
+        dc_in = sum(row[2 + rail] for row in inputs[tail]) / len(inputs[tail])
+        dc_out = sum(row[rail] for row in referred[tail]) / len(referred[tail])
+        if abs(dc_in) < DC_PRESENT:
+            continue
+        if dc_shift:
+            check.expect(abs(dc_out) <= DC_RESIDUE_LIMIT,
+                         f"segment {segment}, samples {start} to {end}: DC shift {dc_shift} takes "
+                         f"{name} from {dc_in:+.1f} to {dc_out:+.1f} ADC steps")
+        else:
+            check.expect(abs(dc_out - dc_in) <= DC_RESIDUE_LIMIT,
+                         f"segment {segment}, samples {start} to {end}: remover off keeps "
+                         f"{name} at {dc_out:+.1f} of {dc_in:+.1f} ADC steps")
+
+
+def check_settled(check, segment, inputs, start, end, model):
+    """After a long phase with the AGC free, the mean power of the last blocks is on target."""
+    if end - start < SETTLED_SAMPLES or len(model.history) < SETTLED_BLOCKS:
+        return
+    freeze = inputs[start][7]
+    target = inputs[start][6]
+    if freeze or model.step in (0, GAIN_STEPS - 1):
+        return
+    mean = sum(model.history[-SETTLED_BLOCKS:]) / SETTLED_BLOCKS
+    level_db = 10 * math.log10(max(mean, 1) / (target << 16))
+    check.expect(abs(level_db) <= SETTLED_LIMIT_DB,
+                 f"segment {segment}, samples {start} to {end}: mean power of the last "
+                 f"{SETTLED_BLOCKS} blocks {level_db:+.2f} dB from target {target}, "
+                 f"gain step {model.step}")
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit(__doc__)
+    run_dir = sys.argv[1]
+    print(f"check_ingress in {run_dir}")
+    check = Checker()
+
+    # Gain steps of 0.5 dB
+    worst = max(abs(20 * math.log10((GAIN_TABLE[s + 1][0] << GAIN_TABLE[s + 1][1]) /
+                                   (GAIN_TABLE[s][0] << GAIN_TABLE[s][1])) - 0.5)
+                for s in range(GAIN_STEPS - 1))
+    check.expect(worst < 0.001, f"gain steps within {worst:.5f} dB of 0.5 dB")
+
+    inputs = read_rows(os.path.join(run_dir, "inputs.txt"))
+    outputs = read_rows(os.path.join(run_dir, "outputs.txt"))
+    drops = read_rows(os.path.join(run_dir, "overflow.txt"))
+    resets = {row[0]: row[1] for row in read_rows(os.path.join(run_dir, "resets.txt"))}
+    segments = sorted({row[0] for row in inputs} | {row[0] for row in outputs})
+    check.expect(len(inputs) > 0, f"{len(inputs)} samples accepted")
+    for segment in segments:
+        seg_inputs = [row for row in inputs if row[0] == segment]
+        seg_outputs = [row for row in outputs if row[0] == segment]
+        seg_drops = [row for row in drops if row[0] == segment]
+        balanced = check_segment(check, segment, seg_inputs, seg_outputs, seg_drops,
+                                 resets.get(segment, math.inf))
+        if not balanced:
+            check.fail(f"segment {segment}: samples in and out do not balance")
+    if check.failures:
+        print(f"FAIL check_ingress: {check.failures} failed")
+        sys.exit(1)
+    print("PASS check_ingress")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,56 @@
+// Ingress testbench wrapper
+
+module tb_ingress
+  import wr_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       s_axis_tvalid,
+    output logic                       s_axis_tready,
+    input  logic        [  AXIS_W-1:0] s_axis_tdata,
+    output logic                       samples_valid,
+    input  logic                       samples_ready,
+    output logic signed [SAMPLE_W-1:0] samples_i,
+    output logic signed [SAMPLE_W-1:0] samples_q,
+    output logic                       samples_frame_end,
+    output logic        [ STAMP_W-1:0] samples_stamp,
+    input  logic        [        15:0] gain_target,
+    input  logic                       agc_freeze,
+    input  logic        [         3:0] power_log2,
+    input  logic        [         3:0] dc_shift,
+    input  logic        [ STAMP_W-1:0] timebase,
+    output logic                       overflow_event,
+    output logic        [        31:0] power_level,
+    output logic        [        15:0] gain_level
+);
+
+  wr_sample_if samples ();
+  global_cfg_t global_cfg;
+
+  assign samples_valid          = samples.valid;
+  assign samples_i              = samples.i;
+  assign samples_q              = samples.q;
+  assign samples_frame_end      = samples.frame_end;
+  assign samples_stamp          = samples.stamp;
+  assign samples.ready          = samples_ready;
+
+  assign global_cfg.gain_target = gain_target;
+  assign global_cfg.agc_freeze  = agc_freeze;
+  assign global_cfg.power_log2  = power_log2;
+  assign global_cfg.dc_shift    = dc_shift;
+
+  wr_ingress u_ingress (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .samples       (samples),
+      .global_cfg    (global_cfg),
+      .timebase      (timebase),
+      .overflow_event(overflow_event),
+      .power_level   (power_level),
+      .gain_level    (gain_level)
+  );
+
+endmodule

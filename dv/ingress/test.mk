@@ -1,0 +1,19 @@
+# Ingress tests
+
+# DC removal, gain, power meter, AGC steps, freeze and target changes against the model
+TESTS += ingress_model
+ingress_model_TOP     := tb_ingress
+ingress_model_F       := dv/ingress/tb_ingress.f
+ingress_model_CPP     := dv/ingress/test_ingress.cpp
+ingress_model_ARGS    := +seed=1 +mode=model
+ingress_model_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR)
+ingress_model_TIMEOUT := 600
+
+# Queue overflow with the channelizer held off, backpressure bursts and resets in mid-traffic
+TESTS += ingress_flow
+ingress_flow_TOP     := tb_ingress
+ingress_flow_F       := dv/ingress/tb_ingress.f
+ingress_flow_CPP     := dv/ingress/test_ingress.cpp
+ingress_flow_ARGS    := +seed=2 +mode=flow
+ingress_flow_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR)
+ingress_flow_TIMEOUT := 300
