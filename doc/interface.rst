@@ -370,22 +370,22 @@ Global registers:
      - CTRL
      - RW
      - 0x00000AA0
-     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n.
+     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off.
    * - 0x008
      - GAIN_TARGET
      - RW
      - 0x00000800
-     - 15:0: the power meter reading that the AGC aims for after gain.
+     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it.
    * - 0x00C
      - POWER
      - RO
      - 0
-     - Mean \|x\|^2 of the last power block after gain.
+     - Mean of I^2 + Q^2 of the 16-bit samples after gain over the last power block, rounded down.
    * - 0x010
      - GAIN
      - RO
-     - 0
-     - 15:0: the AGC's current gain.
+     - 0x00000030
+     - 6:0: the AGC's gain step. The gain from input to output steps is step / 2 dB (0 to 63.5 dB).
    * - 0x014
      - IRQ_STATUS
      - W1C

@@ -45,7 +45,8 @@ Frames, slots and tokens
 It then pulses ``frames.done`` for one cycle with the frame's bank, number and stamp.
 Frame numbers count from 0 after reset and wrap at 2^16.
 The stamp is the timebase value latched by ``wr_ingress`` when it accepted the last input sample of the frame (the sample with ``frame_end`` set).
-The bank named in the pulse holds the frame's 32 outputs, unchanged until the next-but-one pulse.
+On the sample stream ``stamp`` is meaningful only with ``frame_end``.
+The bank named in the pulse holds the frame's 32 outputs, unchanged until the outputs of the next-but-one frame are written in the 32 cycles before its pulse.
 A read (``rd_en`` with bank and channel) returns ``rd_i`` and ``rd_q`` on the next cycle.
 
 After each ``done`` pulse the ``wr_ctx`` scheduler sends one token for every channel that is not OFF, in ascending channel order.
@@ -220,12 +221,15 @@ Host side
 
 A COMMIT write makes ``wr_regs`` pulse ``commit_valid`` with the channel mask, the abort bit and the new epoch.
 The shadow words of every channel in the mask are locked until ``wr_ctx`` pulses ``unlock_valid`` for the channel, which it does when the channel's pending flag clears.
+An unlock in the cycle in which ``commit_valid`` names the same channel is ignored.
 ``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.
 A status read holds ``status_req`` and ``status_channel`` until ``wr_ctx`` answers with a one-cycle ``status_valid``, within four cycles.
 
 ``wr_regs`` gives ``wr_dma`` each ring's settings.
 A write to a ring's APPLY register pulses ``apply``, and ``wr_dma`` switches to the new base and size between two records with no write outstanding.
 It then restarts the producer index at 0 and reports the old ring's final producer index as ``last_producer``.
+``wr_dma`` pulses ``switched`` in the ring's status when the switch happens, and ``wr_regs`` then clears the ring's consumer register.
+``applied`` is set from the first switch on.
 ``restart`` clears a halted ring.
 ``irq_records`` in a ring's status is a one-cycle pulse each time the ring's coalescing condition fires.
 

@@ -1,0 +1,320 @@
+Verification plan
+=================
+
+The top-level testbench drives ``wr_top`` through its flat ports from C++ and checks every record that the block writes against a transaction-level reference model.
+The model, the burst generator and the tests are written from the interface specification (``interface.rst``) and the air format and frequency rules of the unit interfaces (``units.rst``), never from the RTL.
+Where the RTL and the specification disagree, the specification decides which is fixed.
+Unit harnesses of the hardest units and the lane harnesses that measure the 62.5 symbols/s targets are described with their units.
+
+Testbench
+---------
+
+``dv/top/tb_top.sv`` wraps ``wr_top`` with the same ports, and the simulation file list ``dv/top/tb_top.f`` pulls in every unit with its bound checkers.
+The C++ harness in ``dv/top/tb_top.cpp`` builds with Verilator and with the project's default simulator through the standard Verilator API.
+Each test is one case file in ``dv/tests/cases`` run by the same harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - ``dv/common/wr_air.*``
+     - Air format: CRC-32, info bits, the K = 7 rate-1/2 encoder, a soft-decision Viterbi decoder used by the self test, the burst symbol sequence.
+   * - ``dv/common/wr_burst.*``
+     - Burst generator: the 1.024 MS/s complex stream of 12-bit samples with each channel at its odd-stacked centre, carrier offset and drift, symbol clock offset and drift, random phase, AWGN at a set Es/N0, interferers, DC offset and steps.
+   * - ``dv/common/wr_bfm.*``
+     - Stream source at 1.024 MS/s with jitter, APB4 requester, AXI4 write memory with random stalls and error ranges, and protocol checks on all three.
+   * - ``dv/common/wr_model.*``
+     - Register map with reset values and access types, channel settings coding, timebase model, record decoding and the per-channel scoreboard.
+   * - ``dv/top/tb_top.cpp``
+     - Clocking, reset, host model (configuration, ring service, commits, ring moves, PPS) and the isolation comparison.
+   * - ``dv/top/case_file.*``
+     - Case file reader.
+   * - ``dv/common/selftest``
+     - Self test of the generator, model and bus models (``top_selftest``).
+
+The register addresses and fields come from ``sw/wr_regs.h``, so the harness and the register header cannot drift apart.
+
+Stimulus
+~~~~~~~~
+
+A burst has rectangular BPSK symbols at 31.25 x 2^r symbols/s.
+Its amplitude follows from the requested Es/N0 and the noise: with a noise of sigma per rail at 1.024 MS/s, Es/N0 = A^2 Ts fs / (2 sigma^2).
+The default noise is 30 LSB per rail, so a burst at 12 dB on one channel has an amplitude of about 5 LSB and quantisation noise plays no part.
+The symbol clock runs at Rs (1 + ppm x 1e-6) with a linear drift, and the carrier offset drifts linearly in Hz/s.
+Interferers are a carrier or a random BPSK stream at a given level, written as the Es/N0 of a burst at the interferer's rate.
+
+The stream source offers one sample every 78.125 cycles on average with a uniform jitter of +/-8 cycles.
+Air time is the sample count divided by 1.024 MS/s and stays tied to the clock through a reset, because samples that fall due while the block is in reset are dropped, as a free-running radio would lose them.
+Every test releases reset with a stream transfer and the setup phase of an APB read of ID in the first cycle, and checks that both are taken.
+
+Host model
+~~~~~~~~~~
+
+The host enables every interrupt, applies the four rings (ring n at 0x10_0000_0000 + n x 16 MB, 64 slots unless the case says otherwise), writes the shadow banks and commits all configured channels with one COMMIT.
+It then serves the rings every 20,000 cycles, or sooner when ``irq_records`` stays high: it reads and clears IRQ_STATUS, reads PRODUCER, reads each new slot from the memory model, poisons the slot and writes CONSUMER.
+A case can hold a ring's consumer to fill it.
+During a ring move the host reads APPLY until it drops, drains the old ring up to LAST_PRODUCER and continues at index 0 of the new ring.
+
+The AXI memory answers each channel independently: AWREADY and WREADY are low with the case's stall probability on every cycle, and each response waits 1 to 7 cycles and then, with the same probability, one more cycle at a time.
+
+Case files
+~~~~~~~~~~
+
+A case file holds one directive a line, with ``#`` comments.
+A number can be a range ``low..high``, drawn once from the case's seed, and a channel list reads like ``0-7,12`` or ``all``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Directive
+     - Effect
+   * - ``seed N``, ``run SECONDS``
+     - Seed of all draws, and the air time at which the run ends.
+   * - ``noise RMS``, ``dc I Q``, ``dc_step at= i= q=``, ``jitter CYCLES``, ``stall P``
+     - Input noise per rail, DC offset and its steps, stream jitter, AXI stall probability.
+   * - ``channels LIST key=value``
+     - Initial settings of the listed channels: ``enable``, ``rate``, ``block``, ``tolerance``, ``limit``, ``range``, ``threshold`` (ratio), ``sync``, ``kp``, ``ki``, ``tgain``, ``lock``. The default threshold is 24.0.
+   * - ``ring N base= size= count= timeout= apply=``
+     - Ring placement and coalescing; ``apply=0`` leaves the ring unapplied.
+   * - ``burst channel= at= length= esn0= offset= drift= ppm= ppm_drift= phase= node= sync=``
+     - One burst; unset values are random or nominal.
+   * - ``train channels= count= first= stagger= gap= ...``
+     - Bursts back to back on every listed channel.
+   * - ``interferer channel= offset= rate= modulated= esn0= from= to=``
+     - A carrier or BPSK interferer.
+   * - ``commit``, ``abort``, ``commit_idle``, ``random_commits``
+     - Host commits with new settings. ``commit_idle`` also times the adoption through the channel status. ``random_commits`` draws commits and aborts on 1 to 3 channels at a time.
+   * - ``reset at= cycles=``, ``pps at= load=``, ``hold_consumer``, ``ring_move``, ``axi_error``
+     - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring.
+   * - ``registers``, ``isolation``, ``expect``
+     - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+
+Checks
+------
+
+Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Area
+     - Check
+   * - Reset
+     - TREADY, PREADY, both interrupts, AWVALID, WVALID and BREADY low from the second reset cycle on. A stream transfer and an APB access in the first cycle after reset. TREADY high whenever the block is out of reset.
+   * - APB
+     - No wait states outside the channel status block, at most six inside it. PSLVERR on a write to a locked shadow word, and never on an unlocked one.
+   * - AXI
+     - ID 0, 64-bit INCR bursts, all strobes set, WLAST on the last beat only, no burst across a 256-byte slot, at most four writes outstanding, valid and payload held until ready.
+   * - Slots
+     - Every write lies in an applied ring (or the target of a pending move). No write to a slot whose record the host has not consumed. The header is written after its payload. Only the record's bytes are written, and padding bytes are zero. PRODUCER passes a record only after its header's write response.
+   * - Records
+     - Valid set, reserved bits clear, channel in its ring, has-payload flag matching the status, sequence numbers consecutive per channel (gaps only for counted drops).
+   * - Decoded bursts
+     - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset between the sync word's end and the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
+   * - Aborts
+     - One ABORTED record per aborted channel, with no header or payload, the old epoch, and In progress set for an abort from the sync word to the end of DRAIN and clear far from any burst.
+   * - Counters
+     - OVERFLOWS and MISSED_WINDOWS zero, DROPS as the case expects, no ring halted at the end.
+   * - Watchdog
+     - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
+
+A burst is checked exactly when no commit, abort or reset falls from 0.12 s before its start to 0.03 s after its end.
+Otherwise its record, if any, must still carry its exact payload and an epoch that was in force for the whole burst, and header-only records are allowed on the disturbed channel.
+
+Records that a case expects to have no exact outcome (a channel disturbed by commits, a reset) are noted in the log, not failed.
+
+Tests
+-----
+
+All tests use fixed seeds.
+Air time maps to cycles at 78,125 cycles per millisecond, so 0.1 s of air is 8 million cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 10 10
+
+   * - Test
+     - Stimulus
+     - Air (s)
+     - Set
+   * - ``top_selftest``
+     - Generator, model and bus models without the RTL.
+     - 0
+     - CI
+   * - ``top_registers``
+     - Reset values, read-back of every RW register, unmapped addresses, clear strobes, read-only and write-only registers, timebase rate at two steps, PPS capture, interrupt line and armed load, empty COMMIT, a record for an unapplied ring, first APPLY, shadow lock and adoption timing.
+     - 0.06
+     - CI
+   * - ``top_one_burst``
+     - One 16-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
+     - 0.62
+     - CI
+   * - ``top_all_channels``
+     - One 8-byte burst on each of the 32 channels, 10 to 16 dB, +/-1.4 kHz, +/-20 ppm.
+     - 0.52
+     - CI
+   * - ``top_back_to_back``
+     - Three 8-byte bursts back to back on channels 9 and 22, 20 ms apart.
+     - 1.26
+     - CI
+   * - ``top_payload_lengths``
+     - One burst per channel with lengths 8 to 128 bytes.
+     - 2.42
+     - CI
+   * - ``top_corners``
+     - Carrier at half a bin and at +/-1.5 kHz, +/-20 ppm with drift, carrier drift, 6 and 20 dB, preambles at four phases of the search hop.
+     - 0.64
+     - CI
+   * - ``top_adjacent``
+     - Wanted burst at 12 dB on channel 10 beside a carrier on channel 11 and slow BPSK on channel 9, each 40 dB stronger.
+     - 0.62
+     - CI
+   * - ``top_dc_edges``
+     - Channels 0 and 31 at 0 Hz with a DC offset on the input and a DC step during the bursts.
+     - 0.64
+     - CI
+   * - ``top_reset_random``
+     - Random initial state, reset while bursts and aborted records are in flight, a full new configuration, bursts after it.
+     - 0.86
+     - CI
+   * - ``top_disable_busy``
+     - Disable and abort channels whose 2,048-point windows are queued or running in the FFT, abort a channel while its frame decodes beside another, other channels receiving.
+     - 1.00
+     - CI
+   * - ``top_commit_idle``
+     - Commits to searching channels (new threshold, rate, range), to channels that are off, and to disable searching channels; adoption timed through the status block.
+     - 0.16
+     - CI
+   * - ``top_ring_full_pps``
+     - Ring 0 of four slots held full with eight records staged and eight dropped, PPS capture and an armed load meanwhile, bursts with sync words before and after the step.
+     - 0.76
+     - CI
+   * - ``top_ring_move``
+     - Ring 1 moved to a new base and then resized while records are written.
+     - 0.54
+     - CI
+   * - ``top_axi_error``
+     - SLVERR on ring 2: halt, error address, drops, RESTART; ring 0 unaffected.
+     - 0.10
+     - CI
+   * - ``top_capacity``
+     - Reduced capacity target: 32 channels tracking 32-byte bursts at once, AXI stalled on half the cycles.
+     - 0.90
+     - CI
+   * - ``top_isolation``
+     - Reduced isolation target: 32 channels, two 8-byte bursts each, 20 commits and 2 aborts on channels 20 to 31, and an abort of channel 17 while its frame decodes beside channel 18's; compared with a run without them.
+     - 2 x 1.04
+     - CI
+   * - ``top_capacity_full``
+     - Capacity target: four bursts of 8 to 64 bytes back to back on all 32 channels, AXI stalled on half the cycles.
+     - 4.95
+     - full
+   * - ``top_isolation_full``
+     - Isolation target: six 8-byte bursts back to back on all 32 channels, 200 random commits and 20 aborts on channels 16 to 31.
+     - 2 x 2.50
+     - full
+
+``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
+``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
+The isolation tests fork a second simulation without the commits and aborts, write its log to ``reference.log`` in the run folder and compare the records of every channel that no commit names, bit for bit and in order.
+
+Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
+
+Requirements and findings
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Requirement, target or finding
+     - Test
+     - Cover points
+   * - Air format, CRC, code and header fields
+     - ``top_selftest``, every burst test
+     - ``record_DECODED``
+   * - Payload lengths 8 to 128
+     - ``top_payload_lengths``
+     - ``record_DECODED``
+   * - Offsets to +/-1.5 kHz and +/-20 ppm, carrier at half a bin
+     - ``top_corners``, ``top_all_channels``
+     -
+   * - Preamble starting mid-window
+     - ``top_corners``, the stagger of every train
+     -
+   * - Adjacent channel 40 dB stronger
+     - ``top_adjacent``
+     -
+   * - Inverted reception
+     - every burst test (random phase)
+     - ``record_inverted``
+   * - Reset in traffic, random initial state, access in the first cycle after reset
+     - ``top_reset_random``, every test's start
+     - ``reset_in_traffic``, ``stream_first_cycle_after_reset``, ``apb_first_cycle_after_reset``
+   * - Register map, access types, PSLVERR
+     - ``top_registers``
+     - ``apb_wait_states``
+   * - Shadow lock and commit semantics
+     - ``top_registers``, ``top_commit_idle``, ``top_disable_busy``
+     - ``shadow_write_refused``, ``commit``, ``commit_abort``
+   * - Isolation target (200 commits, 20 aborts)
+     - ``top_isolation_full``; reduced in ``top_isolation``
+     - ``commit``, ``commit_abort``, ``record_in_progress``
+   * - Capacity target (32 channels tracking, AXI stalled half the cycles)
+     - ``top_capacity_full``; reduced in ``top_capacity``
+     - ``axi_writes_outstanding_max``
+   * - Commit to an idle channel within one window hop (m5)
+     - ``top_commit_idle``, ``top_registers``
+     - ``adopt_from_search``, ``adopt_from_off``
+   * - Full ring while PPS steps the timebase
+     - ``top_ring_full_pps``
+     - ``ring_drops``, ``pps_capture``, ``pps_load``
+   * - Error responses
+     - ``top_axi_error``
+     - ``ring_halted_by_error``, ``axi_error_responses``
+   * - Abort while the decoder holds the channel
+     - ``top_isolation``, ``top_disable_busy``
+     - ``record_ABORTED``, ``record_in_progress``
+   * - R2 DC and channels 0 and 31
+     - ``top_dc_edges``
+     -
+   * - R3 per-channel sequence numbers
+     - ``top_isolation``, every test's sequence check
+     -
+   * - R4 shared-engine latency
+     - ``top_isolation``, ``top_disable_busy``
+     -
+   * - R5 clock gate and disabled channels
+     - ``top_disable_busy``
+     -
+   * - R6 no hole in a ring after a discard
+     - ``top_isolation``, ``top_disable_busy`` (slot and PRODUCER checks)
+     -
+   * - R8, D3 ring move
+     - ``top_ring_move``
+     - ``ring_switch``, ``record_drained_at_ring_switch``
+   * - D4 reset with gated engines
+     - ``top_reset_random``
+     - ``reset_in_traffic``
+   * - D5 stalled bus ends in drops
+     - ``top_capacity``, ``top_ring_full_pps``
+     - ``ring_drops``
+
+The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
+
+Open points in the specification
+--------------------------------
+
+The model takes these readings where the specification is silent.
+Each is a place where the specification should say more.
+
+* The reset values of the channel status block's active words are not given, so the register test does not check them.
+* Bits outside a register's fields are expected to read as 0. A register that returns other bits gets a note in the log, not a failure.
+* The true carrier offset of a drifting burst is taken as any value between its offsets at the sync word's end and at the burst's end.
+* The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
+* Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses a carrier and slow BPSK as the strong neighbours.
+* The AXI memory is reset together with the block, so a write response outstanding at reset is dropped with it.
