@@ -3,7 +3,8 @@
 module wr_dma
   import wr_pkg::*;
 #(
-    parameter int unsigned RINGS = NUM_RINGS
+    parameter int unsigned RINGS = NUM_RINGS,
+    parameter int unsigned STAGE_DEPTH = 8
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -34,7 +35,6 @@ module wr_dma
 );
 
   localparam int unsigned RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1;
-  localparam int unsigned STAGE_DEPTH = 8;
   localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH);
   localparam int unsigned ENTRY_BEATS = 32;
   localparam int unsigned BEAT_W = $clog2(ENTRY_BEATS);
