@@ -1,0 +1,8 @@
+// wr_fsync testbench on the kit's SRAM macro models
+-F ../common/cell_models/cell_models.f
+-F ../../rtl/common.f
+-F ../../rtl/common_sim.f
+-F ../../rtl/wr_fsync/wr_fsync.f
+../../rtl/wr_fsync/wr_fsync_checker.sv
+../../rtl/wr_fsync/wr_fsync_bind.sv
+tb_fsync.sv

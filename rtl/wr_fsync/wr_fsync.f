@@ -1,0 +1,2 @@
+// wr_fsync design files
+wr_fsync.sv
