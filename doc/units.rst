@@ -182,6 +182,7 @@ In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_
 ``loop_word`` is the carrier frequency estimate as an NCO word (the token's ``nco_word`` plus the loop's correction).
 ``esn0`` is the Es/N0 estimate as an unsigned 8.8 linear ratio.
 ``locked`` is the lock detector's state.
+``wr_trk`` sends a slot's symbol at least two cycles before the channel's next tap pulse.
 
 Frame sync and decoder jobs
 ---------------------------
@@ -198,8 +199,16 @@ A job's ``frame`` is the frame number of the slot that posted it.
 ``wr_vit`` clears the owner bit with ``release_valid`` when it no longer reads the buffer, including when it drops a stale job.
 Buffer reads are always accepted and return ``rd_data`` ``SOFT_READ_LATENCY`` cycles after ``rd_en``.
 
+The sync test starts once 32 decisions of the current TRACK have arrived.
+After an inverted sync a stored -8 becomes +7.
+
 ``wr_vit`` watches the tap bus for each channel's current epoch and drops a job whose epoch is stale when the job would start.
+A channel switched OFF sends no more tokens, so its queued jobs are decoded to the end and ``wr_ctx`` discards their results by the epoch check.
+Such a job takes the place of the channel's own next frame in the decode queue, so the DRAIN budget still holds.
 Header jobs go ahead of frame jobs, and a job is never pre-empted.
+On equal path metrics the decoder keeps the predecessor whose oldest bit is 0.
+A header job traces back from the state of smallest metric, the lowest state number on equal metrics.
+A frame job always fills a payload buffer, so ``aux[1]`` of ``EV_DECODE_DONE`` is 1, and it takes the payload length from its step count.
 
 Payloads and records
 --------------------
