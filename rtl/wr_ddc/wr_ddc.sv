@@ -2,11 +2,334 @@
 
 module wr_ddc
   import wr_pkg::*;
+  import wr_ddc_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    wr_frame_if.ddc  frames,
-    wr_token_if.sink tokens,
-    wr_tap_if.source taps
+    input logic            clk,
+    input logic            rst_n,
+          wr_frame_if.ddc  frames,
+          wr_token_if.sink tokens,
+          wr_tap_if.source taps
 );
+
+  localparam int unsigned SEARCH_STAGE = 4;
+
+  // Stages that compute on this input: the trailing ones of the count, up to the last stage run
+  function automatic logic [2:0] computing_stages(input logic [COUNT_W-1:0] count,
+                                                  input stage_t last);
+    logic [2:0] ones;
+    ones = 3'd7;
+    for (int bit_index = 6; bit_index >= 0; bit_index--) begin
+      if (!count[bit_index]) begin
+        ones = 3'(bit_index);
+      end
+    end
+    computing_stages = (ones < last) ? ones : last;
+  endfunction
+
+  // Stage that takes a non-computing input, or zero when the last stage run has computed
+  function automatic stage_t taking_stage(input logic [COUNT_W-1:0] count, input stage_t last);
+    logic [2:0] computing;
+    computing = computing_stages(count, last);
+    taking_stage = (computing < last) ? computing + 1'b1 : '0;
+  endfunction
+
+  // Engine clock
+  logic                            engine_clk;
+  logic                            gate_enable;
+
+  // Frame stamps by bank
+  logic        [      STAMP_W-1:0] bank_stamp          [2];
+
+  // Slot sequencing
+  logic                            accept;
+  logic                            slot_active;
+  logic                            slot_last;
+  logic        [      CYCLE_W-1:0] slot_cycle;
+  logic        [      CYCLE_W-1:0] slot_end;
+  token_t                          slot_token;
+  logic                            clear;
+
+  // Channel context
+  logic                            control_en;
+  logic                            control_we;
+  control_t                        control_read;
+  control_t                        control_write;
+  logic        [        NCO_W-1:0] context_phase;
+  logic        [      COUNT_W-1:0] context_count;
+  logic                            context_primed;
+  logic        [        NCO_W-1:0] read_phase;
+  logic        [      COUNT_W-1:0] read_count;
+  logic                            read_primed;
+
+  // Stage plan
+  stage_t                          tap_stage;
+  stage_t                          last_stage;
+  logic        [              2:0] finals;
+  stage_t                          odd_stage;
+  logic        [      CYCLE_W-1:0] chain_end;
+  logic        [      CYCLE_W-1:0] partial_end;
+  logic        [              2:0] odd_pairs;
+  stage_t                          start_stage;
+  logic        [      INDEX_W-1:0] start_index;
+
+  // Mixer
+  logic signed [CHAN_SAMPLE_W-1:0] mixer_in_i;
+  logic signed [CHAN_SAMPLE_W-1:0] mixer_in_q;
+  logic        [  PHASE_TOP_W-1:0] mixer_phase;
+  sample_t                         mixed;
+
+  // Delay lines
+  logic                            line_read_en;
+  logic        [  WORD_ADDR_W-1:0] line_read_word;
+  sample_t                         line_read_data;
+  logic                            line_write_en;
+  logic        [  WORD_ADDR_W-1:0] line_write_word;
+  sample_t                         line_write_data;
+  sample_t                         line_unused_data;
+
+  // Partial sums
+  logic                            partial_read_en;
+  stage_t                          partial_read_stage;
+  partial_t                        partial_read_data;
+  logic                            partial_write_en;
+  stage_t                          partial_write_stage;
+  partial_t                        partial_write_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound checker reads these.
+  logic                            partial_busy;
+  logic                            chain_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Taps
+  sample_t                         search_sample;
+  sample_t                         track_sample;
+
+  // Run the engine while a token waits, a slot runs or its tap pulse is out, and in reset
+  assign gate_enable = !rst_n || tokens.valid || slot_active || taps.valid;
+
+  wr_clkgate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(1'b0),
+      .gclk       (engine_clk)
+  );
+
+  // Keep each frame's stamp until its slots are done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_stamp[0] <= '0;
+      bank_stamp[1] <= '0;
+    end else if (frames.done) begin
+      bank_stamp[frames.bank] <= frames.stamp;
+    end
+  end
+
+  // Take a token when idle or in the last cycle of a slot
+  assign slot_last    = slot_active && (slot_cycle == slot_end);
+  assign tokens.ready = rst_n && (!slot_active || slot_last);
+  assign accept       = tokens.valid && tokens.ready;
+
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      slot_active <= 1'b0;
+      slot_cycle  <= '0;
+      slot_token  <= '0;
+    end else if (accept) begin
+      slot_active <= 1'b1;
+      slot_cycle  <= '0;
+      slot_token  <= tokens.token;
+    end else if (slot_active) begin
+      slot_active <= !slot_last;
+      slot_cycle  <= slot_cycle + 1'b1;
+    end
+  end
+
+  // Read the channel sample in the first cycle
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      frames.rd_en      <= 1'b0;
+      frames.rd_bank    <= 1'b0;
+      frames.rd_channel <= '0;
+    end else begin
+      frames.rd_en <= accept;
+      if (accept) begin
+        frames.rd_bank    <= tokens.token.bank;
+        frames.rd_channel <= tokens.token.channel;
+      end
+    end
+  end
+
+  // Read the context in the first cycle and write it back in the third
+  assign control_en = slot_active && (slot_cycle == '0 || slot_cycle == CYCLE_W'(WRITE_BACK_CYCLE));
+  assign control_we = slot_active && (slot_cycle == CYCLE_W'(WRITE_BACK_CYCLE));
+
+  wr_ram_1p #(
+      .WIDTH(CONTROL_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_control_ram (
+      .clk  (engine_clk),
+      .en   (control_en),
+      .we   (control_we),
+      .addr (slot_token.channel),
+      .wdata(control_write),
+      .wmask({CONTROL_W{1'b1}}),
+      .rdata(control_read)
+  );
+
+  // Start from zero phase and empty delay lines on the first slot in SEARCH or TIMING
+  assign clear = slot_token.first
+      && (slot_token.state == ST_SEARCH || slot_token.state == ST_TIMING);
+
+  assign read_phase = clear ? '0 : control_read.phase;
+  assign read_count = clear ? '0 : control_read.count;
+  assign read_primed = clear ? 1'b0 : control_read.primed;
+
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      context_phase  <= '0;
+      context_count  <= '0;
+      context_primed <= 1'b0;
+    end else if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE)) begin
+      context_phase  <= read_phase;
+      context_count  <= read_count;
+      context_primed <= read_primed;
+    end
+  end
+
+  assign control_write.phase = context_phase + slot_token.nco_word;
+  assign control_write.count = context_count + 1'b1;
+  assign control_write.primed = context_primed || (&context_count);
+
+  // Stage 1 computes on odd counts, stage s when the low s bits are all ones
+  assign tap_stage = track_stage(slot_token.cfg.rate);
+  assign last_stage = (tap_stage > stage_t'(SEARCH_STAGE)) ? tap_stage : stage_t'(SEARCH_STAGE);
+  assign finals = computing_stages(context_count, last_stage);
+  assign odd_stage = taking_stage(context_count, last_stage);
+
+  // Plan the partial sum from the context as it is read, so that its reads start a cycle earlier
+  assign start_stage = taking_stage(read_count, last_stage);
+  assign start_index = INDEX_W'(read_count >> start_stage);
+
+  // End the slot after the last stage output, odd-sample write or partial write
+  assign chain_end = CYCLE_W'({finals, 1'b0}) + CYCLE_W'(finals) + CYCLE_W'(CHAIN_START);
+  assign odd_pairs = wr_ddc_tables_pkg::stage_pairs(odd_stage);
+  assign partial_end = (odd_stage != '0) ? CYCLE_W'({odd_pairs, 1'b0}) + CYCLE_W'(PARTIAL_END) : '0;
+  assign slot_end = (chain_end > partial_end) ? chain_end : partial_end;
+
+  // Mix with the NCO
+  always_ff @(posedge engine_clk) begin
+    if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE)) begin
+      mixer_in_i  <= frames.rd_i;
+      mixer_in_q  <= frames.rd_q;
+      mixer_phase <= read_phase[NCO_W-1-:PHASE_TOP_W];
+    end
+  end
+
+  wr_ddc_mixer u_mixer (
+      .clk  (engine_clk),
+      .in_i (mixer_in_i),
+      .in_q (mixer_in_q),
+      .phase(mixer_phase),
+      .mixed(mixed)
+  );
+
+  // Form the partial sum of the stage that takes a non-computing sample
+  wr_ddc_partial u_partial (
+      .clk         (engine_clk),
+      .rst_n       (rst_n),
+      .start       (slot_active && slot_cycle == CYCLE_W'(PARTIAL_START) && start_stage != '0),
+      .stage       (start_stage),
+      .index       (start_index),
+      .primed      (read_primed),
+      .read_en     (line_read_en),
+      .read_address(line_read_word),
+      .read_data   (line_read_data),
+      .write_en    (partial_write_en),
+      .write_stage (partial_write_stage),
+      .write_data  (partial_write_data),
+      .busy        (partial_busy)
+  );
+
+  // Run the computing stages in order
+  wr_ddc_chain u_chain (
+      .clk          (engine_clk),
+      .rst_n        (rst_n),
+      .load         (slot_active && slot_cycle == CYCLE_W'(CHAIN_START - 1)),
+      .mixed        (mixed),
+      .finals       (finals),
+      .odd_stage    (odd_stage),
+      .track_stage  (tap_stage),
+      .count        (context_count),
+      .write_en     (line_write_en),
+      .write_address(line_write_word),
+      .write_data   (line_write_data),
+      .read_en      (partial_read_en),
+      .read_stage   (partial_read_stage),
+      .read_data    (partial_read_data),
+      .search_sample(search_sample),
+      .track_sample (track_sample),
+      .busy         (chain_busy)
+  );
+
+  // Delay lines, 64 words per channel; the wrapper builds the array from dual-port banks
+  wr_ram_2p #(
+      .WIDTH($bits(sample_t)),
+      .DEPTH(2 ** SAMPLE_ADDR_W)
+  ) u_line_ram (
+      .clk    (engine_clk),
+      .a_en   (line_read_en),
+      .a_we   (1'b0),
+      .a_addr ({slot_token.channel, line_read_word}),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata(line_read_data),
+      .b_en   (line_write_en),
+      .b_we   (1'b1),
+      .b_addr ({slot_token.channel, line_write_word}),
+      .b_wdata(line_write_data),
+      .b_wmask({$bits(sample_t) {1'b1}}),
+      .b_rdata(line_unused_data)
+  );
+
+  // Partial sums, one word per channel and stage
+  wr_ram_1p #(
+      .WIDTH($bits(partial_t)),
+      .DEPTH(2 ** PARTIAL_ADDR_W)
+  ) u_partial_ram (
+      .clk  (engine_clk),
+      .en   (partial_read_en || partial_write_en),
+      .we   (partial_write_en),
+      .addr ({slot_token.channel, partial_write_en ? partial_write_stage : partial_read_stage}),
+      .wdata(partial_write_data),
+      .wmask({$bits(partial_t){1'b1}}),
+      .rdata(partial_read_data)
+  );
+
+  // Send the slot result
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      taps.valid        <= 1'b0;
+      taps.token        <= '0;
+      taps.stamp        <= '0;
+      taps.search_valid <= 1'b0;
+      taps.search_i     <= '0;
+      taps.search_q     <= '0;
+      taps.track_valid  <= 1'b0;
+      taps.track_i      <= '0;
+      taps.track_q      <= '0;
+    end else begin
+      taps.valid <= slot_last;
+      if (slot_last) begin
+        taps.token        <= slot_token;
+        taps.stamp        <= bank_stamp[slot_token.bank];
+        taps.search_valid <= (finals >= 3'(SEARCH_STAGE));
+        taps.search_i     <= search_sample.i;
+        taps.search_q     <= search_sample.q;
+        taps.track_valid  <= (finals >= tap_stage);
+        taps.track_i      <= track_sample.i;
+        taps.track_q      <= track_sample.q;
+      end
+    end
+  end
+
 endmodule
