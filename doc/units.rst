@@ -87,6 +87,41 @@ Both taps are complex 16-bit values.
 The NCO phase and the halfband delay lines are part of the channel's context and are cleared on a ``first`` slot whose state is SEARCH or TIMING.
 ``wr_ddc`` also runs its stages in TRACK, FRAME and DRAIN, so the tracking tap never stops during a burst.
 
+Decimation counts the channel's slots since its last clearing first slot.
+Stage 4 gives its output on slot 15 after it and on every 16th slot after that.
+The tracking tap gives its output on slot 2^(7 - r) - 1 and on every 2^(7 - r) slots after that.
+Tap samples are at a quarter of the channelizer's scale.
+After a clear the first 19 search samples and the first 8 tracking samples still contain the zeros that replaced the older samples.
+
+The chain's group delay from the input to the tracking tap (``chain_delay_ns``) is the channelizer's 187,012 ns plus the cascade's delay for the rate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code r
+     - Cascade delay (ns)
+     - Chain delay (ns)
+   * - 0
+     - 7,578,125
+     - 7,765,137
+   * - 1
+     - 4,578,125
+     - 4,765,137
+   * - 2
+     - 3,078,125
+     - 3,265,137
+   * - 3
+     - 2,328,125
+     - 2,515,137
+   * - 4
+     - 453,125
+     - 640,137
+   * - 5
+     - 140,625
+     - 327,637
+
+The search tap's delay is 2,328,125 ns after the channelizer.
+
 The tap pulse of a channel comes at least 1,088 cycles after its previous one.
 Every unit on the tap bus (``wr_acqbuf``, ``wr_tsrch``, ``wr_trk``, ``wr_fsync``, ``wr_vit``) must accept every pulse, and must finish its read-modify-write of the channel's context within 1,088 cycles.
 

@@ -109,12 +109,12 @@ package wr_pkg;
   // Group delay from the input to the tracking tap, in ns, per rate
   function automatic logic [31:0] chain_delay_ns(input rate_t rate);
     case (rate)
-      3'd0: chain_delay_ns = 32'd0;
-      3'd1: chain_delay_ns = 32'd0;
-      3'd2: chain_delay_ns = 32'd0;
-      3'd3: chain_delay_ns = 32'd0;
-      3'd4: chain_delay_ns = 32'd0;
-      default: chain_delay_ns = 32'd0;
+      3'd0: chain_delay_ns = 32'd7765137;
+      3'd1: chain_delay_ns = 32'd4765137;
+      3'd2: chain_delay_ns = 32'd3265137;
+      3'd3: chain_delay_ns = 32'd2515137;
+      3'd4: chain_delay_ns = 32'd640137;
+      default: chain_delay_ns = 32'd327637;
     endcase
   endfunction
 
