@@ -1,0 +1,208 @@
+wr_trk
+======
+
+The tracker demodulates a burst from the tracking tap.
+It derotates every sample by its own loop oscillator, integrates the symbol, and at each symbol end runs a second-order Costas loop, an early-late timing loop that slips one sample at a time, a lock detector, an amplitude average and an Es/N0 estimate.
+In TRACK and FRAME it sends one 4-bit soft symbol per symbol to ``wr_fsync``.
+
+The unit is one pipeline shared by the 32 channels.
+It accepts a tap pulse in every cycle, and each pulse does one read-modify-write of its channel's context.
+
+Burst life
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Action
+   * - ``first`` in TIMING
+     - Start the channel: phase and frequency zero, a tentative boundary at offset 15, everything else cleared. Only the carrier loop runs, and no symbol is sent.
+   * - ``first`` in TRACK
+     - Adopt ``timing_offset``. The symbol in progress ends at the next sample whose n mod 16 equals the offset and is dropped. The timing accumulator, the lock windows, the loss-of-lock report and the Es/N0 moments restart. The carrier loop and the amplitude carry on.
+   * - ``first`` in FRAME
+     - Nothing changes.
+   * - ``first`` in OFF, SEARCH or DRAIN
+     - Stop the channel. Later slots are ignored until the next ``first`` in TIMING.
+
+Slots without ``track_valid`` leave the context untouched.
+Symbols are sent in TRACK and FRAME only.
+
+Per sample
+----------
+
+The rotated sample is r = (x (c - j s)) >> 15, rounded down, where c and s are the cosine and sine of the loop phase.
+They come from a 257-entry quarter-wave table of round(32767 cos(2 pi j / 1,024)) addressed by the top ten phase bits.
+The phase then advances by the loop frequency w.
+
+A symbol normally ends at its 16th sample.
+The prompt sum P is the sum of its rotated samples.
+The early sum is the real part of the symbol's last two samples, the late sum that of the next symbol's first two, and their sum (the boundary sum) is formed at the next symbol's third sample.
+
+Per symbol
+----------
+
+Every quantity that sets a gain is normalised by the amplitude average a, so that a symbol at the mean amplitude reads 256.
+A value v becomes v x 256 / a through a 64-entry reciprocal table: with a = 2^e (1 + j / 64 + ...), v_n = (v x round(2^21 / (64 + j))) >> (e + 7), rounded down and saturated to 12 bits.
+The symbol uses a as it stood before the symbol, or, for the channel's first symbol, max(\|Re P\|, \|Im P\|) + min(\|Re P\|, \|Im P\|) / 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - Decision
+     - Bit 1 when Re P < 0.
+   * - Soft symbol
+     - Re P_n >> 6, clamped to -8 to 7, so the mean amplitude reads +/-4 and the sign is the decision.
+   * - Carrier error
+     - e_c = Im P_n, negated for bit 1 (256 sin of the phase error, near lock).
+   * - Loop filter
+     - Phase += (e_c x 2^24) >> ``loop_kp``. Frequency w += (e_c x 2^20) >> ``loop_ki``, saturating at 32 bits. Phase and w are in 2^-32 cycles (w per tap sample). Per symbol this is a proportional gain of 2 pi 2^-kp and an integral gain of 2 pi 2^-ki rad/symbol per radian.
+   * - Timing error
+     - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
+   * - Slip
+     - The 22-bit accumulator adds e_t. At 2^(``timing_gain`` + 4) or more the next symbol takes 17 samples, at -2^(``timing_gain`` + 4) or less 15, and the accumulator restarts at 0.
+   * - Amplitude
+     - a += (\|Re P\| - a) >> 4, rounded down.
+   * - Lock detector
+     - Over windows of 32 symbols: locked when 4 x sum(\|Re P_n\| - \|Im P_n\|) > sum(\|Re P_n\| + \|Im P_n\|). ``locked`` is the result of the last window.
+   * - Loss of lock
+     - In TRACK and FRAME, ``lock_windows`` consecutive windows below the threshold send ``EV_LOSS_OF_LOCK``, once per burst. ``lock_windows`` = 0 turns the report off.
+   * - Es/N0 moments
+     - Mean \|Re P_n\| (mu) and mean Re P_n^2 (m2), each with 8 fraction bits. They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 8), which is a running mean at first and a 256-symbol average later, with rounding to nearest.
+   * - Es/N0
+     - esn0 = 128 x (mu >> 2)^2 / ((m2 << 4) - (mu >> 2)^2), the squared mean over twice the variance of \|Re P\|, as an unsigned 8.8 ratio through the reciprocal table. It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
+   * - Loop word
+     - ``nco_word`` + (w >>> (7 - r)), r = min(``rate``, 5), which converts w to a 64 kS/s NCO word.
+
+The variance of \|Re P\| is used rather than the power of Im P because the loop's phase jitter adds to Im P and would pull the estimate down by about 0.5 dB.
+
+The symbol's ``stamp`` and ``frame`` are those of the slot whose sample ended the symbol, and ``epoch`` is that slot's epoch.
+
+Channel settings
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Recommended
+     - Effect
+   * - ``loop_kp``
+     - 5
+     - Proportional gain 0.196. With ``loop_ki`` = 9 the loop has a noise bandwidth of about 0.065 of the symbol rate and a damping of 0.9, and pulls in the residual carrier of the search (0.25 bin RMS, up to 0.03 cycles per symbol) within the preamble.
+   * - ``loop_ki``
+     - 9
+     - Integral gain 0.0123. Each step down doubles the integral gain.
+   * - ``timing_gain``
+     - 4
+     - Slip threshold 256, about 8 transitions at one sample of timing error. Lower values follow the 20 ppm clock faster but slip on noise, higher values recover more slowly from a boundary that is off by two or more samples.
+   * - ``lock_windows``
+     - 4
+     - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
+
+Measured results
+----------------
+
+All figures come from the tracking-lane tests with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm and tap noise from 60 to 3,000 steps RMS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - 62.5 symbols/s
+     - 1,000 symbols/s
+   * - ``lane_ber``
+     - Uncoded BER at Es/N0 = 7.8 dB, over 50,000 symbols (theory at 7.8 dB: 2.6e-4, target 1e-3)
+     - 3.6e-4
+     - 3.0e-4
+   * - ``lane_estimates``
+     - Worst Es/N0 error at 3, 7.8, 12 and 20 dB (tolerance 1.5 dB)
+     - 1.15 dB
+     - 1.07 dB
+   * - ``lane_estimates``
+     - Worst loop frequency error at the end of the frame (tolerance 2 Hz + 1 % of the symbol rate)
+     - 0.18 Hz
+     - 3.2 Hz
+   * - ``lane_lock``
+     - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
+     - 16 of 16, 16 of 16 (both rates together)
+     -
+
+Pipeline and cycle budget
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the tap
+     - Work
+   * - 0
+     - Decode the token and update the channel flags. Read the oscillator.
+   * - 1
+     - Address the cosine table; a fresh channel takes phase and frequency zero.
+   * - 2, 3
+     - Multiply by cosine and sine (two stages). Read the symbol state and the moments.
+   * - 3
+     - Start or retime the channel as its state leaves the RAM.
+   * - 4
+     - Add the rotated sample to the prompt, early and late sums; find the symbol end.
+   * - 5
+     - Reciprocal of the amplitude; square the first moment.
+   * - 6, 7
+     - Normalise the prompt and the boundary sum (two stages).
+   * - 7
+     - Variance of \|Re P\| and its reciprocal.
+   * - 8
+     - Saturate the normalised values.
+   * - 9
+     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment.
+   * - 10
+     - Write the oscillator and the symbol state; queue an event; form Es/N0.
+   * - 11
+     - Send the symbol; write the moments.
+
+The channel's context is written back at most 11 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
+The checker asserts that no tap arrives while its channel's update is in flight.
+Every multiply is split over two register stages.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Depth x width
+     - Type
+     - Contents
+   * - Oscillator
+     - 32 x 64
+     - ``wr_ram_2p``, read and write port (flops)
+     - Loop phase and frequency.
+   * - Symbol state
+     - 32 x 214
+     - ``wr_ram_2p``, read and write port
+     - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows.
+   * - Moments
+     - 32 x 60
+     - ``wr_ram_2p``, read and write port (flops)
+     - Es/N0 moments and their count.
+   * - Event queue
+     - 32 x 37
+     - ``wr_fifo``
+     - Events waiting for ``wr_ctx``.
+
+``wr_trk_tables.py`` generates the cosine and reciprocal tables (``wr_trk_cosine_rom.sv``, ``wr_trk_recip_rom.sv``).
+Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
+
+A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
+
+Verification
+------------
+
+``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme gains, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
+Every symbol and event must match a C++ model of this page bit for bit.
+``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.

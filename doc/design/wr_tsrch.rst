@@ -1,0 +1,190 @@
+wr_tsrch
+========
+
+The timing search finds the symbol boundary of a burst while the channel is in TIMING.
+It integrates and dumps the tracking tap at all 16 sample offsets of a symbol, sums the energy of each offset over the last 8 to 32 symbols, and reports the offset whose energy stands out from the mean of the 16.
+Over the unmodulated carrier every offset collects the same energy, so the contrast comes from the 32 alternating symbols and, later, from the sync word and the data.
+
+The unit is one pipeline shared by the 32 channels.
+It accepts a tap pulse in every cycle, and each pulse does one read-modify-write of its channel's context.
+
+Operation
+---------
+
+A ``first`` slot with state TIMING starts a search for its channel, and a ``first`` slot in any other state stops it.
+The search counts the tracking samples of the burst from n = 0, the first sample with ``track_valid`` in TIMING, as the unit interfaces page defines them under Taps.
+Slots without ``track_valid`` and slots of channels that are not searching leave the context untouched.
+After it reports an event, the search ignores the channel until the next ``first`` slot in TIMING.
+
+For every sample the unit forms the 16-sample moving sum y(n) = y(n-1) + x(n) - x(n-16), with x(n - 16) taken as zero for n < 16.
+From n = 16 on, the energy of y(n) is added to the partial sum of offset n mod 16.
+Samples 16 + 64b to 79 + 64b form block b, so each block gives every offset the energy of four symbols.
+
+When an offset receives its fourth energy of block b (samples 64 + 64b to 79 + 64b), its block sum is stored and its sliding total is updated.
+The total holds the last B = 2 x (``timing_block`` + 1) block sums, that is 8, 16, 24 or 32 symbols, or all of them while fewer have been formed.
+As the 16 totals are updated in offset order, the unit keeps their running maximum, its offset and their sum, so no scan of the totals is needed.
+
+At the last sample of every block from block 2 on (n = 79 + 64b, b >= 2), the search passes when
+
+  256 x best > 21 x (sum of the 16 totals)
+
+so the best offset must exceed the mean of the 16 by the factor 21/16 = 1.3125.
+A pass sends ``EV_TIMING_DONE`` with the best offset in ``aux[3:0]``.
+The offset is the boundary o of that page, so a symbol ends with every sample whose n mod 16 equals o.
+If no test has passed when sample n = 1,535 (96 symbols) has been added, the unit sends ``EV_NO_TIMING``.
+Ties go to the lower offset.
+
+.. list-table:: Test points
+   :header-rows: 1
+
+   * - Block b
+     - Last sample n
+     - Symbols since the start of TIMING
+     - Blocks in the total for B = 2, 4, 6, 8
+   * - 2
+     - 207
+     - 13
+     - 2, 3, 3, 3
+   * - 3
+     - 271
+     - 17
+     - 2, 4, 4, 4
+   * - b
+     - 79 + 64b
+     - 5 + 4b
+     - min(B, b + 1)
+   * - 22
+     - 1,487
+     - 93
+     - 2, 4, 6, 8
+
+Choice of the contrast factor
+-----------------------------
+
+A window of alternating symbols at Es/N0 = 3 dB gives a best-to-mean ratio of about 1.8, and a carrier-only window gives 1.0 plus noise.
+The factor has to pass a window of 32 symbols that holds only 24 to 28 alternating symbols, because with a block length of 32 and detection from the half-overlapping window the last test before the sync word sees that much carrier.
+It also has to reject carrier-only windows of 8 symbols, whose noise is largest.
+21/16 with the first test after three blocks balances the two.
+Blocks of 8 symbols are the weak case: in ``lane_r1``, 10 of 25 searches with 8-symbol blocks that started at the first carrier symbol passed inside the carrier preamble at 3 dB, against none of 25 for each longer block.
+Such a burst enters TRACK on a wrong boundary, and the tracker's early-late loop usually pulls it in during the alternating symbols.
+
+The table gives the fraction of bursts that were in TRACK at least 4 symbols before the sync word with the sync word then found (``lane_r1``, 147 bursts a cell, Es/N0 = 3 dB, every detection phase from the window that half-overlaps the carrier preamble to the second window wholly inside it).
+
+.. list-table:: Measured timing search at 3 dB (target 0.95)
+   :header-rows: 1
+
+   * - Block length
+     - 62.5 symbols/s
+     - 1,000 symbols/s
+   * - 8
+     - 0.993
+     - 0.973
+   * - 16
+     - 0.993
+     - 1.000
+   * - 24
+     - 0.993
+     - 0.993
+   * - 32
+     - 0.980
+     - 0.980
+
+Numeric formats
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Tap sample x
+     - 16-bit two's complement I and Q
+   * - Moving sum y
+     - 20-bit two's complement, exact
+   * - Reduced sum
+     - y >> 4 (arithmetic, rounding down), 16 bits
+   * - Energy
+     - (yi^2 + yq^2) >> 6 of the reduced sums, 26 bits unsigned
+   * - Block sum
+     - 28 bits unsigned, exact
+   * - Total
+     - 31 bits unsigned, exact
+   * - Sum of the 16 totals
+     - 35 bits unsigned, exact
+
+No quantity can overflow.
+Because the test is a ratio, the result does not depend on the signal level, as long as the tap's noise or signal is a few tens of steps or more, where the energy quantisation is small.
+
+Pipeline and cycle budget
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the tap
+     - Work
+   * - 0
+     - Decode the token. Look up the channel's sample count (flops) and read the channel word, the offset word and the oldest block sum.
+   * - 1
+     - Register the three words; a fresh search takes zeros for the channel word.
+   * - 2
+     - Slide the moving sum and reduce it.
+   * - 3, 4
+     - Square the reduced I and Q (two-stage multipliers).
+   * - 5
+     - Add the energy, slide the total, update the running best and sum.
+   * - 6
+     - Test, queue an event, write the three words and the count back.
+
+The channel's context is written back 6 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
+The checker asserts that no tap arrives while its channel's update is in flight.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Depth x width
+     - Type
+     - Contents
+   * - Channel words
+     - 32 x 110
+     - ``wr_ram_2p``, read and write port (flops)
+     - Moving sum, running best and its offset, running sum.
+   * - Offset words
+     - 512 x 91
+     - ``wr_ram_2p``, read and write port
+     - Per channel and offset: the sample 16 back, the block sum in progress, the total.
+   * - Block sums
+     - 4,096 x 28
+     - ``wr_ram_2p``, read and write port
+     - Per channel and offset: the last 8 block sums.
+   * - Sample counts
+     - 32 x 11
+     - Flops
+     - n for each channel.
+   * - Event queue
+     - 32 x 42
+     - ``wr_fifo``
+     - Events waiting for ``wr_ctx``.
+
+The memories are never cleared.
+A search starts from its first sample, and every word it reads was written by the same search, except the history of the first 16 samples, the block sums of block 0 and the totals before their first block, which the pipeline replaces by zeros.
+
+Events
+------
+
+A channel has at most one event waiting, because its search stops when it reports.
+The queue therefore holds 32 entries, so ``wr_ctx`` may hold ``events.ready`` low for any time without an event being lost.
+``frame`` is the frame number of the slot whose sample completed the test, and ``epoch`` is that slot's epoch.
+``data`` is zero, and ``aux`` is zero for ``EV_NO_TIMING``.
+
+Verification
+------------
+
+``tsrch_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, restarts and aborts of a search, carrier-only and noise-only bursts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
+Every event must match a C++ model of this page bit for bit.
+At Es/N0 of 12 dB or more the reported boundary must also be within one sample of the generator's.
+``lane_r1`` measures the table above with the tracker in the loop.

@@ -1,0 +1,736 @@
+// Tracking-lane test
+
+#include <algorithm>
+#include <chrono>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_lane.h"
+#include "lane_bench.h"
+#include "lane_env.h"
+
+using namespace lane;
+
+namespace {
+
+constexpr int kSlotCycles = 34;
+constexpr int kResetCycles = 20;
+constexpr uint32_t kSyncWord = 0x1ACFFC1Du;
+constexpr int kTolerance = 4;
+constexpr int kNoSyncSymbols = 128;
+
+// Theory and targets
+constexpr double kBerEsn0Db = 7.8;
+constexpr double kBerTarget = 1e-3;
+constexpr long kBerSymbols = 50000;
+constexpr double kR1Esn0Db = 3.0;
+constexpr double kR1Target = 0.95;
+constexpr int kEarlySymbols = 4;
+
+// Recommended channel settings
+constexpr int kLoopKp = 5;
+constexpr int kLoopKi = 9;
+constexpr int kTimingGain = 4;
+constexpr int kLockWindows = 4;
+
+// One burst to run on a channel
+struct Job {
+  int rate = 5;
+  int timing_block = 3;
+  double window_end = 32.0;  // detecting window's end, in burst symbols
+  double esn0_db = 7.8;
+  int payload = 8;
+  bool full_frame = true;
+  bool fade = false;
+  double fade_symbol = 0.0;
+  bool carrier_probe = false;
+  int cell = 0;
+};
+
+enum class Outcome { kPending, kDecoded, kNoTiming, kLate, kNoSync, kWrongSync, kLostLock };
+
+struct Channel {
+  bool busy = false;
+  int state = kSearch;
+  bool first = true;
+  uint32_t epoch = 0;
+  int search_slots = 0;
+  Job job;
+  Generator generator;
+  std::vector<uint8_t> coded;
+  uint64_t stream = 0;
+  uint64_t burst_sample = 0;
+  int timing_offset = 0;
+  double track_symbol = 0.0;
+  int track_count = 0;
+  Correlator correlator;
+  int polarity = 0;
+  int frame_index = 0;
+  int errors = 0;
+  int locked = 0;
+  int unlocked_after_fade = 0;
+  double lol_symbol = -1.0;
+  double esn0_sum = 0.0;
+  int esn0_count = 0;
+  double word_error_sum = 0.0;
+  double last_esn0 = 0.0;
+  double last_word_hz = 0.0;
+  double true_word = 0.0;
+  Outcome outcome = Outcome::kPending;
+};
+
+struct Tally {
+  int bursts = 0;
+  int good = 0;
+  int no_timing = 0;
+  int late = 0;
+  int no_sync = 0;
+  int wrong = 0;
+  int lost = 0;
+};
+
+class LaneTest {
+ public:
+  LaneTest(VerilatedContext* context, Vtb_lane* top, Bench& bench)
+      : context_(context), top_(top), bench_(bench), random_(bench.seed()) {}
+
+  int run(const std::string& mode) {
+    const auto start = std::chrono::steady_clock::now();
+    reset();
+
+    // Run the measurement that +mode names: ber, r1, lock or estimates
+    if (mode == "ber") {
+      run_ber();
+    } else if (mode == "r1") {
+      run_r1();
+    } else if (mode == "lock") {
+      run_lock();
+    } else if (mode == "estimates") {
+      run_estimates();
+    } else {
+      bench_.error("unknown mode %s", mode.c_str());
+    }
+    const double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    bench_.progress("run time %.1f s for %llu cycles (%.2f M cycles/s)", seconds,
+                    (unsigned long long)bench_.cycles(), bench_.cycles() / seconds * 1e-6);
+    return bench_.finish();
+  }
+
+ private:
+  // -------------------------------------------------------------------------
+  // Uncoded BER at 7.8 dB, 1 dB above theory at 1e-3
+  // -------------------------------------------------------------------------
+  void run_ber() {
+    // Run both rates at once, so the channels stay busy until the last burst
+    struct RateTally {
+      long started = 0;
+      long symbols = 0;
+      long errors = 0;
+      long decoded_symbols = 0;
+      long locked = 0;
+      int bursts = 0;
+      int failed = 0;
+      double esn0_sum = 0.0;
+      long esn0_count = 0;
+      double word_sum = 0.0;
+    };
+    RateTally tally[2];
+    const int rates[2] = {1, 5};
+    int turn = 0;
+    run_jobs(
+        [&]() -> bool {
+          for (int attempt = 0; attempt < 2; ++attempt) {
+            const int which = (turn + attempt) & 1;
+            if (tally[which].started < kBerSymbols) {
+              Job job;
+              job.rate = rates[which];
+              job.cell = which;
+              job.timing_block = random_.range(0, 3);
+              job.window_end = random_.uniform(16.0, 64.0);
+              job.esn0_db = kBerEsn0Db;
+              job.payload = random_.range(8, 64);
+              tally[which].started += coded_symbols(job.payload);
+              turn = which ^ 1;
+              queue(job);
+              return true;
+            }
+          }
+          return false;
+        },
+        [&](Channel& ch) {
+          RateTally& t = tally[ch.job.cell];
+          ++t.bursts;
+          const int length = int(ch.coded.size());
+          t.symbols += length;
+          if (ch.outcome == Outcome::kDecoded) {
+            t.errors += ch.errors;
+            t.locked += ch.locked;
+            t.decoded_symbols += length;
+            t.esn0_sum += ch.esn0_sum;
+            t.esn0_count += ch.esn0_count;
+            t.word_sum += ch.word_error_sum;
+          } else {
+            // A lost burst counts as half its symbols wrong
+            ++t.failed;
+            t.errors += length / 2;
+          }
+          if (t.bursts % 20 == 0) {
+            bench_.progress("%.1f symbols/s: %d bursts, %ld symbols, %ld errors",
+                            symbol_rate(ch.job.rate), t.bursts, t.symbols, t.errors);
+          }
+        });
+    const double theory = 0.5 * std::erfc(std::sqrt(std::pow(10.0, kBerEsn0Db / 10.0)));
+    for (int which = 0; which < 2; ++which) {
+      const RateTally& t = tally[which];
+      const double rate = symbol_rate(rates[which]);
+      const double ber = double(t.errors) / double(std::max<long>(t.symbols, 1));
+      bench_.progress("%.1f symbols/s: %ld symbols in %d bursts, %ld errors, BER %.3g "
+                      "(theory %.3g at %.1f dB), %d bursts lost",
+                      rate, t.symbols, t.bursts, t.errors, ber, theory, kBerEsn0Db, t.failed);
+      bench_.progress("%.1f symbols/s: locked on %.4f of frame symbols, mean Es/N0 estimate "
+                      "%.2f dB, loop frequency error %.3f Hz RMS",
+                      rate, double(t.locked) / std::max<long>(1, t.decoded_symbols),
+                      10.0 * std::log10(std::max(1e-9, t.esn0_sum / std::max<long>(1, t.esn0_count))),
+                      std::sqrt(t.word_sum / std::max<long>(1, t.decoded_symbols)));
+      bench_.check(t.symbols >= kBerSymbols && ber <= kBerTarget,
+                   "%.1f symbols/s BER %.3g <= %.0e over %ld >= %ld symbols", rate, ber,
+                   kBerTarget, t.symbols, kBerSymbols);
+    }
+  }
+
+  // -------------------------------------------------------------------------
+  // Design review R1: every block length and detection phase at 3 dB
+  // -------------------------------------------------------------------------
+  void run_r1() {
+    const int trials = int(plusarg(context_, "trials", 3));
+    std::vector<Job> jobs;
+    for (int rate : {1, 5}) {
+      for (int block = 0; block < 4; ++block) {
+        for (int end = 16; end <= 64; ++end) {
+          for (int trial = 0; trial < trials; ++trial) {
+            Job job;
+            job.rate = rate;
+            job.timing_block = block;
+            job.window_end = end + random_.uniform(0.0, 1.0);
+            job.esn0_db = kR1Esn0Db;
+            job.payload = 8;
+            job.full_frame = false;
+            job.cell = (rate == 1 ? 0 : 4) + block;
+            jobs.push_back(job);
+          }
+        }
+      }
+    }
+    // Start TIMING at the burst's first symbols too, to see how often a window of carrier passes
+    const int probes = int(plusarg(context_, "probes", 25));
+    for (int block = 0; block < 4; ++block) {
+      for (int probe = 0; probe < probes; ++probe) {
+        Job job;
+        job.rate = 5;
+        job.timing_block = block;
+        job.window_end = random_.uniform(0.0, 2.0) - apply_symbols(job.rate);
+        job.esn0_db = kR1Esn0Db;
+        job.payload = 8;
+        job.full_frame = false;
+        job.carrier_probe = true;
+        job.cell = block;
+        jobs.push_back(job);
+      }
+    }
+    size_t next = 0;
+    Tally tally[8];
+    int carrier_passes[4] = {};
+    std::vector<int> misses_by_end(65, 0);
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          if (ch.job.carrier_probe) {
+            if (ch.track_symbol >= 0.0 && ch.track_symbol < kCarrierSymbols) {
+              ++carrier_passes[ch.job.cell];
+            }
+            return;
+          }
+          Tally& t = tally[ch.job.cell];
+          ++t.bursts;
+          switch (ch.outcome) {
+            case Outcome::kDecoded: ++t.good; break;
+            case Outcome::kNoTiming: ++t.no_timing; break;
+            case Outcome::kLate: ++t.late; break;
+            case Outcome::kNoSync: ++t.no_sync; break;
+            case Outcome::kWrongSync: ++t.wrong; break;
+            default: ++t.lost; break;
+          }
+          if (ch.outcome != Outcome::kDecoded) {
+            ++misses_by_end[int(ch.job.window_end)];
+          }
+          if (t.bursts % 25 == 0) {
+            bench_.progress("cell %d: %d of %d bursts reached the sync word early", ch.job.cell,
+                            t.good, t.bursts);
+          }
+        });
+    std::string misses;
+    for (int end = 16; end <= 64; ++end) {
+      if (misses_by_end[end]) {
+        misses += " " + std::to_string(end) + ":" + std::to_string(misses_by_end[end]);
+      }
+    }
+    bench_.progress("misses by detecting window end (symbol:count):%s", misses.c_str());
+    for (int block = 0; block < 4; ++block) {
+      bench_.progress("block %d symbols: %d of %d searches started at the burst's start passed "
+                      "inside the carrier preamble", 8 * (block + 1), carrier_passes[block], probes);
+    }
+    for (int cell = 0; cell < 8; ++cell) {
+      const Tally& t = tally[cell];
+      const int rate = cell < 4 ? 1 : 5;
+      const double fraction = double(t.good) / std::max(1, t.bursts);
+      bench_.progress("%.1f symbols/s, block %d symbols: %d/%d (no timing %d, TRACK late %d, "
+                      "no sync %d, wrong sync %d, lost lock %d)",
+                      symbol_rate(rate), 8 * (cell % 4 + 1), t.good, t.bursts, t.no_timing, t.late,
+                      t.no_sync, t.wrong, t.lost);
+      bench_.check(fraction >= kR1Target,
+                   "%.1f symbols/s, block %d: %.3f of bursts in TRACK %d symbols before the sync "
+                   "word with the sync found, >= %.2f",
+                   symbol_rate(rate), 8 * (cell % 4 + 1), fraction, kEarlySymbols, kR1Target);
+    }
+  }
+
+  // -------------------------------------------------------------------------
+  // Lock detector and loss of lock
+  // -------------------------------------------------------------------------
+  void run_lock() {
+    const int bursts_per_kind = int(plusarg(context_, "bursts", 16));
+    std::vector<Job> jobs;
+    for (int i = 0; i < 2 * bursts_per_kind; ++i) {
+      Job job;
+      job.rate = (i & 2) ? 5 : 1;
+      job.timing_block = random_.range(0, 3);
+      job.window_end = random_.uniform(16.0, 64.0);
+      job.esn0_db = kBerEsn0Db;
+      job.payload = random_.range(24, 64);
+      job.fade = (i & 1) != 0;
+      // Leave the detector room to report before the frame ends
+      const double room = coded_symbols(job.payload) - (kLockWindows + 4) * 32.0;
+      job.fade_symbol = kSyncEnd + random_.uniform(32.0, room);
+      jobs.push_back(job);
+    }
+    size_t next = 0;
+    int steady = 0;
+    int steady_good = 0;
+    int false_losses = 0;
+    long frame_symbols = 0;
+    long locked_symbols = 0;
+    int faded = 0;
+    int detected = 0;
+    double worst_delay = 0.0;
+    const double bound = (kLockWindows + 2) * 32.0;
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          if (!ch.job.fade) {
+            ++steady;
+            if (ch.outcome == Outcome::kDecoded) {
+              ++steady_good;
+              frame_symbols += ch.frame_index;
+              locked_symbols += ch.locked;
+            }
+            if (ch.lol_symbol >= 0.0) {
+              ++false_losses;
+            }
+          } else {
+            ++faded;
+            const double delay = ch.lol_symbol - ch.job.fade_symbol;
+            if (ch.lol_symbol >= ch.job.fade_symbol && delay <= bound) {
+              ++detected;
+            } else {
+              bench_.progress("faded burst: loss of lock at burst symbol %.1f, fade at %.1f",
+                              ch.lol_symbol, ch.job.fade_symbol);
+            }
+            worst_delay = std::max(worst_delay, delay);
+          }
+        });
+    const double locked_fraction = double(locked_symbols) / std::max<long>(1, frame_symbols);
+    bench_.progress("steady bursts: %d of %d decoded, %d losses of lock, locked on %.4f of %ld "
+                    "frame symbols", steady_good, steady, false_losses, locked_fraction,
+                    frame_symbols);
+    bench_.progress("faded bursts: %d of %d reported loss of lock within %.0f symbols, "
+                    "worst %.1f symbols after the fade", detected, faded, bound, worst_delay);
+    bench_.check(steady_good == steady && false_losses == 0,
+                 "no loss of lock and every steady burst decoded at %.1f dB", kBerEsn0Db);
+    bench_.check(locked_fraction >= 0.99, "locked on %.4f >= 0.99 of frame symbols",
+                 locked_fraction);
+    bench_.check(detected == faded, "every faded burst reported loss of lock within %.0f symbols",
+                 bound);
+  }
+
+  // -------------------------------------------------------------------------
+  // Es/N0 within 1.5 dB between 3 and 20 dB, frequency within 2 Hz plus 1 % of
+  // the symbol rate, both as the record reports them at the end of the frame
+  // -------------------------------------------------------------------------
+  void run_estimates() {
+    const int bursts_per_point = int(plusarg(context_, "bursts", 8));
+    const double points[4] = {3.0, 7.8, 12.0, 20.0};
+    std::vector<Job> jobs;
+    for (int rate : {1, 5}) {
+      for (int point = 0; point < 4; ++point) {
+        for (int i = 0; i < bursts_per_point; ++i) {
+          Job job;
+          job.rate = rate;
+          job.timing_block = random_.range(0, 3);
+          job.window_end = random_.uniform(16.0, 64.0);
+          job.esn0_db = points[point];
+          job.payload = random_.range(8, 64);
+          job.cell = (rate == 1 ? 0 : 4) + point;
+          jobs.push_back(job);
+        }
+      }
+    }
+    struct Spread {
+      int bursts = 0;
+      int decoded = 0;
+      double sum_db = 0.0;
+      double worst_db = 0.0;
+      double worst_hz = 0.0;
+      int esn0_misses = 0;
+      int freq_misses = 0;
+    };
+    Spread spread[8];
+    size_t next = 0;
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          Spread& t = spread[ch.job.cell];
+          ++t.bursts;
+          if (ch.outcome != Outcome::kDecoded) {
+            return;
+          }
+          ++t.decoded;
+          const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
+          const double limit_hz = 2.0 + 0.01 * symbol_rate(ch.job.rate);
+          t.sum_db += error_db;
+          if (std::fabs(error_db) > std::fabs(t.worst_db)) {
+            t.worst_db = error_db;
+          }
+          if (std::fabs(ch.last_word_hz) > std::fabs(t.worst_hz)) {
+            t.worst_hz = ch.last_word_hz;
+          }
+          if (std::fabs(error_db) > 1.5) {
+            ++t.esn0_misses;
+          }
+          if (std::fabs(ch.last_word_hz) > limit_hz) {
+            ++t.freq_misses;
+          }
+        });
+    for (int cell = 0; cell < 8; ++cell) {
+      const Spread& t = spread[cell];
+      const int rate = cell < 4 ? 1 : 5;
+      bench_.progress("%.1f symbols/s at %.1f dB: %d of %d decoded, Es/N0 error mean %+.2f dB, "
+                      "worst %+.2f dB, frequency error worst %+.3f Hz",
+                      symbol_rate(rate), points[cell % 4], t.decoded, t.bursts,
+                      t.sum_db / std::max(1, t.decoded), t.worst_db, t.worst_hz);
+      bench_.check(t.decoded > 0 && t.esn0_misses == 0 && t.freq_misses == 0,
+                   "%.1f symbols/s at %.1f dB: every Es/N0 within 1.5 dB and every frequency "
+                   "within %.2f Hz (%d and %d outside)",
+                   symbol_rate(rate), points[cell % 4], 2.0 + 0.01 * symbol_rate(rate),
+                   t.esn0_misses, t.freq_misses);
+    }
+  }
+
+  // -------------------------------------------------------------------------
+  // Channel scheduling
+  // -------------------------------------------------------------------------
+  template <class Next, class Done>
+  void run_jobs(Next next_job, Done done) {
+    bool more = true;
+    while (bench_.running()) {
+      // Hand queued bursts to idle channels
+      for (int c = 0; c < kChannels; ++c) {
+        if (!channels_[c].busy) {
+          if (pending_.empty() && more) {
+            more = next_job();
+          }
+          if (!pending_.empty()) {
+            start(channels_[c], pending_.front());
+            pending_.pop_front();
+          }
+        }
+      }
+      bool any = false;
+      for (const auto& ch : channels_) {
+        any = any || ch.busy;
+      }
+      if (!any && !more && pending_.empty()) {
+        break;
+      }
+      round(done);
+    }
+  }
+
+  void queue(const Job& job) { pending_.push_back(job); }
+
+  void start(Channel& ch, const Job& job) {
+    ch.busy = true;
+    ch.job = job;
+    ch.state = kSearch;
+    ch.first = true;
+    ch.search_slots = 2;
+    ch.epoch = (ch.epoch + 1) & 0xffff;
+    ch.coded.assign(job.full_frame ? coded_symbols(job.payload) : 64, 0);
+    for (auto& bit : ch.coded) {
+      bit = random_.coin();
+    }
+    ch.correlator.reset();
+    ch.track_symbol = -1.0;
+    ch.polarity = 0;
+    ch.frame_index = 0;
+    ch.errors = 0;
+    ch.locked = 0;
+    ch.lol_symbol = -1.0;
+    ch.track_count = 0;
+    ch.esn0_sum = 0.0;
+    ch.esn0_count = 0;
+    ch.word_error_sum = 0.0;
+    ch.outcome = Outcome::kPending;
+
+    // Residual carrier of the search: 0.25 bin RMS, limited to one bin
+    Link link;
+    link.esn0_db = job.esn0_db;
+    link.noise_rms = std::exp(random_.uniform(std::log(60.0), std::log(3000.0)));
+    const double bin = bin_cycles(job.rate);
+    link.freq_cycles = std::max(-bin, std::min(bin, 0.25 * bin * random_.gauss()));
+    link.phase = random_.uniform();
+    link.clock_ppm = random_.uniform(-20.0, 20.0);
+    link.fade_enable = job.fade;
+    link.fade_symbol = job.fade_symbol;
+
+    // TIMING starts HIT_APPLY_FRAMES after the detecting window, two slots from now
+    const double timing_symbol = job.window_end + apply_symbols(job.rate);
+    ch.burst_sample = ch.stream + 2;
+    link.timing_phase = timing_symbol * kSamplesPerSymbol / (1.0 + link.clock_ppm * 1e-6);
+    ch.generator.start(link, burst_bits(kSyncWord, ch.coded), ch.burst_sample, random_.next());
+
+    // Carrier the loop should report, as a 64 kS/s NCO word
+    ch.true_word = link.freq_cycles * kSamplesPerSymbol * symbol_rate(job.rate) / 64000.0 *
+                   4294967296.0;
+  }
+
+  template <class Done>
+  void round(Done done) {
+    for (int c = 0; c < kChannels && bench_.running(); ++c) {
+      issue_slot(c);
+      for (int i = 0; i < kSlotCycles; ++i) {
+        clock();
+      }
+    }
+    for (auto& ch : channels_) {
+      if (ch.busy && ch.outcome != Outcome::kPending && ch.state == kSearch) {
+        done(ch);
+        ch.busy = false;
+      }
+    }
+    ++frame_;
+  }
+
+  void finish_burst(Channel& ch, Outcome outcome) {
+    if (ch.outcome == Outcome::kPending) {
+      ch.outcome = outcome;
+    }
+    ch.state = kSearch;
+    ch.first = true;
+  }
+
+  void issue_slot(int c) {
+    Channel& ch = channels_[c];
+    if (ch.busy && ch.state == kSearch && !ch.first && ch.outcome == Outcome::kPending) {
+      if (--ch.search_slots <= 0) {
+        ch.state = kTiming;
+        ch.first = true;
+      }
+    }
+    Tap tap;
+    tap.channel = c;
+    tap.epoch = ch.epoch;
+    tap.state = ch.state;
+    tap.first = ch.first;
+    tap.frame = frame_ & 0xffff;
+    tap.rate = ch.job.rate;
+    tap.timing_block = ch.job.timing_block;
+    tap.loop_kp = kLoopKp;
+    tap.loop_ki = kLoopKi;
+    tap.timing_gain = kTimingGain;
+    tap.lock_windows = kLockWindows;
+    tap.nco_word = nco_word(c);
+    tap.timing_offset = ch.timing_offset;
+    tap.stamp = (uint64_t(c) << 48) | ch.stream;
+    tap.track_valid = true;
+    ch.generator.sample(ch.stream, tap.xi, tap.xq);
+    if (ch.state == kTrack && ch.first) {
+      ch.track_symbol = ch.generator.burst_time(ch.stream);
+    }
+    ++ch.stream;
+    ch.first = false;
+    drive_tap(top_, tap, true);
+  }
+
+  // The event outputs are always ready, as wr_ctx takes a lane event at once
+  void clock() {
+    const bool tsrch_valid = top_->tsrch_valid;
+    Event tsrch_event;
+    if (tsrch_valid) {
+      tsrch_event.code = top_->tsrch_code;
+      tsrch_event.channel = top_->tsrch_channel;
+      tsrch_event.epoch = top_->tsrch_epoch;
+      tsrch_event.aux = top_->tsrch_aux;
+    }
+    const bool trk_valid = top_->trk_valid;
+    Event trk_event;
+    if (trk_valid) {
+      trk_event.code = top_->trk_code;
+      trk_event.channel = top_->trk_channel;
+      trk_event.epoch = top_->trk_epoch;
+    }
+    tick(context_, top_);
+    bench_.count_cycle();
+    top_->tap_valid = 0;
+    if (tsrch_valid) {
+      on_event(tsrch_event);
+    }
+    if (trk_valid) {
+      on_event(trk_event);
+    }
+    if (top_->symbol_valid) {
+      on_symbol();
+    }
+  }
+
+  // wr_ctx's part: apply the lane's events before the channel's next slot
+  void on_event(const Event& event) {
+    Channel& ch = channels_[event.channel];
+    if (!ch.busy || event.epoch != ch.epoch) {
+      return;
+    }
+    if (event.code == kTimingDone && ch.state == kTiming) {
+      ch.state = kTrack;
+      ch.first = true;
+      ch.timing_offset = int(event.aux & 15);
+      ch.track_count = 0;
+    } else if (event.code == kNoTiming && ch.state == kTiming) {
+      finish_burst(ch, Outcome::kNoTiming);
+    } else if (event.code == kLossOfLock && (ch.state == kTrack || ch.state == kFrame)) {
+      ch.lol_symbol = ch.generator.burst_time(ch.stream);
+      finish_burst(ch, Outcome::kLostLock);
+    }
+  }
+
+  // wr_fsync's part: find the sync word, then compare the frame's decisions
+  void on_symbol() {
+    const int c = top_->symbol_channel;
+    Channel& ch = channels_[c];
+    if (!ch.busy || top_->symbol_epoch != ch.epoch) {
+      return;
+    }
+    const bool bit = (top_->symbol_soft & 8) != 0;
+    const uint64_t sample = top_->symbol_stamp & 0xffffffffffffull;
+    if (ch.state == kTrack) {
+      ++ch.track_count;
+      const int found = ch.correlator.push(bit, kSyncWord, kTolerance);
+      if (found != 0) {
+        // The symbol that ends the sync word holds most of its samples in burst symbol 127
+        const int symbol = ch.generator.symbol_at(sample - kSamplesPerSymbol / 2);
+        if (symbol != kSyncEnd - 1) {
+          finish_burst(ch, Outcome::kWrongSync);
+        } else if (ch.track_symbol > kSyncStart - kEarlySymbols) {
+          finish_burst(ch, Outcome::kLate);
+        } else if (!ch.job.full_frame) {
+          finish_burst(ch, Outcome::kDecoded);
+        } else {
+          ch.polarity = found;
+          ch.state = kFrame;
+          ch.first = true;
+          ch.frame_index = 0;
+        }
+      } else if (ch.track_count >= kNoSyncSymbols) {
+        finish_burst(ch, ch.track_symbol > kSyncStart - kEarlySymbols ? Outcome::kLate
+                                                                      : Outcome::kNoSync);
+      }
+    } else if (ch.state == kFrame) {
+      const bool decided = ch.polarity > 0 ? bit : !bit;
+      if (decided != bool(ch.coded[ch.frame_index])) {
+        ++ch.errors;
+      }
+      if (top_->symbol_locked) {
+        ++ch.locked;
+      }
+      ch.esn0_sum += top_->symbol_esn0 / 256.0;
+      ++ch.esn0_count;
+      const double word_error = double(int32_t(top_->symbol_loop_word - nco_word(c))) -
+                                ch.true_word;
+      const double hz = word_error * 64000.0 / 4294967296.0;
+      ch.word_error_sum += hz * hz;
+      ch.last_esn0 = top_->symbol_esn0 / 256.0;
+      ch.last_word_hz = hz;
+      ++ch.frame_index;
+      if (ch.frame_index == int(ch.coded.size())) {
+        finish_burst(ch, Outcome::kDecoded);
+      }
+    }
+  }
+
+  static uint32_t nco_word(int c) { return 0x10000000u + uint32_t(c) * 0x01000000u; }
+
+  void reset() {
+    top_->rst_n = 0;
+    top_->tsrch_ready = 1;
+    top_->trk_ready = 1;
+    drive_tap(top_, Tap(), false);
+    for (int i = 0; i < kResetCycles; ++i) {
+      tick(context_, top_);
+      bench_.count_cycle();
+    }
+    top_->rst_n = 1;
+  }
+
+  VerilatedContext* context_;
+  Vtb_lane* top_;
+  Bench& bench_;
+  Random random_;
+  Channel channels_[kChannels];
+  std::deque<Job> pending_;
+  uint32_t frame_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vtb_lane>(context.get());
+  const char* mode_arg = context->commandArgsPlusMatch("mode=");
+  std::string mode = "ber";
+  if (mode_arg != nullptr && std::strncmp(mode_arg, "+mode=", 6) == 0) {
+    mode = mode_arg + 6;
+  }
+  const std::string name = "lane_" + mode;
+  Bench bench(context.get(), name.c_str(), 400000000ull);
+  LaneTest test(context.get(), top.get(), bench);
+  const int status = test.run(mode);
+  top->final();
+  return status;
+}

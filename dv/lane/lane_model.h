@@ -1,0 +1,549 @@
+// Reference models of the lane units
+
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <vector>
+
+namespace lane {
+
+// Channel states and event codes, as in the shared package
+enum State : int { kOff = 0, kSearch = 1, kTiming = 2, kTrack = 3, kFrame = 4, kDrain = 5 };
+enum EventCode : int { kTimingDone = 1, kNoTiming = 2, kLossOfLock = 3 };
+
+constexpr int kChannels = 32;
+constexpr int kSamplesPerSymbol = 16;
+
+// One slot on the tap bus, with the token fields that the lane reads
+struct Tap {
+  int channel = 0;
+  uint32_t epoch = 0;
+  int state = kOff;
+  bool first = false;
+  uint32_t frame = 0;
+  int rate = 5;
+  int timing_block = 3;
+  int loop_kp = 5;
+  int loop_ki = 9;
+  int timing_gain = 6;
+  int lock_windows = 4;
+  uint32_t nco_word = 0;
+  int timing_offset = 0;
+  uint64_t stamp = 0;
+  bool track_valid = false;
+  int xi = 0;
+  int xq = 0;
+};
+
+struct Event {
+  int code = 0;
+  int channel = 0;
+  uint32_t epoch = 0;
+  uint32_t frame = 0;
+  uint64_t data = 0;
+  uint32_t aux = 0;
+};
+
+struct Symbol {
+  int channel = 0;
+  uint32_t epoch = 0;
+  int soft = 0;
+  uint32_t frame = 0;
+  uint64_t stamp = 0;
+  uint32_t loop_word = 0;
+  uint32_t esn0 = 0;
+  bool locked = false;
+};
+
+// Arithmetic helpers
+inline int64_t saturate(int64_t value, int bits) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  const int64_t low = -(int64_t(1) << (bits - 1));
+  return std::min(high, std::max(low, value));
+}
+
+inline int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (int64_t(1) << shift) - 1) >> shift);
+}
+
+inline int leading_one(uint64_t value) {
+  int position = 0;
+  while (value >> (position + 1)) {
+    ++position;
+  }
+  return position;
+}
+
+// ---------------------------------------------------------------------------
+// Timing search
+// ---------------------------------------------------------------------------
+
+// The test passes when the best offset exceeds the mean of the 16 by 21/16,
+// that is 256 x best > 21 x sum, once the sum holds at least three blocks
+struct TsrchParams {
+  int contrast_num = 21;
+  int min_blocks = 3;
+};
+
+constexpr int kSettleSamples = 16;
+constexpr int kBlockSamples = 64;
+constexpr int kRingBlocks = 8;
+constexpr int kNoTimingSamples = 96 * kSamplesPerSymbol;
+constexpr int kEnergyShift = 6;
+
+class TsrchModel {
+ public:
+  explicit TsrchModel(TsrchParams params = TsrchParams()) : params_(params) {}
+
+  void reset() {
+    for (auto& channel : channels_) {
+      channel.searching = false;
+      channel.fresh = false;
+    }
+  }
+
+  void slot(const Tap& tap, std::vector<Event>& events) {
+    Channel& ch = channels_[tap.channel];
+    if (tap.first) {
+      ch.searching = (tap.state == kTiming);
+      ch.fresh = (tap.state == kTiming);
+    }
+    if (!(tap.track_valid && tap.state == kTiming && ch.searching)) {
+      return;
+    }
+    if (ch.fresh) {
+      ch.fresh = false;
+      ch.n = 0;
+      ch.yi = 0;
+      ch.yq = 0;
+      ch.best = 0;
+      ch.best_offset = 0;
+      ch.sum = 0;
+    }
+    sample(ch, tap, events);
+  }
+
+ private:
+  struct Offset {
+    int hist_i = 0;
+    int hist_q = 0;
+    int64_t partial = 0;
+    int64_t total = 0;
+    std::array<int64_t, kRingBlocks> ring{};
+  };
+  struct Channel {
+    bool searching = false;
+    bool fresh = false;
+    int n = 0;
+    int64_t yi = 0;
+    int64_t yq = 0;
+    int64_t best = 0;
+    int best_offset = 0;
+    int64_t sum = 0;
+    std::array<Offset, kSamplesPerSymbol> offsets{};
+  };
+
+  void sample(Channel& ch, const Tap& tap, std::vector<Event>& events) {
+    const int k = ch.n & 15;
+    Offset& off = ch.offsets[k];
+
+    // Slide the 16-sample sum
+    const int old_i = ch.n >= 16 ? off.hist_i : 0;
+    const int old_q = ch.n >= 16 ? off.hist_q : 0;
+    ch.yi += tap.xi - old_i;
+    ch.yq += tap.xq - old_q;
+    off.hist_i = tap.xi;
+    off.hist_q = tap.xq;
+
+    bool done = false;
+    if (ch.n >= kSettleSamples) {
+      const int64_t ri = floor_shift(ch.yi, 4);
+      const int64_t rq = floor_shift(ch.yq, 4);
+      const int64_t energy = (ri * ri + rq * rq) >> kEnergyShift;
+      const int position = (ch.n - kSettleSamples) & (kBlockSamples - 1);
+      const int block = (ch.n - kSettleSamples) / kBlockSamples;
+      const int64_t partial = position < 16 ? energy : off.partial + energy;
+      off.partial = partial;
+      if (position >= kBlockSamples - 16) {
+        const int blocks_in_sum = 2 * (tap.timing_block + 1);
+        const int64_t oldest = block >= blocks_in_sum ? off.ring[(block - blocks_in_sum) & 7] : 0;
+        const int64_t total = (block == 0 ? 0 : off.total) + partial - oldest;
+        off.ring[block & 7] = partial;
+        off.total = total;
+        if (k == 0) {
+          ch.best = total;
+          ch.best_offset = 0;
+          ch.sum = total;
+        } else {
+          if (total > ch.best) {
+            ch.best = total;
+            ch.best_offset = k;
+          }
+          ch.sum += total;
+        }
+        if (k == 15 && block + 1 >= params_.min_blocks &&
+            (ch.best << 8) > int64_t(params_.contrast_num) * ch.sum) {
+          events.push_back(make_event(tap, kTimingDone, ch.best_offset));
+          done = true;
+        }
+      }
+    }
+    if (!done && ch.n == kNoTimingSamples - 1) {
+      events.push_back(make_event(tap, kNoTiming, 0));
+      done = true;
+    }
+    if (done) {
+      ch.searching = false;
+    }
+    ch.n += 1;
+  }
+
+  static Event make_event(const Tap& tap, int code, uint32_t aux) {
+    Event event;
+    event.code = code;
+    event.channel = tap.channel;
+    event.epoch = tap.epoch;
+    event.frame = tap.frame;
+    event.aux = aux;
+    return event;
+  }
+
+  TsrchParams params_;
+  std::array<Channel, kChannels> channels_{};
+};
+
+// ---------------------------------------------------------------------------
+// Tracker
+// ---------------------------------------------------------------------------
+
+constexpr int kTentativeOffset = 15;
+constexpr int kNormBits = 8;          // a symbol at the mean amplitude reads 256
+constexpr int kNormW = 12;            // normalised values saturate to 12 bits
+constexpr int kAmplitudeShift = 4;    // amplitude average, 16 symbols
+constexpr int kMomentShiftMax = 8;    // Es/N0 moments: running mean, then 256 symbols
+constexpr int kMomentCountMax = 255;
+constexpr int kMomentHoldoff = 48;     // symbols before the moments start
+constexpr int kLockWindow = 32;       // symbols per lock window
+constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
+
+// Quarter-wave cosine, 32767 cos(2 pi j / 1024) for j = 0 to 256
+inline int cosine_entry(int j) {
+  return int(std::lround(32767.0 * std::cos(2.0 * M_PI * j / 1024.0)));
+}
+
+// Reciprocal mantissa, 2^21 / (64 + j) rounded, for j = 0 to 63
+inline int recip_entry(int j) { return ((1 << 22) / (64 + j) + 1) / 2; }
+
+// 1 / value = mantissa x 2^-(15 + exponent)
+struct Recip {
+  int64_t mantissa;
+  int exponent;
+};
+
+inline Recip reciprocal(uint64_t value) {
+  const uint64_t a = std::max<uint64_t>(value, 1);
+  const int e = leading_one(a);
+  const int j = int(((a << 6) >> e) & 63);
+  return Recip{recip_entry(j), e};
+}
+
+struct TrkParams {
+  int tentative_offset = kTentativeOffset;
+};
+
+class TrkModel {
+ public:
+  explicit TrkModel(TrkParams params = TrkParams()) : params_(params) {
+    for (int j = 0; j <= 256; ++j) {
+      cosine_[j] = cosine_entry(j);
+    }
+  }
+
+  void reset() {
+    for (auto& channel : channels_) {
+      channel.armed = false;
+      channel.fresh = false;
+      channel.retime = false;
+    }
+  }
+
+  void slot(const Tap& tap, std::vector<Symbol>& symbols, std::vector<Event>& events) {
+    Channel& ch = channels_[tap.channel];
+    if (tap.first) {
+      if (tap.state == kTiming) {
+        ch.armed = true;
+        ch.fresh = true;
+        ch.retime = false;
+      } else if (tap.state == kTrack) {
+        ch.retime = true;
+      } else if (tap.state != kFrame) {
+        ch.armed = false;
+      }
+    }
+    const bool lane_state = tap.state == kTiming || tap.state == kTrack || tap.state == kFrame;
+    if (!(tap.track_valid && lane_state && ch.armed)) {
+      return;
+    }
+    if (ch.fresh) {
+      ch.ctx = Context();
+      ch.ctx.last = 15;
+      ch.ctx.count = (15 - ((params_.tentative_offset - 0) & 15)) & 31;
+    }
+    const bool retime = ch.retime && tap.state == kTrack;
+    ch.fresh = false;
+    if (tap.state == kTrack) {
+      ch.retime = false;
+    }
+    sample(ch.ctx, tap, retime, symbols, events);
+  }
+
+  // Derotate a sample by the loop phase
+  void rotate(uint32_t phase, int xi, int xq, int64_t& ri, int64_t& rq) const {
+    const int index = int(phase >> 22);
+    const int quadrant = index >> 8;
+    const int j = index & 255;
+    const int c0 = cosine_[j];
+    const int s0 = cosine_[256 - j];
+    int c = 0;
+    int s = 0;
+    switch (quadrant) {
+      case 0: c = c0; s = s0; break;
+      case 1: c = -s0; s = c0; break;
+      case 2: c = -c0; s = -s0; break;
+      default: c = s0; s = -c0; break;
+    }
+    ri = floor_shift(int64_t(xi) * c + int64_t(xq) * s, 15);
+    rq = floor_shift(int64_t(xq) * c - int64_t(xi) * s, 15);
+  }
+
+ private:
+  struct Context {
+    uint32_t phase = 0;
+    int32_t freq = 0;
+    int m = 0;          // sample index mod 16
+    int count = 0;      // sample index within the symbol
+    int last = 15;      // index of the symbol's last sample
+    int64_t pi = 0;
+    int64_t pq = 0;
+    int64_t early = 0;
+    int64_t late = 0;
+    int64_t boundary = 0;
+    bool boundary_valid = false;
+    bool decision_valid = false;
+    bool decision = false;  // true for a negative symbol
+    bool partial = false;
+    bool amp_valid = false;
+    int64_t amp = 0;
+    bool moments_valid = false;
+    int moment_count = 0;
+    int64_t mu = 0;
+    int64_t m2 = 0;
+    int64_t timing_acc = 0;
+    int lock_count = 0;
+    int64_t lock_sum = 0;
+    int64_t mag_sum = 0;
+    int fail_count = 0;
+    bool locked = false;
+    bool lol_sent = false;
+  };
+  struct Channel {
+    bool armed = false;
+    bool fresh = false;
+    bool retime = false;
+    Context ctx;
+  };
+
+  void sample(Context& c, const Tap& tap, bool retime, std::vector<Symbol>& symbols,
+              std::vector<Event>& events) {
+    const bool tracking = tap.state == kTrack || tap.state == kFrame;
+
+    // Adopt the found boundary
+    if (retime) {
+      c.count = (15 - ((tap.timing_offset - c.m) & 15)) & 31;
+      c.last = 15;
+      c.pi = 0;
+      c.pq = 0;
+      c.partial = true;
+      c.boundary_valid = false;
+      c.decision_valid = false;
+      c.timing_acc = 0;
+      c.lock_count = 0;
+      c.lock_sum = 0;
+      c.mag_sum = 0;
+      c.fail_count = 0;
+      c.lol_sent = false;
+      c.moments_valid = false;
+      c.moment_count = 0;
+    }
+
+    int64_t ri = 0;
+    int64_t rq = 0;
+    rotate(c.phase, tap.xi, tap.xq, ri, rq);
+
+    // Prompt, early and late sums
+    const int64_t pi = c.pi + ri;
+    const int64_t pq = c.pq + rq;
+    const bool dump = c.count == c.last;
+    if (c.count == c.last - 1) {
+      c.early = ri;
+    } else if (dump) {
+      c.early += ri;
+    }
+    if (c.count == 0) {
+      c.late = ri;
+    } else if (c.count == 1) {
+      c.late += ri;
+    }
+    const bool boundary_done = c.count == 2;
+
+    uint32_t phase_next = c.phase + uint32_t(c.freq);
+    int32_t freq_next = c.freq;
+    int next_last = c.last;
+
+    if (dump && !c.partial) {
+      const bool negative = pi < 0;
+      const int64_t abs_i = std::llabs(pi);
+      const int64_t abs_q = std::llabs(pq);
+      const int64_t magnitude = std::max(abs_i, abs_q) + (std::min(abs_i, abs_q) >> 1);
+      const int64_t amp_use = c.amp_valid ? c.amp : magnitude;
+      const Recip r = reciprocal(uint64_t(amp_use));
+      const int shift = r.exponent + 15 - kNormBits;
+      const int64_t re_n = saturate(floor_shift(pi * r.mantissa, shift), kNormW);
+      const int64_t im_n = saturate(floor_shift(pq * r.mantissa, shift), kNormW);
+      const int64_t z_n = saturate(floor_shift(c.boundary * r.mantissa, shift), kNormW);
+
+      // Es/N0 from the moments so far: mean |Re|^2 over twice the variance of |Re|
+      uint32_t esn0 = 0;
+      if (c.moments_valid) {
+        const int64_t mu2 = c.mu >> 2;
+        const int64_t square = mu2 * mu2;
+        const int64_t variance = (c.m2 << 4) - square;
+        if (variance <= 0) {
+          esn0 = 0xffff;
+        } else {
+          const Recip r2 = reciprocal(uint64_t(variance));
+          const int64_t value = (square * r2.mantissa) >> (r2.exponent + 8);
+          esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
+        }
+      }
+
+      // Carrier loop
+      const int64_t carrier_error = negative ? -im_n : im_n;
+      const int64_t phase_step = (carrier_error << 24) >> tap.loop_kp;
+      const int64_t freq_step = (carrier_error << 20) >> tap.loop_ki;
+      phase_next += uint32_t(phase_step);
+      freq_next = int32_t(saturate(int64_t(c.freq) + freq_step, 32));
+
+      // Early-late timing at a transition
+      next_last = 15;
+      if (tracking) {
+        if (c.decision_valid && c.boundary_valid && negative != c.decision) {
+          const int64_t timing_error = c.decision ? -z_n : z_n;
+          const int64_t threshold = int64_t(1) << (tap.timing_gain + kTimingShift);
+          const int64_t acc = c.timing_acc + timing_error;
+          if (acc >= threshold) {
+            next_last = 16;
+            c.timing_acc = 0;
+          } else if (acc <= -threshold) {
+            next_last = 14;
+            c.timing_acc = 0;
+          } else {
+            c.timing_acc = acc;
+          }
+        }
+      }
+      c.boundary_valid = false;
+      c.decision = negative;
+      c.decision_valid = true;
+
+      // Amplitude and moments
+      c.amp = c.amp_valid ? c.amp + floor_shift(abs_i - c.amp, kAmplitudeShift) : magnitude;
+      c.amp_valid = true;
+      const int64_t abs_re = std::llabs(re_n);
+      const int64_t abs_im = std::llabs(im_n);
+      if (c.moments_valid) {
+        // Weigh the new symbol by about 1 / (count + 1), at least 1/256
+        const int shift = std::min(leading_one(uint64_t(c.moment_count) + 1), kMomentShiftMax);
+        const int64_t half = int64_t(1) << (shift - 1);
+        c.mu += floor_shift((abs_re << 8) - c.mu + half, shift);
+        c.m2 += floor_shift(((re_n * re_n) << 8) - c.m2 + half, shift);
+        c.moment_count = std::min(c.moment_count + 1, kMomentCountMax);
+      } else if (c.moment_count < kMomentHoldoff) {
+        // Wait for the amplitude average to settle, so its transient stays out of the moments
+        c.moment_count += 1;
+      } else {
+        c.mu = abs_re << 8;
+        c.m2 = (re_n * re_n) << 8;
+        c.moments_valid = true;
+        c.moment_count = 1;
+      }
+
+      // Lock detector
+      c.lock_sum += abs_re - abs_im;
+      c.mag_sum += abs_re + abs_im;
+      c.lock_count += 1;
+      if (c.lock_count == kLockWindow) {
+        const bool good = 4 * c.lock_sum > c.mag_sum;
+        c.locked = good;
+        if (tracking) {
+          c.fail_count = good ? 0 : std::min(c.fail_count + 1, 15);
+          if (!good && tap.lock_windows != 0 && c.fail_count >= tap.lock_windows && !c.lol_sent) {
+            Event event;
+            event.code = kLossOfLock;
+            event.channel = tap.channel;
+            event.epoch = tap.epoch;
+            event.frame = tap.frame;
+            events.push_back(event);
+            c.lol_sent = true;
+          }
+        }
+        c.lock_count = 0;
+        c.lock_sum = 0;
+        c.mag_sum = 0;
+      }
+
+      // Soft symbol
+      if (tracking) {
+        Symbol symbol;
+        symbol.channel = tap.channel;
+        symbol.epoch = tap.epoch;
+        symbol.soft = int(std::min<int64_t>(7, std::max<int64_t>(-8, floor_shift(re_n, 6))));
+        symbol.frame = tap.frame;
+        symbol.stamp = tap.stamp;
+        const int rate = std::min(tap.rate, 5);
+        symbol.loop_word = tap.nco_word + uint32_t(int32_t(freq_next) >> (7 - rate));
+        symbol.esn0 = esn0;
+        symbol.locked = c.locked;
+        symbols.push_back(symbol);
+      }
+    }
+
+    if (boundary_done) {
+      c.boundary = c.early + c.late;
+      c.boundary_valid = true;
+    }
+    if (dump) {
+      c.pi = 0;
+      c.pq = 0;
+      c.partial = false;
+      c.count = 0;
+      c.last = next_last;
+    } else {
+      c.pi = pi;
+      c.pq = pq;
+      c.count += 1;
+    }
+    c.phase = phase_next;
+    c.freq = freq_next;
+    c.m = (c.m + 1) & 15;
+  }
+
+  TrkParams params_;
+  std::array<int, 257> cosine_{};
+  std::array<Channel, kChannels> channels_{};
+};
+
+}  // namespace lane

@@ -1,0 +1,26 @@
+# Tracking-lane tests: wr_tsrch and wr_trk on 32 channel contexts
+TESTS += lane_ber lane_r1 lane_lock lane_estimates
+
+lane_ber_TOP     := tb_lane
+lane_ber_F       := dv/lane/tb_lane.f
+lane_ber_CPP     := dv/lane/lane.cpp
+lane_ber_ARGS    := +seed=1 +mode=ber
+lane_ber_TIMEOUT := 900
+
+lane_r1_TOP      := tb_lane
+lane_r1_F        := dv/lane/tb_lane.f
+lane_r1_CPP      := dv/lane/lane.cpp
+lane_r1_ARGS     := +seed=1 +mode=r1
+lane_r1_TIMEOUT  := 900
+
+lane_lock_TOP     := tb_lane
+lane_lock_F       := dv/lane/tb_lane.f
+lane_lock_CPP     := dv/lane/lane.cpp
+lane_lock_ARGS    := +seed=1 +mode=lock
+lane_lock_TIMEOUT := 600
+
+lane_estimates_TOP     := tb_lane
+lane_estimates_F       := dv/lane/tb_lane.f
+lane_estimates_CPP     := dv/lane/lane.cpp
+lane_estimates_ARGS    := +seed=1 +mode=estimates
+lane_estimates_TIMEOUT := 600
