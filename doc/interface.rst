@@ -578,8 +578,8 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
    * - 0x0C
      - LOOP
      - RW
-     - 0x00008A46
-     - 3:0: LOOP_KP. 7:4: LOOP_KI. 11:8: TIMING_GAIN. 15:12: LOCK_WINDOWS.
+     - 0x00004495
+     - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off.
 
 The shadow words of a pending channel are locked.
 Channel status, at 0x2000 + 0x20 x c for channel c, read-only:

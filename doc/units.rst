@@ -65,7 +65,7 @@ Token fields:
    * - ``state``
      - The channel's state for this slot.
    * - ``first``
-     - Set on the first token after the channel's state or epoch changed. Every unit reinitialises its own context for the channel on such a slot.
+     - Set on the first token after the channel's state or epoch changed. Every unit reinitialises its own context for the channel on such a slot, except that ``wr_trk`` keeps its carrier loop and amplitude from TIMING into TRACK and FRAME. On the first TRACK slot it adopts ``timing_offset`` and restarts its symbol timing, lock windows and Es/N0 moments, and a first FRAME slot changes nothing for it.
    * - ``frame``, ``bank``
      - The channelizer frame that the slot processes.
    * - ``cfg``
@@ -170,6 +170,7 @@ Each lane unit and the decoder report events on its own ``wr_event_if``.
 The source holds an event until ``ready``.
 ``frame`` is the frame number of the slot that produced the event.
 ``wr_ctx`` applies a lane event before it sends the channel's next token, and drops an event whose epoch is not the channel's current epoch.
+``wr_tsrch`` and ``wr_trk`` hold at most one event per channel, so ``ready`` may stay low without an event being lost.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +219,9 @@ In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_
 ``esn0`` is the Es/N0 estimate as an unsigned 8.8 linear ratio.
 ``locked`` is the lock detector's state.
 ``wr_trk`` sends a slot's symbol at least two cycles before the channel's next tap pulse.
+``frame`` is the frame number of the slot that ended the symbol.
+``esn0`` reads 0 until 48 symbols after the start of TRACK.
+``locked`` is the result of the last 32-symbol lock window.
 
 Frame sync and decoder jobs
 ---------------------------

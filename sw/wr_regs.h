@@ -123,7 +123,7 @@
 #define WR_CFG_RESET              0x0080021Au
 #define WR_SEARCH_RESET           0x0C000300u
 #define WR_SYNC_RESET             0x1ACFFC1Du
-#define WR_LOOP_RESET             0x00008A46u
+#define WR_LOOP_RESET             0x00004495u
 
 /* Channel states */
 #define WR_STATE_OFF              0u

@@ -80,7 +80,7 @@ module wr_regs
   localparam logic [31:0] CFG_RESET = 32'h0080_021A;
   localparam logic [31:0] SEARCH_RESET = 32'h0C00_0300;
   localparam logic [31:0] SYNC_RESET = 32'h1ACF_FC1D;
-  localparam logic [31:0] LOOP_RESET = 32'h0000_8A46;
+  localparam logic [31:0] LOOP_RESET = 32'h0000_4495;
   localparam logic [31:0] CFG_MASK = 32'h00FF_073F;
   localparam logic [31:0] SEARCH_MASK = 32'hFFFF_03FF;
   localparam logic [31:0] LOOP_MASK = 32'h0000_FFFF;
