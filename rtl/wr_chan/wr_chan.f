@@ -1,5 +1,4 @@
 wr_chan_tables_pkg.sv
-wr_chan_mult.sv
 wr_chan_intake.sv
 wr_chan_filter.sv
 wr_chan_fft.sv

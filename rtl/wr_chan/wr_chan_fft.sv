@@ -222,7 +222,7 @@ module wr_chan_fft
   end
 
   // Turn the difference by the twiddle
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(WORK_W),
       .B_W(COEFF_W)
   ) u_mult_i_cos (
@@ -232,7 +232,7 @@ module wr_chan_fft
       .product(diff_i_cos)
   );
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(WORK_W),
       .B_W(COEFF_W)
   ) u_mult_i_sin (
@@ -242,7 +242,7 @@ module wr_chan_fft
       .product(diff_i_sin)
   );
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(WORK_W),
       .B_W(COEFF_W)
   ) u_mult_q_cos (
@@ -252,7 +252,7 @@ module wr_chan_fft
       .product(diff_q_cos)
   );
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(WORK_W),
       .B_W(COEFF_W)
   ) u_mult_q_sin (

@@ -124,7 +124,7 @@ module wr_chan_filter
   end
 
   // Multiply by the tap
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(COEFF_W)
   ) u_mult_i (
@@ -134,7 +134,7 @@ module wr_chan_filter
       .product(product_i)
   );
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(COEFF_W)
   ) u_mult_q (

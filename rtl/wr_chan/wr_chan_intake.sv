@@ -111,7 +111,7 @@ module wr_chan_intake
   // Rotate by exp(-j pi n / 32), I through the multipliers first and Q next
   assign mult_in = step[1] ? hold_q : hold_i;
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(COEFF_W)
   ) u_mult_cos (
@@ -121,7 +121,7 @@ module wr_chan_intake
       .product(product_cos)
   );
 
-  wr_chan_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(COEFF_W)
   ) u_mult_sin (

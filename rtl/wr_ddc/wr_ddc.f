@@ -1,6 +1,5 @@
 wr_ddc_tables_pkg.sv
 wr_ddc_pkg.sv
-wr_ddc_mult.sv
 wr_ddc_mixer.sv
 wr_ddc_partial.sv
 wr_ddc_chain.sv

@@ -94,7 +94,7 @@ module wr_ddc_chain
 
   // Multiply the newest sample by h[0]
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(STAGE_W),
       .B_W(wr_ddc_tables_pkg::COEF_W)
   ) u_mult_i (
@@ -104,7 +104,7 @@ module wr_ddc_chain
       .product(product_i)
   );
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(STAGE_W),
       .B_W(wr_ddc_tables_pkg::COEF_W)
   ) u_mult_q (

@@ -61,7 +61,7 @@ module wr_ddc_mixer
   end
 
   // Multiply by exp(-j phase)
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(CHAN_SAMPLE_W),
       .B_W(SINE_W)
   ) u_i_cos (
@@ -71,7 +71,7 @@ module wr_ddc_mixer
       .product(i_cos)
   );
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(CHAN_SAMPLE_W),
       .B_W(SINE_W)
   ) u_q_sin (
@@ -81,7 +81,7 @@ module wr_ddc_mixer
       .product(q_sin)
   );
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(CHAN_SAMPLE_W),
       .B_W(SINE_W)
   ) u_q_cos (
@@ -91,7 +91,7 @@ module wr_ddc_mixer
       .product(q_cos)
   );
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(CHAN_SAMPLE_W),
       .B_W(SINE_W)
   ) u_i_sin (

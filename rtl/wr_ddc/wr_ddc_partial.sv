@@ -189,7 +189,7 @@ module wr_ddc_partial
   end
 
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(PRESUM_W),
       .B_W(wr_ddc_tables_pkg::COEF_W)
   ) u_mult_i (
@@ -199,7 +199,7 @@ module wr_ddc_partial
       .product(product_i)
   );
 
-  wr_ddc_mult #(
+  wr_mult #(
       .A_W(PRESUM_W),
       .B_W(wr_ddc_tables_pkg::COEF_W)
   ) u_mult_q (

@@ -76,7 +76,7 @@ module wr_ingress_agc
   logic [THRESHOLD_W-1:0] target_low;
 
   // Gain multiply
-  wr_ingress_mult #(
+  wr_mult #(
       .A_W(LEVEL_W),
       .B_W(MANTISSA_W + 1)
   ) u_gain_i (
@@ -86,7 +86,7 @@ module wr_ingress_agc
       .product(product_i)
   );
 
-  wr_ingress_mult #(
+  wr_mult #(
       .A_W(LEVEL_W),
       .B_W(MANTISSA_W + 1)
   ) u_gain_q (
@@ -145,7 +145,7 @@ module wr_ingress_agc
   end
 
   // Square the output for the power meter
-  wr_ingress_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(SAMPLE_W)
   ) u_square_i (
@@ -155,7 +155,7 @@ module wr_ingress_agc
       .product(square_i)
   );
 
-  wr_ingress_mult #(
+  wr_mult #(
       .A_W(SAMPLE_W),
       .B_W(SAMPLE_W)
   ) u_square_q (

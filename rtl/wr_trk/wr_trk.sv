@@ -648,7 +648,7 @@ module wr_trk
   );
 
   // Stages 5 to 7: variance of |Re| from the moments, (m2 << 4) - (mu >> 2)^2
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(MU_ROOT_W + 1),
       .B_W(MU_ROOT_W + 1)
   ) u_mu_square (
@@ -711,7 +711,7 @@ module wr_trk
   );
 
   // Stages 8 to 10: Es/N0 = mean |Re|^2 / (2 x variance) as an 8.8 ratio
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(17),
       .B_W(MU_SQUARE_W)
   ) u_esn0_mult (
@@ -949,7 +949,7 @@ module wr_trk
   end
 
   // Stage 11: square the quadrature value and write the second moment
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(NORM_W),
       .B_W(NORM_W)
   ) u_re_square (

@@ -83,7 +83,7 @@ module wr_trk_rotator
   end
 
   // Multiply by cos - j sin
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TRIG_W)
   ) u_mult_ic (
@@ -93,7 +93,7 @@ module wr_trk_rotator
       .product(product_ic)
   );
 
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TRIG_W)
   ) u_mult_qs (
@@ -103,7 +103,7 @@ module wr_trk_rotator
       .product(product_qs)
   );
 
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TRIG_W)
   ) u_mult_qc (
@@ -113,7 +113,7 @@ module wr_trk_rotator
       .product(product_qc)
   );
 
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TRIG_W)
   ) u_mult_is (

@@ -23,7 +23,7 @@ module wr_trk_scale #(
   logic        [   SHIFT_W-1:0] shift;
   logic signed [ PRODUCT_W-1:0] shifted;
 
-  wr_trk_mult #(
+  wr_mult #(
       .A_W(MANTISSA_W),
       .B_W(VALUE_W)
   ) u_mult (

@@ -379,7 +379,7 @@ module wr_tsrch
   end
 
   // Stages 4 and 5: square the reduced sums
-  wr_tsrch_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TAP_W)
   ) u_square_i (
@@ -389,7 +389,7 @@ module wr_tsrch
       .product(square_i)
   );
 
-  wr_tsrch_mult #(
+  wr_mult #(
       .A_W(TAP_W),
       .B_W(TAP_W)
   ) u_square_q (

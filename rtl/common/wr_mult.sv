@@ -1,6 +1,6 @@
 // Two-stage signed multiplier
 
-module wr_ingress_mult #(
+module wr_mult #(
     parameter int unsigned A_W = 16,
     parameter int unsigned B_W = 16,
     parameter int unsigned PRODUCT_W = A_W + B_W
