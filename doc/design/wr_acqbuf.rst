@@ -1,0 +1,127 @@
+wr_acqbuf
+=========
+
+The search buffer takes the 4 kS/s search tap of every channel in SEARCH, quantizes it to 4-bit I and Q and writes it into the channel's ring of 3,072 samples.
+Every N/2 samples, once a full window of N samples is in the ring, it posts a window request to ``wr_fft``.
+It also serves the ring reads of ``wr_fft``, always ``RING_READ_LATENCY`` (2) cycles after ``rd_en``.
+
+The unit runs on the ungated ``clk``.
+It acts only on tap pulses whose token state is SEARCH and ignores every other slot.
+
+Slot pipeline
+-------------
+
+A tap pulse goes through three register stages.
+A channel's next pulse comes at least 1,088 cycles later, so no stage ever holds two samples of one channel and the context needs no bypass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Capture
+     - Register the token fields, the stamp and the search sample.
+   * - Quantize
+     - Read the channel's context and quantize I and Q with its current scale.
+   * - Update
+     - Write the context back. Place the sample's byte in the channel's pending write, post a request at a window end and pulse ``clear_valid`` on a restart.
+
+Quantizer and level control
+---------------------------
+
+A tap value x (16 bits) becomes q = round(x / 2^(scale + 3)), rounded half up and limited to -7 to +7.
+A quantized value q therefore stands for q x 2^(scale + 3) tap LSBs, and the 3-bit scale spans shifts of 3 to 10.
+The symmetric limit keeps clipped noise free of a DC term, which would otherwise land in bin 0 of every window.
+
+The scale moves only at a hop end (every N/2 samples after the restart) and by one step at most.
+Over each hop the unit sums |q_I| + |q_Q|.
+If the mean is above 5 (rail RMS above about 3.1 steps) the scale goes up by one, and if it is below 2 (about 1.25 steps) it goes down by one.
+A step of one halves or doubles the level, so the band between the two limits is wide enough that a step never lands beyond the opposite limit.
+The scale resets to 2 and is kept across restarts, so a channel that searches again starts at the level it last saw.
+At the search-tap noise of 20 to 100 LSBs per rail that the DDC budget gives, the scale settles at 0 to 3.
+
+Restart and settling
+--------------------
+
+A slot whose token has ``first`` set and state SEARCH restarts the channel's ring.
+The unit pulses ``clear_valid`` for the channel one cycle after the update stage, sets the write position to word 0, byte 0, and drops the next 24 samples, counting the restart slot's own sample.
+The DDC clears its delay lines on the same slot, and the cascade up to the search tap spans 298 channel frames, which is 18.6 search samples.
+After 24 samples every sample comes from full delay lines.
+Reset leaves every context as a restart does, so the first 24 samples after reset are dropped too.
+
+Windows
+-------
+
+The window length N = 2^``window_log2(rate)`` comes from the token of each slot.
+Counting the restart slot's search sample as sample 1, window k (k = 0, 1, 2 and so on) ends with sample 24 + N + k N/2.
+Because N/2 is a multiple of 4 and writing starts at byte 0, every window ends on the last byte of a word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request field
+     - Value
+   * - ``end_word``
+     - The ring word that holds the window's last sample.
+   * - ``scale_first``, ``scale_second``
+     - The scale during the older and the newer hop of the window. They differ by one step at most.
+   * - ``end_frame``, ``end_stamp``
+     - ``token.frame`` and ``taps.stamp`` of the slot that wrote the last sample.
+   * - ``epoch``, ``log2_points``, ``search_range``, ``threshold``
+     - From the same token.
+
+Requests wait in a four-entry FIFO (``wr_fifo``) for ``req_ready``.
+``wr_fft`` takes every request in the cycle it is offered, so the FIFO never holds more than one entry in practice, and an assertion flags a request lost to a full FIFO.
+
+Ring memory
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Depth x width
+     - Port type
+     - Contents
+   * - Ring
+     - 24,576 x 32
+     - Single port (``wr_ram_1p``)
+     - Word channel x 768 + w holds samples 4w to 4w + 3 of the channel's ring, the oldest in bits 7:0, each byte Q in 7:4 and I in 3:0.
+   * - Contexts
+     - 32 x 48
+     - Flops, reset
+     - Scale, previous scale, settle count, write word and byte, hop count, hop-full flag, level sum.
+   * - Pending writes
+     - 32 x 21
+     - Flops, reset
+     - One byte waiting for the ring per channel, with its word, byte lane and a valid bit.
+
+A ring read has priority over a write in every cycle, so ``wr_fft`` gets its data on time whatever the tap traffic.
+Each new sample waits in the channel's pending write until a cycle without a read, and the lowest channel with a pending byte goes first, as a masked byte write.
+A read that finds a pending byte of the same channel and word merges it into the data it returns, so a request can be posted in the same slot as its last sample.
+``wr_fft`` reads for at most N/4 = 512 cycles in a row and then runs its butterflies, so every pending write reaches the ring long before the channel's next sample, and an assertion checks it.
+
+Assertions
+----------
+
+``wr_acqbuf_checker`` is bound into the unit by ``wr_acqbuf_bind.sv``, together with ``wr_handshake_checker`` on the request interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_read_latency``
+     - ``rd_valid`` follows ``rd_en`` by exactly ``RING_READ_LATENCY`` cycles.
+   * - ``a_read_in_ring``
+     - A read names a word below 768.
+   * - ``a_request_kept``
+     - No window request meets a full FIFO.
+   * - ``a_write_retired``
+     - A channel's previous byte has reached the ring before its next sample arrives.
+   * - ``a_slot_spacing``
+     - No channel is in two pipeline stages at once.
+   * - ``a_scale_at_hop``
+     - The scale changes only at a hop end, by one step.
+   * - ``a_clear_on_restart``
+     - ``clear_valid`` follows a restart slot.

@@ -1,0 +1,6 @@
+-F ../../rtl/common.f
+-F ../../rtl/common_sim.f
+-F ../../rtl/wr_fft/wr_fft.f
+../../rtl/wr_fft/wr_fft_checker.sv
+../../rtl/wr_fft/wr_fft_bind.sv
+tb_fft.sv

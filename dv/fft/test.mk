@@ -1,0 +1,29 @@
+# wr_fft unit tests
+
+TESTS += fft_sqnr fft_detect fft_interp fft_sched
+
+fft_sqnr_TOP     := tb_fft
+fft_sqnr_F       := dv/fft/tb_fft.f
+fft_sqnr_CPP     := dv/fft/fft_test.cpp
+fft_sqnr_ARGS    := +seed=1 +test=sqnr
+fft_sqnr_POST    := python3 dv/fft/check_fft.py sqnr $(RUN_DIR)
+fft_sqnr_TIMEOUT := 300
+
+fft_detect_TOP     := tb_fft
+fft_detect_F       := dv/fft/tb_fft.f
+fft_detect_CPP     := dv/fft/fft_test.cpp
+fft_detect_ARGS    := +seed=1 +test=detect
+fft_detect_POST    := python3 dv/fft/check_fft.py detect $(RUN_DIR)
+fft_detect_TIMEOUT := 300
+
+fft_interp_TOP     := tb_fft
+fft_interp_F       := dv/fft/tb_fft.f
+fft_interp_CPP     := dv/fft/fft_test.cpp
+fft_interp_ARGS    := +seed=1 +test=interp
+fft_interp_TIMEOUT := 300
+
+fft_sched_TOP     := tb_fft
+fft_sched_F       := dv/fft/tb_fft.f
+fft_sched_CPP     := dv/fft/fft_test.cpp
+fft_sched_ARGS    := +seed=1 +test=sched
+fft_sched_TIMEOUT := 300

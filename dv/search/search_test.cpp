@@ -1,0 +1,641 @@
+// Search-lane tests: wr_acqbuf and wr_fft under 32 channels of search-tap samples
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_search.h"
+#include "search_source.h"
+#include "tb_util.h"
+#include "wr_rng.h"
+
+namespace {
+
+constexpr int kChannels = 32;
+constexpr int kSlotCycles = 34;
+constexpr int kSettleSamples = 24;
+constexpr uint64_t kHitApplyFrames = 512;
+constexpr int kStateSearch = 1;
+constexpr int kStateTiming = 2;
+
+// Threshold, 8.8: 24.0 at every rate but 31.25 symbols/s, where a window spans only 16 symbols
+// and 18.0 keeps the detection probability up. Both leave under 1e-4 false detections a window.
+constexpr int kDefaultThreshold = 6144;
+constexpr int kSlowestThreshold = 4608;
+
+int threshold_for(int rate) { return rate == 0 ? kSlowestThreshold : kDefaultThreshold; }
+
+// +/-1.5 kHz in units of 4,000 / 2,048 Hz
+constexpr int kSearchRange = 768;
+constexpr double kNoiseRms = 60.0;
+constexpr int kBurstSymbols = 128;
+
+int window_log2(int rate) {
+  static const int table[6] = {11, 11, 10, 9, 8, 7};
+  return table[std::max(0, std::min(5, rate))];
+}
+
+double symbol_rate(int rate) { return 31.25 * static_cast<double>(1 << rate); }
+
+struct Result {
+  int channel = 0;
+  int epoch = 0;
+  bool hit = false;
+  uint32_t nco_word = 0;
+  int exponent = 0;
+  uint64_t window_end = 0;  // frame of the window's last sample
+  uint64_t arrival = 0;     // frame in which the result arrived
+  uint64_t stamp = 0;
+};
+
+struct Request {
+  int channel = 0;
+  int log2_points = 0;
+  int scale_first = 0;
+  int scale_second = 0;
+  uint64_t window_end = 0;
+};
+
+struct Channel {
+  int state = kStateTiming;
+  bool first = false;
+  int epoch = 1;
+  int rate = 1;
+  int search_range = kSearchRange;
+  int threshold = kDefaultThreshold;
+  uint64_t restart = 0;  // frame of the last first slot in SEARCH
+  std::unique_ptr<search::TapSource> source;
+};
+
+// The lane with the slot sequence of wr_ddc: 32 slots of 34 cycles a frame, one sample a slot
+class Lane {
+ public:
+  Lane(VerilatedContext* context, const char* name, uint64_t watchdog)
+      : context_(context), dut_(new Vtb_search(context)), bench_(context, name, watchdog) {
+    for (int channel = 0; channel < kChannels; ++channel) {
+      channels_[channel].source.reset(
+          new search::TapSource(bench_.seed() * 1000 + channel, kNoiseRms));
+    }
+    dut_->tap_valid = 0;
+    dut_->det_ready = 1;
+    dut_->rst_n = 0;
+    for (int k = 0; k < 20; ++k) cycle();
+    dut_->rst_n = 1;
+  }
+
+  ~Lane() { dut_->final(); }
+
+  tb::Bench& bench() { return bench_; }
+  VerilatedContext* context() { return context_; }
+  Channel& channel(int index) { return channels_[index]; }
+  uint64_t frame() const { return slot_ / kChannels; }
+  const std::vector<Result>& results() const { return results_; }
+  const std::vector<Request>& requests() const { return requests_; }
+  int missed() const { return missed_; }
+  int clears() const { return clears_; }
+  int late() const { return late_; }
+  double gate_share() const {
+    return cycles_ ? static_cast<double>(gate_cycles_) / static_cast<double>(cycles_) : 0.0;
+  }
+
+  // Enter SEARCH with a restart on the channel's next slot
+  void search(int index) {
+    channels_[index].state = kStateSearch;
+    channels_[index].first = true;
+  }
+
+  void leave(int index) { channels_[index].state = kStateTiming; }
+
+  // Reset between two slots; the next slot's pulse comes in the first cycle after it
+  void reset_now(int cycles) {
+    dut_->tap_valid = 0;
+    dut_->rst_n = 0;
+    for (int k = 0; k < cycles; ++k) cycle();
+    dut_->rst_n = 1;
+  }
+
+  // Run idle cycles between two slots
+  void run_cycles(int cycles) {
+    for (int k = 0; k < cycles && bench_.running(); ++k) cycle();
+  }
+
+  // Run whole frames, calling the hook at the start of each
+  template <typename Hook>
+  void run_frames(uint64_t frames, Hook hook) {
+    for (uint64_t k = 0; k < frames && bench_.running(); ++k) {
+      hook(frame());
+      for (int slot = 0; slot < kChannels && bench_.running(); ++slot) run_slot();
+    }
+  }
+
+  void run_frames(uint64_t frames) {
+    run_frames(frames, [](uint64_t) {});
+  }
+
+ private:
+  void run_slot() {
+    const int index = static_cast<int>(slot_ % kChannels);
+    Channel& chan = channels_[index];
+    int16_t i = 0, q = 0;
+    chan.source->next(i, q);
+    dut_->tap_valid = 1;
+    dut_->tap_channel = index;
+    dut_->tap_epoch = chan.epoch;
+    dut_->tap_state = chan.state;
+    dut_->tap_first = chan.first;
+    dut_->tap_frame = frame() & 0xFFFF;
+    dut_->tap_rate = chan.rate;
+    dut_->tap_search_range = chan.search_range;
+    dut_->tap_threshold = chan.threshold;
+    dut_->tap_stamp = slot_ * kSlotCycles * 25 / 2;
+    dut_->search_valid = 1;
+    dut_->search_i = static_cast<uint16_t>(i);
+    dut_->search_q = static_cast<uint16_t>(q);
+    if (chan.first && chan.state == kStateSearch) chan.restart = frame();
+    chan.first = false;
+    for (int k = 0; k < kSlotCycles && bench_.running(); ++k) {
+      cycle();
+      dut_->tap_valid = 0;
+    }
+    ++slot_;
+  }
+
+  // Full frame number of a 16-bit frame at or before now
+  uint64_t unwrap(uint32_t low) const {
+    const uint64_t now = frame();
+    return now - ((now - low) & 0xFFFF);
+  }
+
+  void cycle() {
+    const bool taken = dut_->rst_n && dut_->det_valid && dut_->det_ready;
+    if (taken) {
+      Result result;
+      result.channel = dut_->det_channel;
+      result.epoch = dut_->det_epoch;
+      result.hit = dut_->det_hit;
+      result.nco_word = dut_->det_nco_word;
+      result.exponent = dut_->det_exponent;
+      result.window_end = unwrap(dut_->det_window_frame);
+      result.arrival = frame();
+      result.stamp = dut_->det_window_stamp;
+      if (result.arrival - result.window_end > kHitApplyFrames) {
+        ++late_;
+        bench_.error("channel %d: result %llu frames after its window end, limit %llu",
+                     result.channel, (unsigned long long)(result.arrival - result.window_end),
+                     (unsigned long long)kHitApplyFrames);
+      }
+      results_.push_back(result);
+    }
+    tb::tick(context_, dut_.get());
+    bench_.step();
+    if (!dut_->rst_n) return;
+    ++cycles_;
+    if (dut_->gate_enable) ++gate_cycles_;
+    if (dut_->req_valid) {
+      Request request;
+      request.channel = dut_->req_channel;
+      request.log2_points = dut_->req_log2_points;
+      request.scale_first = dut_->req_scale_first;
+      request.scale_second = dut_->req_scale_second;
+      request.window_end = unwrap(dut_->req_end_frame);
+      requests_.push_back(request);
+    }
+    if (dut_->missed_window) ++missed_;
+    if (dut_->clear_valid) ++clears_;
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_search> dut_;
+  tb::Bench bench_;
+  Channel channels_[kChannels];
+  uint64_t slot_ = 0;
+  std::vector<Result> results_;
+  std::vector<Request> requests_;
+  int missed_ = 0;
+  int clears_ = 0;
+  int late_ = 0;
+  uint64_t cycles_ = 0;
+  uint64_t gate_cycles_ = 0;
+};
+
+// Interpolated frequency of a result in bins of its window
+double result_bins(const Result& result, int log2_points) {
+  return static_cast<double>(static_cast<int32_t>(result.nco_word)) /
+         std::ldexp(1.0, 28 - log2_points);
+}
+
+// Frame of the k-th window end after a restart
+uint64_t window_end(uint64_t restart, int log2_points, uint64_t k) {
+  const uint64_t points = 1ULL << log2_points;
+  return restart + kSettleSamples + points - 1 + k * (points / 2);
+}
+
+// Every window end of a channel in SEARCH since its restart must be answered once, in order.
+// With a restart at the end, windows still waiting then are dropped by the clear.
+int check_schedule(Lane& lane, int index, uint64_t from, uint64_t until, bool restarted,
+                   const std::vector<const Result*>& answered) {
+  const Channel& chan = lane.channel(index);
+  const int log2_points = window_log2(chan.rate);
+  std::vector<uint64_t> expected;
+  for (uint64_t k = 0;; ++k) {
+    const uint64_t end = window_end(from, log2_points, k);
+    if (end >= until) break;
+    expected.push_back(end);
+  }
+  size_t dropped = expected.size() - std::min(expected.size(), answered.size());
+  if (answered.size() > expected.size() ||
+      (dropped > 0 && (!restarted || until - expected[answered.size()] > kHitApplyFrames))) {
+    lane.bench().error("channel %d: %zu results for %zu windows from frame %llu to %llu", index,
+                       answered.size(), expected.size(), (unsigned long long)from,
+                       (unsigned long long)until);
+    return 0;
+  }
+  for (size_t k = 0; k < answered.size(); ++k) {
+    if (answered[k]->window_end != expected[k]) {
+      lane.bench().error("channel %d: window %zu ends at frame %llu, expected %llu", index, k,
+                         (unsigned long long)answered[k]->window_end,
+                         (unsigned long long)expected[k]);
+      return 0;
+    }
+  }
+  return static_cast<int>(dropped);
+}
+
+// Results of one channel, in window order
+std::vector<const Result*> results_of(const Lane& lane, int index, uint64_t from, uint64_t until) {
+  std::vector<const Result*> list;
+  for (const Result& result : lane.results()) {
+    if (result.channel == index && result.window_end >= from && result.window_end < until) {
+      list.push_back(&result);
+    }
+  }
+  std::sort(list.begin(), list.end(),
+            [](const Result* a, const Result* b) { return a->window_end < b->window_end; });
+  return list;
+}
+
+// Noise-only windows at 2,048 points on every channel
+int test_false(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const uint64_t target = tb::plusarg(lane.context(), "windows", 2000);
+  const double target_rate = 1e-3;
+  wr::Rng rng(bench.seed() + 3);
+
+  // Stagger the restarts over one hop so that the windows of different channels interleave
+  std::vector<uint64_t> start(kChannels);
+  for (int index = 0; index < kChannels; ++index) {
+    lane.channel(index).rate = 1;
+    start[index] = static_cast<uint64_t>(rng.range(0, 1023));
+  }
+  bench.progress("false: %llu noise-only windows of 2,048 points over 32 channels, threshold "
+                 "%d/256, range +/-%d bins",
+                 (unsigned long long)target, kDefaultThreshold, kSearchRange);
+  uint64_t next_report = 250;
+  auto hook = [&](uint64_t frame) {
+    for (int index = 0; index < kChannels; ++index) {
+      if (frame == start[index]) lane.search(index);
+    }
+    if (lane.results().size() >= next_report) {
+      bench.progress("false: %zu windows, %lld detections", lane.results().size(),
+                     (long long)std::count_if(lane.results().begin(), lane.results().end(),
+                                              [](const Result& r) { return r.hit; }));
+      next_report += 250;
+    }
+  };
+  while (lane.results().size() < target && bench.running()) lane.run_frames(256, hook);
+
+  // Stop every channel, and let the last windows finish
+  const uint64_t stop = lane.frame();
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+
+  uint64_t windows = 0, hits = 0;
+  for (int index = 0; index < kChannels; ++index) {
+    const auto answered = results_of(lane, index, 0, stop + 1);
+    check_schedule(lane, index, start[index], stop, false, answered);
+  }
+  for (const Result& result : lane.results()) {
+    if (result.window_end >= stop) continue;
+    ++windows;
+    if (result.hit) ++hits;
+  }
+  const double rate = windows ? static_cast<double>(hits) / static_cast<double>(windows) : 1.0;
+  bench.progress("false: %llu detections in %llu noise-only windows, %.2e a window "
+                 "(target at most %.0e)",
+                 (unsigned long long)hits, (unsigned long long)windows, rate, target_rate);
+  bench.progress("false: FFT clock enabled in %.1f%% of the cycles", 100.0 * lane.gate_share());
+  bench.expect(lane.missed(), 0, "missed windows");
+  if (windows < target) bench.error("false: only %llu windows", (unsigned long long)windows);
+  if (rate > target_rate) {
+    bench.error("false: %.2e false detections a window, target at most %.0e", rate, target_rate);
+  }
+  return bench.finish();
+}
+
+// One burst trial of a channel: restart, noise lead-in, preamble, tail
+struct Trial {
+  int channel = 0;
+  uint64_t restart = 0;
+  uint64_t end = 0;
+  double burst_start = 0.0;
+  double carrier_hz = 0.0;
+  bool edge = false;
+  bool middle = false;
+  double esn0_db = 3.0;
+};
+
+struct Outcome {
+  int trials = 0;
+  int detected = 0;
+  int early = 0;            // hit on a noise-only window before the burst
+  int noise_windows = 0;
+  int middle_trials = 0;
+  int middle_detected = 0;
+  int stepped = 0;          // detecting windows whose halves had different scales
+  double error_sum = 0.0;   // squared frequency error in bins
+  double edge_error_sum = 0.0;
+  int edge_detected = 0;
+  double worst_error = 0.0;
+  int cleared = 0;          // windows still waiting when the next trial restarted the ring
+  double inside_error_sum = 0.0;  // every hit on a window wholly inside the carrier
+  int inside_hits = 0;
+  int inside_windows = 0;
+  double stepped_error_sum = 0.0;  // the same hits on windows whose halves had different scales
+  double stepped_worst = 0.0;
+  int stepped_hits = 0;
+};
+
+// Bursts at a given Es/N0 on channels searching at one rate
+Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
+                   double edge_share) {
+  tb::Bench& bench = lane.bench();
+  wr::Rng rng(bench.seed() * 7 + static_cast<uint64_t>(rate));
+  const int log2_points = window_log2(rate);
+  const uint64_t points = 1ULL << log2_points;
+  const double samples_per_symbol = search::kTapRate / symbol_rate(rate);
+  const double burst_length = kBurstSymbols * samples_per_symbol;
+  std::vector<Trial> trials;
+  std::vector<int> remaining(kChannels, trials_per_channel);
+  std::vector<uint64_t> trial_end(kChannels, 0);
+  int count = 0;
+  int next_report = 64;
+
+  auto start_trial = [&](int index, uint64_t frame) {
+    Trial trial;
+    trial.channel = index;
+    trial.restart = frame;
+    trial.esn0_db = esn0_db;
+    const double phase = rng.uniform(0.0, static_cast<double>(points / 2));
+    trial.middle = phase >= points / 8.0 && phase < 3.0 * points / 8.0;
+    trial.burst_start = static_cast<double>(frame + kSettleSamples + points) + phase;
+    trial.edge = rng.chance(edge_share);
+    trial.carrier_hz = trial.edge ? (rng.chance(0.5) ? 1500.0 : -1500.0)
+                                  : rng.uniform(-1500.0, 1500.0);
+    trial.end = static_cast<uint64_t>(std::ceil(trial.burst_start + burst_length)) + points / 2;
+    search::TapBurst burst;
+    burst.start = trial.burst_start;
+    burst.symbol_rate = symbol_rate(rate);
+    burst.esn0_db = esn0_db;
+    burst.carrier_hz = trial.carrier_hz;
+    burst.phase = rng.uniform(0.0, 6.283185307179586);
+    // Keep the preamble and sync word: the channel leaves SEARCH before the coded block
+    burst.bits = search::burst_symbols(rng, 8);
+    burst.bits.resize(kBurstSymbols);
+    lane.channel(index).source->add_burst(burst);
+    lane.search(index);
+    trial_end[index] = trial.end;
+    trials.push_back(trial);
+    --remaining[index];
+  };
+
+  for (int index = 0; index < kChannels; ++index) {
+    lane.channel(index).rate = rate;
+    lane.channel(index).threshold = threshold_for(rate);
+    lane.leave(index);
+  }
+  bench.progress("trials: %d bursts at Es/N0 %.1f dB, %.2f symbols/s, %llu-point windows, "
+                 "threshold %d/256",
+                 trials_per_channel * kChannels, esn0_db, symbol_rate(rate),
+                 (unsigned long long)points, threshold_for(rate));
+  const uint64_t first = lane.frame();
+  bool active = true;
+  while (active && lane.bench().running()) {
+    lane.run_frames(64, [&](uint64_t frame) {
+      active = false;
+      for (int index = 0; index < kChannels; ++index) {
+        if (frame >= trial_end[index] && remaining[index] > 0) {
+          // Spread the first restarts over a hop
+          if (frame == first && index > 0) {
+            trial_end[index] = first + static_cast<uint64_t>(rng.range(1, points / 2));
+          } else {
+            start_trial(index, frame);
+            ++count;
+          }
+        }
+        if (frame < trial_end[index] || remaining[index] > 0) active = true;
+        if (frame >= trial_end[index] && remaining[index] == 0) lane.leave(index);
+      }
+    });
+    if (count >= next_report) {
+      bench.progress("trials: %d started", count);
+      next_report += 64;
+    }
+  }
+  lane.run_frames(kHitApplyFrames + 8);
+
+  // First hit of each trial against the burst
+  Outcome outcome;
+  for (const Trial& trial : trials) {
+    ++outcome.trials;
+    if (trial.middle) ++outcome.middle_trials;
+    const auto answered = results_of(lane, trial.channel, trial.restart, trial.end);
+    outcome.cleared += check_schedule(lane, trial.channel, trial.restart, trial.end, true, answered);
+    const double truth = trial.carrier_hz * static_cast<double>(points) / search::kTapRate;
+    const double carrier_end = trial.burst_start + 64.0 * samples_per_symbol;
+    for (const Result* result : answered) {
+      const double window_first = static_cast<double>(result->window_end + 1 - points);
+      if (window_first >= trial.burst_start &&
+          static_cast<double>(result->window_end + 1) <= carrier_end) {
+        ++outcome.inside_windows;
+        if (result->hit) {
+          const double error = result_bins(*result, log2_points) - truth;
+          outcome.inside_error_sum += error * error;
+          ++outcome.inside_hits;
+          for (const Request& request : lane.requests()) {
+            if (request.channel == trial.channel && request.window_end == result->window_end &&
+                request.scale_first != request.scale_second) {
+              outcome.stepped_error_sum += error * error;
+              outcome.stepped_worst = std::max(outcome.stepped_worst, std::fabs(error));
+              ++outcome.stepped_hits;
+            }
+          }
+        }
+      }
+    }
+    for (const Result* result : answered) {
+      const bool noise_only = static_cast<double>(result->window_end) < trial.burst_start;
+      if (noise_only) ++outcome.noise_windows;
+      if (!result->hit) continue;
+      if (noise_only) {
+        ++outcome.early;
+        break;
+      }
+      const double error = result_bins(*result, log2_points) - truth;
+      ++outcome.detected;
+      if (trial.middle) ++outcome.middle_detected;
+      outcome.error_sum += error * error;
+      outcome.worst_error = std::max(outcome.worst_error, std::fabs(error));
+      if (trial.edge) {
+        outcome.edge_error_sum += error * error;
+        ++outcome.edge_detected;
+      }
+      for (const Request& request : lane.requests()) {
+        if (request.channel == trial.channel && request.window_end == result->window_end &&
+            request.scale_first != request.scale_second) {
+          ++outcome.stepped;
+        }
+      }
+      break;
+    }
+  }
+  return outcome;
+}
+
+void report(tb::Bench& bench, const Outcome& outcome) {
+  const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 0.0;
+  const double edge_rms =
+      outcome.edge_detected ? std::sqrt(outcome.edge_error_sum / outcome.edge_detected) : 0.0;
+  bench.progress("detected %d of %d bursts (%.3f); preamble starting mid-window: %d of %d",
+                 outcome.detected, outcome.trials,
+                 static_cast<double>(outcome.detected) / std::max(1, outcome.trials),
+                 outcome.middle_detected, outcome.middle_trials);
+  bench.progress("frequency error of the first hit: %.3f bin rms, worst %.3f bin; at +/-1.5 kHz "
+                 "%.3f bin rms over %d bursts",
+                 rms, outcome.worst_error, edge_rms, outcome.edge_detected);
+  bench.progress("noise-only windows before the bursts: %d, with a detection: %d; detecting "
+                 "windows with a scale step: %d; windows dropped by a restart: %d",
+                 outcome.noise_windows, outcome.early, outcome.stepped, outcome.cleared);
+  bench.progress("windows wholly inside the carrier: %d of %d detected, frequency error %.3f bin "
+                 "rms",
+                 outcome.inside_hits, outcome.inside_windows,
+                 outcome.inside_hits ? std::sqrt(outcome.inside_error_sum / outcome.inside_hits)
+                                     : 0.0);
+  if (outcome.stepped_hits) {
+    bench.progress("of those, %d had a scale step between the halves: frequency error %.3f bin "
+                   "rms, worst %.3f bin",
+                   outcome.stepped_hits,
+                   std::sqrt(outcome.stepped_error_sum / outcome.stepped_hits),
+                   outcome.stepped_worst);
+  }
+}
+
+// Detection probability and frequency error at Es/N0 = 3 dB and 62.5 symbols/s
+int test_detect(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 8));
+  const Outcome outcome = run_trials(lane, 1, 3.0, per_channel, 0.25);
+  report(bench, outcome);
+  const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
+  const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
+  const double edge_rms =
+      outcome.edge_detected ? std::sqrt(outcome.edge_error_sum / outcome.edge_detected) : 1.0;
+  if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);
+  if (rms > 0.25) bench.error("frequency error %.3f bin rms, target at most 0.25", rms);
+  if (edge_rms > 0.25) {
+    bench.error("frequency error at +/-1.5 kHz %.3f bin rms, target at most 0.25", edge_rms);
+  }
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Strong bursts that step the quantizer scale inside the windows that see them
+int test_agc(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const Outcome outcome = run_trials(lane, 1, 30.0, 2, 0.0);
+  report(bench, outcome);
+  if (outcome.detected != outcome.trials) {
+    bench.error("strong bursts: %d of %d detected", outcome.detected, outcome.trials);
+  }
+  if (outcome.stepped_hits == 0) {
+    bench.error("no window inside a carrier had a scale step");
+  } else {
+    const double rms = std::sqrt(outcome.stepped_error_sum / outcome.stepped_hits);
+    if (rms > 0.05) {
+      bench.error("frequency error %.3f bin rms on windows with a scale step, limit 0.05", rms);
+    }
+  }
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Every symbol rate at Es/N0 = 6 dB: window schedule, restarts, detection and interpolation
+int test_rates(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  for (int rate = 0; rate < 6; ++rate) {
+    const Outcome outcome = run_trials(lane, rate, 6.0, rate < 2 ? 1 : 2, 0.25);
+    report(bench, outcome);
+    const double probability =
+        static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
+    const double rms = outcome.inside_hits
+                           ? std::sqrt(outcome.inside_error_sum / outcome.inside_hits)
+                           : 1.0;
+    if (probability < 0.9) {
+      bench.error("rate %d: detection probability %.3f, target at least 0.9", rate, probability);
+    }
+    if (rms > 0.25) {
+      bench.error("rate %d: frequency error %.3f bin rms inside the carrier, limit 0.25", rate,
+                  rms);
+    }
+  }
+  bench.expect(lane.missed(), 0, "missed windows");
+  bench.progress("restarts: %d clears sent", lane.clears());
+
+  // Reset with every channel searching and jobs in flight, then carry on at once
+  bench.progress("reset: 32 channels searching 128-point windows");
+  for (int index = 0; index < kChannels; ++index) {
+    lane.channel(index).rate = 5;
+    lane.channel(index).threshold = threshold_for(5);
+    lane.search(index);
+  }
+  lane.run_frames(1000);
+  lane.run_cycles(17);
+  const size_t before = lane.results().size();
+  lane.reset_now(20);
+  const uint64_t resumed = lane.frame();
+  lane.run_frames(1200);
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+  const uint64_t stop = resumed + 1200;
+  for (int index = 0; index < kChannels; ++index) {
+    // The channel's first slot after the reset is its first settling sample
+    const uint64_t first = resumed;
+    std::vector<const Result*> after;
+    for (const Result* result : results_of(lane, index, 0, stop)) {
+      if (result >= &lane.results()[before]) after.push_back(result);
+    }
+    check_schedule(lane, index, first, stop, false, after);
+  }
+  bench.progress("reset: %zu results after it, every window on the schedule from the reset",
+                 lane.results().size() - before);
+  return bench.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* match = context->commandArgsPlusMatch("test=");
+  std::string test = (match && *match) ? std::string(match).substr(6) : std::string("detect");
+  const std::string name = "search_" + test;
+  Lane lane(context.get(), name.c_str(), tb::plusarg(context.get(), "max_cycles", 400000000ULL));
+  if (test == "false") return test_false(lane);
+  if (test == "detect") return test_detect(lane);
+  if (test == "agc") return test_agc(lane);
+  if (test == "rates") return test_rates(lane);
+  lane.bench().error("unknown test '%s'", test.c_str());
+  return lane.bench().finish();
+}

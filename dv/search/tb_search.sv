@@ -1,0 +1,123 @@
+// Testbench top of the search lane: wr_acqbuf and wr_fft
+
+module tb_search
+  import wr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Tap bus, one pulse a slot
+    input logic                        tap_valid,
+    input logic        [CHANNEL_W-1:0] tap_channel,
+    input logic        [  EPOCH_W-1:0] tap_epoch,
+    input logic        [          2:0] tap_state,
+    input logic                        tap_first,
+    input logic        [  FRAME_W-1:0] tap_frame,
+    input logic        [   RATE_W-1:0] tap_rate,
+    input logic        [          9:0] tap_search_range,
+    input logic        [         15:0] tap_threshold,
+    input logic        [  STAMP_W-1:0] tap_stamp,
+    input logic                        search_valid,
+    input logic signed [    TAP_W-1:0] search_i,
+    input logic signed [    TAP_W-1:0] search_q,
+
+    // Detection results
+    output logic                 det_valid,
+    input  logic                 det_ready,
+    output logic [CHANNEL_W-1:0] det_channel,
+    output logic [  EPOCH_W-1:0] det_epoch,
+    output logic                 det_hit,
+    output logic [    NCO_W-1:0] det_nco_word,
+    output logic [   PEAK_W-1:0] det_peak,
+    output logic [   PEAK_W-1:0] det_floor_level,
+    output logic [    EXP_W-1:0] det_exponent,
+    output logic [  FRAME_W-1:0] det_window_frame,
+    output logic [  STAMP_W-1:0] det_window_stamp,
+    output logic                 missed_window,
+
+    // Observation of the window requests, clears and the clock gate
+    output logic                   req_valid,
+    output logic [  CHANNEL_W-1:0] req_channel,
+    output logic [ FFT_LOG2_W-1:0] req_log2_points,
+    output logic [RING_ADDR_W-1:0] req_end_word,
+    output logic [            2:0] req_scale_first,
+    output logic [            2:0] req_scale_second,
+    output logic [    FRAME_W-1:0] req_end_frame,
+    output logic                   clear_valid,
+    output logic [  CHANNEL_W-1:0] clear_channel,
+    output logic                   gate_enable
+);
+
+  wr_tap_if taps ();
+  wr_window_if windows ();
+  wr_detect_if detections ();
+
+  // Slot token with the settings the search lane reads
+  always_comb begin
+    taps.token                  = '0;
+    taps.token.channel          = tap_channel;
+    taps.token.epoch            = tap_epoch;
+    taps.token.state            = chan_state_e'(tap_state);
+    taps.token.first            = tap_first;
+    taps.token.frame            = tap_frame;
+    taps.token.cfg.enable       = 1'b1;
+    taps.token.cfg.rate         = tap_rate;
+    taps.token.cfg.search_range = tap_search_range;
+    taps.token.cfg.threshold    = tap_threshold;
+  end
+
+  assign taps.valid        = tap_valid;
+  assign taps.stamp        = tap_stamp;
+  assign taps.search_valid = search_valid;
+  assign taps.search_i     = search_i;
+  assign taps.search_q     = search_q;
+  assign taps.track_valid  = 1'b0;
+  assign taps.track_i      = '0;
+  assign taps.track_q      = '0;
+
+  // Read the tap fields that only the demodulation lane uses
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_taps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_taps = ^{taps.track_valid, taps.track_i, taps.track_q, taps.token};
+
+  wr_acqbuf u_acqbuf (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .taps   (taps),
+      .windows(windows)
+  );
+
+  wr_fft u_fft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .windows      (windows),
+      .detections   (detections),
+      .missed_window(missed_window)
+  );
+
+  assign det_valid        = detections.valid;
+  assign detections.ready = det_ready;
+  assign det_channel      = detections.result.channel;
+  assign det_epoch        = detections.result.epoch;
+  assign det_hit          = detections.result.hit;
+  assign det_nco_word     = detections.result.nco_word;
+  assign det_peak         = detections.result.peak;
+  assign det_floor_level  = detections.result.floor_level;
+  assign det_exponent     = detections.result.exponent;
+  assign det_window_frame = detections.result.window_frame;
+  assign det_window_stamp = detections.result.window_stamp;
+
+  assign req_valid        = windows.req_valid && windows.req_ready;
+  assign req_channel      = windows.req.channel;
+  assign req_log2_points  = windows.req.log2_points;
+  assign req_end_word     = windows.req.end_word;
+  assign req_scale_first  = windows.req.scale_first;
+  assign req_scale_second = windows.req.scale_second;
+  assign req_end_frame    = windows.req.end_frame;
+  assign clear_valid      = windows.clear_valid;
+  assign clear_channel    = windows.clear_channel;
+  assign gate_enable      = u_fft.gate_enable;
+
+endmodule

@@ -1,0 +1,1 @@
+wr_acqbuf.sv

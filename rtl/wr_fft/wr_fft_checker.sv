@@ -1,0 +1,137 @@
+// Search FFT assertions
+
+module wr_fft_checker
+  import wr_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         gate_enable,
+    input logic                         table_busy,
+    input logic                         engine_busy,
+    input logic                         finish_busy,
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input logic        [ CHANNEL_W-1:0] req_channel,
+    input logic        [           2:0] req_scale_first,
+    input logic        [           2:0] req_scale_second,
+    input logic                         clear_valid,
+    input logic        [ CHANNEL_W-1:0] clear_channel,
+    input logic                         job_valid,
+    input logic        [ CHANNEL_W-1:0] job_channel,
+    input logic        [FFT_LOG2_W-1:0] job_log2_points,
+    input logic                         summary_valid,
+    input logic                         summary_ready,
+    input logic                         detect_valid,
+    input logic                         detect_ready,
+    input logic        [ CHANNEL_W-1:0] detect_channel,
+    input logic                         butterfly_valid,
+    input logic        [           1:0] butterfly_shift,
+    input logic signed [          16:0] butterfly_sum_re,
+    input logic signed [          16:0] butterfly_sum_im,
+    input logic signed [          33:0] butterfly_rotated_re,
+    input logic signed [          33:0] butterfly_rotated_im
+);
+
+  // A result lands within 8 ms of its request
+  localparam int unsigned DEADLINE_CYCLES = 640000;
+  localparam int unsigned CYCLE_W = 32;
+
+  logic [   CYCLE_W-1:0] cycle;
+  logic [   CYCLE_W-1:0] waiting_since[NUM_CHANNELS];
+  logic [   CYCLE_W-1:0] running_since[NUM_CHANNELS];
+  logic [   CYCLE_W-1:0] job_started;
+  logic [FFT_LOG2_W-1:0] job_log2;
+  logic                  accept;
+
+  assign accept = req_valid && req_ready && !(clear_valid && clear_channel == req_channel);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle       <= '0;
+      job_started <= '0;
+      job_log2    <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        waiting_since[channel] <= '0;
+        running_since[channel] <= '0;
+      end
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (accept) begin
+        waiting_since[req_channel] <= cycle;
+      end
+      if (job_valid) begin
+        running_since[job_channel] <= waiting_since[job_channel];
+        job_started                <= cycle;
+        job_log2                   <= job_log2_points;
+      end
+    end
+  end
+
+  // Gate open in reset and whenever work is queued, running or held
+  a_gate_in_reset :
+  assert property (@(posedge clk) !rst_n |-> gate_enable)
+  else $error("%m: clock gate closed during reset");
+
+  a_gate_with_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_busy || engine_busy || finish_busy || detect_valid) |-> gate_enable)
+  else $error("%m: clock gate closed with a job queued or running");
+
+  // Halves differ by one scale step at most
+  a_scale_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> (req_scale_first <= req_scale_second + 3'd1) &&
+                    (req_scale_second <= req_scale_first + 3'd1))
+  else $error("%m: window halves differ by more than one scale step");
+
+  // Accept every request at once
+  a_request_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_ready)
+  else $error("%m: request not accepted");
+
+  // Finish the engine's share of a job within its budget
+  function automatic logic [CYCLE_W-1:0] job_budget(input logic [FFT_LOG2_W-1:0] log2_points);
+    logic [CYCLE_W-1:0] points;
+    points = CYCLE_W'(1) << log2_points;
+    job_budget = (points >> 2) + CYCLE_W'(log2_points) * ((points >> 1) + 16) + points + 32;
+  endfunction
+
+  a_job_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready |-> cycle - job_started <= job_budget(
+      job_log2
+  ))
+  else $error("%m: job took %0d cycles, budget %0d", cycle - job_started, job_budget(job_log2));
+
+  // Deliver every result within 8 ms of its request
+  a_result_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detect_valid && detect_ready |->
+          cycle - running_since[detect_channel] <= DEADLINE_CYCLES)
+  else
+    $error(
+        "%m: result for channel %0d %0d cycles after its request",
+        detect_channel,
+        cycle - running_since[detect_channel]
+    );
+
+  // Block floating point never overflows: every butterfly result fits 16 bits before rounding
+  function automatic logic fits(input logic signed [33:0] value, input logic [5:0] shift);
+    logic signed [33:0] scaled;
+    scaled = value >>> shift;
+    fits   = (scaled >= -34'sd32768) && (scaled <= 34'sd32767);
+  endfunction
+
+  a_butterfly_range :
+  assert property (@(posedge clk) disable iff (!rst_n) butterfly_valid |-> fits(
+      34'(butterfly_sum_re), 6'(butterfly_shift)
+  ) && fits(
+      34'(butterfly_sum_im), 6'(butterfly_shift)
+  ) && fits(
+      butterfly_rotated_re, 6'd15 + 6'(butterfly_shift)
+  ) && fits(
+      butterfly_rotated_im, 6'd15 + 6'(butterfly_shift)
+  ))
+  else $error("%m: butterfly result out of range at shift %0d", butterfly_shift);
+
+endmodule
