@@ -568,7 +568,7 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
    * - 0x04
      - SEARCH
      - RW
-     - 0x0C000300
+     - 0x18000300
      - 9:0: SEARCH_RANGE, +/- in units of 4,000 / 2,048 Hz. 31:16: THRESHOLD, peak to floor ratio, unsigned 8.8.
    * - 0x08
      - SYNC

@@ -133,7 +133,7 @@ Search windows
 
 ``wr_acqbuf`` quantises each search tap sample to 4-bit I and Q and stores four samples a 32-bit word in the channel's ring of 768 words.
 Within a word the oldest sample is in bits 7:0, I in the low nibble and Q in the high nibble of each byte.
-A quantised value q stands for q x 2^scale, where the scale is the channel's quantiser scale when the sample was written.
+A quantised value q (-7 to +7) stands for q x 2^(scale + 3) tap LSBs, where the scale is the channel's quantiser scale when the sample was written.
 The scale changes only at a hop boundary, by at most one step.
 
 A window of N = 2^log2_points samples completes every N/2 samples, once N samples have been written since the last restart.
@@ -144,7 +144,8 @@ The request also carries the channel's search range and threshold.
 ``wr_fft`` accepts a request within a few cycles; a second request from a channel whose earlier request has not started replaces it and pulses ``missed_window``.
 
 The ring restarts on a ``first`` slot with state SEARCH, and ``wr_acqbuf`` then pulses ``clear_valid`` for the channel, which drops that channel's waiting request in ``wr_fft``.
-After a restart ``wr_acqbuf`` discards the cascade's settling samples before it counts the window.
+After a restart ``wr_acqbuf`` discards 24 search samples, the restart slot's own included, before it counts the window.
+A request offered in the same cycle as a clear of its channel is dropped too.
 
 Ring reads are always accepted and return ``rd_data`` ``RING_READ_LATENCY`` cycles after ``rd_en``, flagged by ``rd_valid``.
 
@@ -155,9 +156,11 @@ Detection results
 The search covers the bins within the search range around 0 Hz.
 The range is programmed in units of 4,000 / 2,048 Hz, which is one bin at N = 2,048, and is converted to bins by a right shift of 11 - log2(N).
 The noise floor is the sum S of |X|^2 over the bins in range, excluding the peak bin and its two neighbours, with C the count of those bins.
-The window is a hit when the peak bin lies in range and peak x C x 256 > threshold x S, the threshold being an unsigned 8.8 ratio.
+The peak is the largest |X|^2 among the bins in range, the lowest bin on a tie.
+The window is a hit when peak x C x 256 > threshold x S, the threshold being an unsigned 8.8 ratio.
 ``nco_word`` is the interpolated peak frequency as an NCO word.
-``peak`` and ``floor_level`` are the peak's |X|^2 and the mean S / C, both at the window's block exponent ``exponent``.
+``peak`` and ``floor_level`` are the peak's |X|^2 and the mean S / C (0 when C is 0), both at the window's block exponent ``exponent``.
+A value v stands for v x 2^(2 exponent - 14) in tap LSBs squared.
 ``window_frame`` and ``window_stamp`` are copied from the request.
 
 ``wr_ctx`` applies a result exactly ``HIT_APPLY_FRAMES`` frames after ``window_frame``, counted in the channel's own tokens.

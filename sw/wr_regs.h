@@ -121,7 +121,7 @@
 #define WR_TB_STEP_NS_RESET       12u
 #define WR_TB_STEP_FRAC_RESET     0x80000000u
 #define WR_CFG_RESET              0x0080021Au
-#define WR_SEARCH_RESET           0x0C000300u
+#define WR_SEARCH_RESET           0x18000300u
 #define WR_SYNC_RESET             0x1ACFFC1Du
 #define WR_LOOP_RESET             0x00004495u
 

@@ -78,7 +78,7 @@ module wr_regs
   localparam logic [5:0] R_LAST_PRODUCER = 6'h34;
 
   localparam logic [31:0] CFG_RESET = 32'h0080_021A;
-  localparam logic [31:0] SEARCH_RESET = 32'h0C00_0300;
+  localparam logic [31:0] SEARCH_RESET = 32'h1800_0300;
   localparam logic [31:0] SYNC_RESET = 32'h1ACF_FC1D;
   localparam logic [31:0] LOOP_RESET = 32'h0000_4495;
   localparam logic [31:0] CFG_MASK = 32'h00FF_073F;
