@@ -1,0 +1,227 @@
+# Tool commands of the build
+
+NPROC      := $(shell nproc 2>/dev/null || echo 2)
+comma      := ,
+space      := $(subst x, ,x)
+BUILD_JOBS ?= $(NPROC)
+
+# Simulator: poppy (default) or verilator
+SIM      ?= poppy
+COVERAGE ?= 0
+
+ifeq ($(SIM),poppy)
+SIM_TOOL := poppy verilate
+else ifeq ($(SIM),verilator)
+SIM_TOOL := verilator
+else
+$(error SIM must be poppy or verilator, not '$(SIM)')
+endif
+
+SIM_OPTIONS := --cc --exe --build --assert \
+	--x-assign unique --x-initial unique \
+	-Wno-fatal --build-jobs $(BUILD_JOBS) \
+	-CFLAGS -O2 -CFLAGS -I$(ROOT)/dv/common \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+# Coverage needs Verilator, because Poppy counts no lines or branches
+ifeq ($(COVERAGE),1)
+ifneq ($(SIM),verilator)
+$(error COVERAGE=1 needs SIM=verilator)
+endif
+SIM_OPTIONS += --coverage-line --coverage-user
+SIM_VARIANT := verilator-coverage
+else
+SIM_VARIANT := $(SIM)
+endif
+
+# Start every register and memory from random values
+SIM_RUN_OPTIONS = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+SIM_SEED ?= 1
+
+sim_binary = $(SIM_ROOT)/$(1)/$(SIM_VARIANT)/V$($(1)_TOP)
+
+# Build a test
+.PHONY: $(addprefix build-,$(TESTS))
+$(addprefix build-,$(TESTS)): build-%:
+	$(if $($*_TOP),,$(error test $* declares no $*_TOP))
+	$(if $($*_F),,$(error test $* declares no $*_F))
+	@mkdir -p $(SIM_ROOT)/$*/$(SIM_VARIANT)
+	@echo "build $* ($(SIM_VARIANT))"
+	@$(SIM_TOOL) $(SIM_OPTIONS) $($*_FLAGS) \
+		--top-module $($*_TOP) --Mdir $(SIM_ROOT)/$*/$(SIM_VARIANT) \
+		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
+		> $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log 2>&1 \
+		|| { tail -n 40 $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log; \
+		     echo "error: $* did not build (log in $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log)"; exit 1; }
+	@test -x $(call sim_binary,$*) || { echo "error: $* built no $(call sim_binary,$*)"; exit 1; }
+
+# Run a test in its own folder, then its check
+.PHONY: $(addprefix run-,$(TESTS))
+$(addprefix run-,$(TESTS)): run-%: build-%
+	@rm -rf $(RUN_ROOT)/$* && mkdir -p $(RUN_ROOT)/$*
+	@echo "run $* (time limit $(call test_timeout,$*) s)"
+	@cd $(RUN_ROOT)/$* && export RUN_DIR=$(ROOT)/$(RUN_ROOT)/$* && \
+	{ timeout -k 10 $(call test_timeout,$*) $(ROOT)/$(call sim_binary,$*) \
+		$(SIM_RUN_OPTIONS) $($*_ARGS) 2>&1; echo $$? > sim.rc; } | tee sim.log; \
+	status=$$(cat sim.rc); \
+	verdict=$$(grep -E '^(PASS|FAIL)\b' sim.log | tail -n 1); \
+	if [ "$$status" = 124 ] || [ "$$status" = 137 ]; then \
+		echo "error: $* timed out after $(call test_timeout,$*) s"; exit 1; \
+	elif [ "$$status" -gt 128 ]; then \
+		echo "error: $* ended by signal $$((status - 128))"; exit 1; \
+	elif [ "$$status" != 0 ]; then \
+		echo "error: $* exited with status $$status"; exit 1; \
+	fi; \
+	case "$$verdict" in \
+		PASS*) ;; \
+		FAIL*) echo "error: $* reported $$verdict"; exit 1 ;; \
+		*) echo "error: $* printed no PASS or FAIL"; exit 1 ;; \
+	esac
+	@if [ -n "$(if $($*_POST),yes)" ]; then \
+		cd $(ROOT) && export RUN_DIR=$(ROOT)/$(RUN_ROOT)/$* && \
+		echo "check $*" && \
+		{ timeout -k 10 $(call test_timeout,$*) $($*_POST) 2>&1; echo $$? > $(RUN_ROOT)/$*/post.rc; } \
+			| tee $(RUN_ROOT)/$*/post.log; \
+		status=$$(cat $(RUN_ROOT)/$*/post.rc); \
+		if [ "$$status" != 0 ]; then echo "error: check of $* failed with status $$status"; exit 1; fi; \
+	fi
+
+# Lint
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats --assert $(ROOT)/rtl/lint_waivers.vlt
+SLANG_LINT     := slang --quiet
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	@echo "lint $* with Verilator"
+	@$(VERILATOR_LINT) --top-module $(TOP) -F $(LINT_LIST_$*)
+
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	@echo "lint $* with slang"
+	@$(SLANG_LINT) --top $(TOP) -F $(LINT_LIST_$*)
+
+# Lint a testbench with its test's top and file list
+.PHONY: $(addprefix lint-test-,$(TESTS))
+$(addprefix lint-test-,$(TESTS)): lint-test-%:
+	@echo "lint $* testbench with Verilator and slang"
+	@$(VERILATOR_LINT) $($*_FLAGS) --top-module $($*_TOP) -F $($*_F)
+	@$(SLANG_LINT) $($*_FLAGS) --top $($*_TOP) -F $($*_F)
+
+# Elaboration checks of the shipped build
+# Black boxes: the clock gate, whose latch is the only one allowed, and modules that only declare ports
+ELAB_DIR := build/elab
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $(TOP): no latch, loop, undriven or multiply driven net"
+	@gatesyn lint --top $(TOP) --rules chip --no-latches \
+		--blackbox wr_clkgate --empty-blackboxes \
+		--lists $(ELAB_DIR)/$(TOP)_ -F $(SHIPPED_LIST) \
+		> $(ELAB_DIR)/$(TOP).log 2>&1 \
+		|| { cat $(ELAB_DIR)/$(TOP).log; echo "error: elaboration checks failed"; exit 1; }
+	@grep -E '^(Warning|ERROR)' $(ELAB_DIR)/$(TOP).log || true
+	@echo "elab passed"
+
+.PHONY: elab $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+# Synthesis at the slow corner, with the SRAM macros' libraries after the cells'
+KIT_REF   := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+CELL_LIB  := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+MACRO_LIBS = $(sort $(wildcard $(KIT_REF)/sg13g2_sram/lib/*_bm_bist_slow_1p08V_125C.lib))
+KIT_LEFS   = $(KIT_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+	$(KIT_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+	$(sort $(wildcard $(KIT_REF)/sg13g2_sram/lef/*_bm_bist.lef))
+
+# The layout platform bars these cells too
+SYNTH_DONT_USE := sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+
+DESIGN      ?= $(TOP)
+DESIGN_LIST ?= $(SHIPPED_LIST)
+SYNTH_DIR   := build/synth/$(DESIGN)
+SYNTH_NETLIST := $(SYNTH_DIR)/$(DESIGN).v
+
+.PHONY: synth
+synth:
+	@test -n "$(PDK_ROOT)" && test -f $(CELL_LIB) || { echo "error: no cell library under PDK_ROOT"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synthesize $(DESIGN) from $(DESIGN_LIST)"
+	@gatesyn --top $(DESIGN) --threads $(NPROC) \
+		--lib $(CELL_LIB) $(addprefix --lib ,$(MACRO_LIBS)) $(addprefix --lef ,$(KIT_LEFS)) \
+		$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
+		--sdc $(SDC) --same-polarity -D WR_TECH_CELLS -F $(DESIGN_LIST) \
+		--stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/$(DESIGN).stat -o $(SYNTH_NETLIST) \
+		> $(SYNTH_DIR)/synth.log 2>&1 \
+		|| { tail -n 30 $(SYNTH_DIR)/synth.log; echo "error: synthesis of $(DESIGN) failed"; exit 1; }
+	@grep -E '^(Warning|ERROR|Note: \[FLOW-04[06]\])' $(SYNTH_DIR)/synth.log || true
+	@grep -E 'Chip area' $(SYNTH_DIR)/$(DESIGN).stat
+
+# Place and route with the stock flow, run by the router on the synthesized netlist
+PNR_DIR     := build/pnr/$(DESIGN)
+PNR_RESULTS := $(ROOT)/$(PNR_DIR)/results/ihp-sg13g2/$(DESIGN)/base
+PNR_FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(DESIGN) \
+	OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(NPROC) \
+	SYNTH_NETLIST_FILES=$(ROOT)/$(SYNTH_NETLIST) \
+	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr
+pnr: synth
+	@test -n "$(FLOW_HOME)" && test -f $(FLOW_HOME)/Makefile || { echo "error: no flow under FLOW_HOME"; exit 1; }
+	@command -v laypnr > /dev/null || { echo "error: laypnr not found"; exit 1; }
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "place and route $(DESIGN) in $(PNR_DIR)"
+	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
+		|| { tail -n 40 $(PNR_DIR)/flow.log; echo "error: layout of $(DESIGN) failed"; exit 1; }
+	@echo "layout of $(DESIGN) done; reports in $(PNR_DIR)/reports"
+	@python3 syn/check_layout.py $(PNR_DIR)/logs/ihp-sg13g2/$(DESIGN)/base
+
+# Line and branch coverage of the RTL under Verilator, over every test
+COVERAGE_DIR := build/coverage
+COVERAGE_MIN ?= 90
+
+.PHONY: coverage
+coverage:
+	@rm -f $(RUN_ROOT)/*/coverage.dat
+	@mkdir -p $(COVERAGE_DIR)
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; echo $$? > $(COVERAGE_DIR)/tests.rc
+	@ls $(RUN_ROOT)/*/coverage.dat > /dev/null 2>&1 || { echo "error: no test wrote coverage"; exit 1; }
+	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(RUN_ROOT)/*/coverage.dat
+	@verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	@verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@awk -v least=$(COVERAGE_MIN) -f tools/coverage.awk $(COVERAGE_DIR)/merged.info
+	@test "$$(cat $(COVERAGE_DIR)/tests.rc)" = 0 || { echo "error: coverage counts only when every test passes"; exit 1; }
+
+# Equivalence of a netlist (the synthesized one unless EQUIV_NETLIST is given) with the RTL.
+# The checker refuses inputs in its own folder and paths through links, so the inputs go one folder below.
+EQUIV_DIR     := build/equiv/$(DESIGN)
+EQUIV_NETLIST ?= $(SYNTH_NETLIST)
+EQUIV_WALL_S  ?= 1800
+
+.PHONY: equiv
+equiv:
+	@test -f $(EQUIV_NETLIST) || { echo "error: no netlist $(EQUIV_NETLIST); run make synth first"; exit 1; }
+	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/ref $(EQUIV_DIR)/net
+	@cp $(EQUIV_NETLIST) $(EQUIV_DIR)/net/netlist.v
+	@cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/stages
+	@echo "reference of $(DESIGN)"
+	@gatesyn ref --top $(DESIGN) --lib $(CELL_LIB) $(addprefix --lib ,$(MACRO_LIBS)) \
+		-D WR_TECH_CELLS -F $(DESIGN_LIST) -o $(EQUIV_DIR)/ref/ref.v \
+		--findings $(EQUIV_DIR)/ref/findings.txt > $(EQUIV_DIR)/ref/ref.log 2>&1 \
+		|| { tail -n 20 $(EQUIV_DIR)/ref/ref.log; echo "error: no reference for $(DESIGN)"; exit 1; }
+	@{ echo "input_paths:"; \
+	   echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
+	   echo "  - ['net/netlist.v', 'ref/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(DESIGN)'"; \
+	   echo "verilog_design2_top: '$(DESIGN)'"; \
+	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIB) $(MACRO_LIBS),'$(lib)'))]"; \
+	   echo "mode: replace"; \
+	   grep -qE '^(x|z|undriven|full_case|parallel_case) ' $(EQUIV_DIR)/ref/findings.txt \
+		&& echo "golden_x: dont_care" || echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['stages']"; \
+	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	 } > $(EQUIV_DIR)/job.yaml
+	@echo "prove $(EQUIV_NETLIST) equal to the RTL of $(DESIGN)"
+	@cd $(EQUIV_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+		grep 'Verdict:' eqcheck.log || tail -n 5 eqcheck.log; \
+		exit $$status
