@@ -7,6 +7,14 @@ module wr_clkgate (
     output logic gclk
 );
 
+`ifdef WR_TECH_CELLS
+  // Use the kit's integrated clock gate, whose latch opens while the clock is low
+  sg13g2_lgcp_1 u_cell (
+      .CLK (clk),
+      .GATE(enable | test_enable),
+      .GCLK(gclk)
+  );
+`else
   logic enable_latched;
 
   // Latch the enable while the clock is low so the gated clock never glitches
@@ -17,5 +25,6 @@ module wr_clkgate (
   end
 
   assign gclk = clk & enable_latched;
+`endif
 
 endmodule

@@ -1,0 +1,76 @@
+# Wallowa-RX build
+
+SHELL := /bin/bash
+ROOT  := $(abspath $(dir $(firstword $(MAKEFILE_LIST))))
+.DEFAULT_GOAL := help
+
+# Design
+TOP          := wr_top
+SHIPPED_LIST := rtl/wr_top.f
+SIM_LIST     := rtl/wr_top_sim.f
+SDC          := syn/wr_top.sdc
+LINT_BUILDS  := shipped sim
+LINT_LIST_shipped := $(SHIPPED_LIST)
+LINT_LIST_sim     := $(SIM_LIST)
+
+# Build and run folders
+SIM_ROOT := build/sim
+RUN_ROOT := build/run
+
+# Tests
+# A check command reads its run folder from $(RUN_DIR), which the shell expands when the check runs.
+RUN_DIR      := $${RUN_DIR}
+TEST_TIMEOUT := 300
+TESTS        :=
+include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
+test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+
+include tools/tools.mk
+include formal/formal.mk
+
+.PHONY: help ci lint lint-rtl lint-tests test list-tests clean
+
+help:
+	@echo "make lint         Verilator -Wall and slang on the shipped and simulation builds, and the testbenches"
+	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator)"
+	@echo "make elab         elaboration checks of the shipped build"
+	@echo "make ci           lint, elab and test"
+	@echo "make build-NAME   build one test"
+	@echo "make run-NAME     build and run one test in $(RUN_ROOT)/NAME"
+	@echo "make list-tests   the declared tests"
+	@echo "make synth        synthesis of $(TOP)"
+	@echo "make pnr          place and route (DESIGN=$(TOP) or a unit, with DESIGN_LIST)"
+	@echo "make equiv        prove the synthesized netlist equal to the RTL"
+	@echo "make coverage     every test under Verilator with line and branch coverage"
+	@echo "make formal       the declared proofs"
+	@echo "Tests: $(TESTS)"
+
+# Continuous integration
+# Run every step even after a failure, so that the test summary always comes last.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+lint: lint-rtl lint-tests
+
+lint-rtl: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+# Lint each testbench once, with the first test that names its file list
+first_test_of = $(firstword $(foreach test,$(TESTS),$(if $(filter $(1),$($(test)_F)),$(test))))
+LINT_TESTS    := $(foreach list,$(sort $(foreach test,$(TESTS),$($(test)_F))),$(call first_test_of,$(list)))
+
+lint-tests: $(addprefix lint-test-,$(LINT_TESTS))
+
+test:
+	@python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) \
+		--known-issues dv/known_issues.txt \
+		$(foreach test,$(TESTS),$(test):$(call test_timeout,$(test)))
+
+list-tests:
+	@$(foreach test,$(TESTS),echo "$(test) $($(test)_TOP) $($(test)_F) $(call test_timeout,$(test))";)
+
+clean:
+	rm -rf build

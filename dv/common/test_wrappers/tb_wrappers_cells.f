@@ -1,0 +1,5 @@
+-F ../cell_models/cell_models.f
+-F ../../../rtl/common.f
+-F ../../../rtl/common_sim.f
+tb_wrappers.sv
+tb_wrappers_bind.sv

@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+
+BUILD_TIMEOUT = 1800
+CHECK_MARGIN = 120
+CYCLES = re.compile(r"([0-9][0-9,]*) cycles")
+
+print_lock = threading.Lock()
+running = set()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def read_known_issues(path):
+    issues = {}
+    if not os.path.exists(path):
+        return issues
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            issues[name] = reason.strip() or "no reason given"
+    return issues
+
+
+def kill_session(session):
+    """Kill every process of a test's session, including those that timeout moved to groups of their own."""
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            if os.getsid(int(entry)) == session:
+                os.kill(int(entry), signal.SIGKILL)
+        except (ProcessLookupError, PermissionError):
+            pass
+
+
+def run_make(target, log, limit, extra):
+    """Run one make target into the log; return (exit status, timed out)."""
+    command = ["make", "--no-print-directory", target] + extra
+    log.write(f"$ {' '.join(command)}\n")
+    log.flush()
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True)
+    running.add(process)
+    try:
+        return process.wait(timeout=limit), False
+    except subprocess.TimeoutExpired:
+        kill_session(process.pid)
+        process.wait()
+        return -signal.SIGKILL, True
+    finally:
+        running.discard(process)
+
+
+def stop(number, _frame):
+    """End every running test with the runner, because each runs in a session of its own."""
+    for process in list(running):
+        kill_session(process.pid)
+    say(f"stopped by signal {number}")
+    os._exit(1)
+
+
+def last_error(log_path):
+    reason = ""
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if line.startswith("error:"):
+                reason = line[len("error:"):].strip()
+    return reason
+
+
+def cycle_count(run_dir):
+    count = None
+    for name in ("sim.log", "post.log"):
+        path = os.path.join(run_dir, name)
+        if not os.path.exists(path):
+            continue
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = CYCLES.search(line)
+                if match:
+                    count = int(match.group(1).replace(",", ""))
+    return count
+
+
+def tail(path, lines):
+    """Last lines of a log, without make's own lines."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        text = [line.rstrip() for line in handle
+                if not line.startswith(("$ make", "make[", "make:"))]
+    return text[-lines:]
+
+
+def run_test(name, limit, options):
+    log_path = os.path.join("build", "run", f"{name}.log")
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.build_jobs}"]
+    say(f"start {name}")
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        status, timed_out = run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+        if status == 0:
+            status, timed_out = run_make(f"run-{name}", log, limit + CHECK_MARGIN, extra)
+            stage = "run"
+        else:
+            stage = "build"
+    seconds = time.monotonic() - start
+    passed = status == 0 and not timed_out
+    if passed:
+        reason = ""
+    elif timed_out:
+        reason = f"{stage} stopped after {seconds:.0f} s"
+    else:
+        reason = last_error(log_path) or f"{stage} failed with status {status}"
+    return {
+        "name": name,
+        "passed": passed,
+        "reason": reason,
+        "seconds": seconds,
+        "cycles": cycle_count(os.path.join("build", "run", name)) if stage == "run" else None,
+        "log": log_path,
+    }
+
+
+def report(result, known):
+    figures = f"{result['seconds']:7.1f} s"
+    if result["cycles"] is not None:
+        figures += f"  {result['cycles']:,} cycles"
+    name = result["name"]
+    if result["passed"]:
+        say(f"pass  {name:<28} {figures}")
+        return
+    label = "known" if name in known else "FAIL "
+    lines = [f"{label} {name:<28} {figures}  {result['reason']}"]
+    if result["log"] and name not in known:
+        lines += [f"      | {line}" for line in tail(result["log"], 12)]
+    say("\n".join(lines))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run tests in parallel and summarize them.")
+    parser.add_argument("tests", nargs="*", help="NAME:TIMEOUT_SECONDS")
+    parser.add_argument("--sim", required=True, help="the simulator, passed on to make as SIM")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--known-issues", default="dv/known_issues.txt")
+    options = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+
+    tests = []
+    for word in options.tests:
+        name, _, limit = word.partition(":")
+        tests.append((name, int(limit or 300)))
+    known = read_known_issues(options.known_issues)
+
+    # Share the cores between parallel builds
+    cores = len(os.sched_getaffinity(0))
+    jobs = max(1, min(options.jobs, len(tests)))
+    options.build_jobs = max(1, cores // jobs)
+    say(f"running {len(tests)} tests, {jobs} at a time, simulator {options.sim}")
+
+    results = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_test, name, limit, options): name for name, limit in tests}
+        for future in as_completed(futures):
+            try:
+                result = future.result()
+            except OSError as error:
+                result = {"name": futures[future], "passed": False, "reason": str(error),
+                          "seconds": 0.0, "cycles": None, "log": None}
+            report(result, known)
+            results.append(result)
+
+    # Summarize
+    passed = failed = 0
+    notes = []
+    names = {result["name"] for result in results}
+    for result in results:
+        name = result["name"]
+        if result["passed"]:
+            passed += 1
+            if name in known:
+                notes.append(f"known issue: {name} passed, listed as: {known[name]}")
+        elif name in known:
+            notes.append(f"known issue: {name} failed: {known[name]}")
+        else:
+            failed += 1
+    for name, reason in known.items():
+        if name not in names:
+            notes.append(f"known issue: {name} (not a test): {reason}")
+    for result in results:
+        if not result["passed"] and result["name"] not in known:
+            notes.append(f"failed: {result['name']}: {result['reason']}")
+    for note in notes:
+        say(note)
+    say(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,20 @@
+// Lint waivers
+
+`verilator_config
+
+// Shared package
+// The package holds constants for every unit and testbench, so the RTL never reads all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/wr_pkg.sv"
+// The macro tables are read only by builds that instantiate a RAM wrapper.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sram/wr_sram_pkg.sv"
+
+// Checkers
+// The collision checker of wr_ram_2p counts cycles from power-up, so its counter starts from its declared value.
+lint_off -rule PROCASSINIT -file "*rtl/common/wr_ram_2p_checker.sv" -match "*'cycles'*"
+
+// Kit cell models
+// The SRAM models carry the names of the kit's macros and leave the unused test ports unread.
+lint_off -rule DECLFILENAME -file "*cell_models/wr_sram_macros.sv"
+lint_off -rule UNUSEDSIGNAL -file "*cell_models/wr_sram_*_model.sv" -match "*BIST*"
+// Both ports of the dual-port model run on A_CLK, because the wrappers tie the two clocks together.
+lint_off -rule UNUSEDSIGNAL -file "*cell_models/wr_sram_2p_model.sv" -match "*'B_CLK'*"
