@@ -5,3 +5,4 @@
 ../../rtl/wr_dma/wr_dma_checker.sv
 ../../rtl/wr_dma/wr_dma_bind.sv
 tb_dma.sv
+../../rtl/wr_dma/wr_dma_props.sv ../../rtl/wr_dma/wr_dma_props_bind.sv

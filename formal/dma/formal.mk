@@ -1,0 +1,3 @@
+# Record writer proofs
+
+FORMAL += dma
