@@ -38,21 +38,26 @@ endif
 SIM_RUN_OPTIONS = +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 SIM_SEED ?= 1
 
-sim_binary = $(SIM_ROOT)/$(1)/$(SIM_VARIANT)/V$($(1)_TOP)
+# A test may name its own simulator (NAME_SIM); coverage always builds with Verilator
+test_sim     = $(if $(filter 1,$(COVERAGE)),verilator,$(or $($(1)_SIM),$(SIM)))
+test_tool    = $(if $(filter verilator,$(call test_sim,$(1))),verilator,poppy verilate)
+test_variant = $(if $(filter 1,$(COVERAGE)),verilator-coverage,$(call test_sim,$(1)))
+
+sim_binary = $(SIM_ROOT)/$(1)/$(call test_variant,$(1))/V$($(1)_TOP)
 
 # Build a test
 .PHONY: $(addprefix build-,$(TESTS))
 $(addprefix build-,$(TESTS)): build-%:
 	$(if $($*_TOP),,$(error test $* declares no $*_TOP))
 	$(if $($*_F),,$(error test $* declares no $*_F))
-	@mkdir -p $(SIM_ROOT)/$*/$(SIM_VARIANT)
-	@echo "build $* ($(SIM_VARIANT))"
-	@$(SIM_TOOL) $(SIM_OPTIONS) $($*_FLAGS) \
-		--top-module $($*_TOP) --Mdir $(SIM_ROOT)/$*/$(SIM_VARIANT) \
+	@mkdir -p $(SIM_ROOT)/$*/$(call test_variant,$*)
+	@echo "build $* ($(call test_variant,$*))"
+	@$(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) \
+		--top-module $($*_TOP) --Mdir $(SIM_ROOT)/$*/$(call test_variant,$*) \
 		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
-		> $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log 2>&1 \
-		|| { tail -n 40 $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log; \
-		     echo "error: $* did not build (log in $(SIM_ROOT)/$*/$(SIM_VARIANT)/build.log)"; exit 1; }
+		> $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log 2>&1 \
+		|| { tail -n 40 $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log; \
+		     echo "error: $* did not build (log in $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log)"; exit 1; }
 	@test -x $(call sim_binary,$*) || { echo "error: $* built no $(call sim_binary,$*)"; exit 1; }
 
 # Run a test in its own folder, then its check
