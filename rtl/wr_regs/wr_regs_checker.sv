@@ -3,18 +3,14 @@
 module wr_regs_checker
   import wr_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    psel,
-    input logic                    penable,
-    input logic                    pready,
-    input logic                    pslverr,
-    input logic                    status_req,
-    input logic                    status_valid,
-    input logic                    commit_valid,
-    input logic [NUM_CHANNELS-1:0] commit_mask,
-    input logic                    unlock_valid,
-    input logic [   CHANNEL_W-1:0] unlock_channel
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+    input logic status_req,
+    input logic status_valid
 );
 
   // Accept nothing in reset
