@@ -1,0 +1,375 @@
+wr_ctx
+======
+
+The channel control holds the state machine of every channel, issues the slot tokens that drive the shared engines, applies the results of those engines at fixed frame counts, adopts committed settings, and writes every record header.
+All changes to a channel's control word go through one pipeline that takes one operation a cycle.
+``CHANNELS`` sets the channel count (32 in the block, 2 in the proof).
+
+Pipeline
+--------
+
+An operation passes three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - Select
+     - A fixed-priority arbiter picks one operation and raises the ``ready`` of the input it takes.
+   * - Write
+     - The channel's control word is read from its flops, a waiting commit is taken, the operation is applied, and the word is written back at the end of the cycle. The burst RAM is read or written, never both, and the settings RAM is read for a token or written for an adoption.
+   * - Result
+     - Tokens and records are filled in from the RAM data and pushed into their queues.
+
+An input taken in cycle t is applied in the write stage in cycle t + 1, before any operation selected later, so every operation sees the words as the previous one left them.
+A token can leave its queue from cycle t + 3 and a record the record port from cycle t + 4.
+
+The arbiter takes, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Taken when
+   * - Commit walk
+     - A channel has a commit waiting, or an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage.
+   * - Token
+     - A frame pass is running, the next channel that is not OFF has been found, the token queue has room for every token already in the pipeline, and, for a channel in FRAME, the record queue has room too.
+   * - Detection
+     - ``detections.valid``.
+   * - Events
+     - ``wr_vit``, then ``wr_fsync``, ``wr_trk`` and ``wr_tsrch``. An event that can end a burst waits while the record queue is full, and any event of a channel whose aborted record has not left yet waits until it has.
+
+The token and record queues hold two entries each.
+The first stage counts the tokens and records in the write and result stages, so neither queue ever has to refuse a push and the write stage never stalls.
+
+Control word
+------------
+
+Each channel has one control word in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Field
+     - Bits
+     - Use
+   * - ``state``
+     - 3
+     - OFF, SEARCH, TIMING, TRACK, FRAME or DRAIN.
+   * - ``epoch``
+     - 16
+     - Epoch of the active settings.
+   * - ``changed``
+     - 1
+     - State or epoch changed since the last token, sent as ``first``.
+   * - ``pending``, ``pending_epoch``, ``pending_abort``
+     - 18
+     - Commit taken and not yet adopted.
+   * - ``adopt_wait``
+     - 1
+     - A plain commit to a searching channel counts its 512 tokens in ``count``.
+   * - ``sequence_number``
+     - 16
+     - Next record number of the channel.
+   * - ``burst_open``
+     - 1
+     - A detected burst has no record yet.
+   * - ``hit_held``, ``header_held``, ``header_applied``
+     - 3
+     - A hit or a header waits for its frame, or the header has been applied.
+   * - ``due_frame``
+     - 16
+     - Application frame of the held hit (SEARCH) or header (FRAME).
+   * - ``length``
+     - 8
+     - Payload length of the header.
+   * - ``drain_hold``, ``decoded``, ``drain_late``
+     - 3
+     - DRAIN after a header above the limit, decode done received, late decode flagged.
+   * - ``count``
+     - 23
+     - Tokens left until an adoption (SEARCH) or the end of DRAIN.
+   * - ``quiet``
+     - 23
+     - Tokens left during which failed detections write no record.
+   * - ``rate``, ``length_limit``
+     - 11
+     - Copies of the active settings that the write stage needs.
+
+A commit is first held in a mailbox per channel (valid, epoch, abort).
+A COMMIT that names a channel whose mailbox is full replaces the epoch and keeps the abort bit.
+The status port reports a channel as pending while its mailbox or its ``pending`` flag is set.
+
+Ordering
+--------
+
+A COMMIT pulsed in cycle t is ordered before every input taken in cycle t or later and after every input taken before cycle t.
+The write stage takes the channel's mailbox before it applies the operation, so a commit never needs its own walk operation to be ordered correctly.
+The walk only makes sure that a channel with no other traffic still adopts at once.
+
+With the abort bit, the adoption happens before the operation in the same write stage.
+A burst's result taken in the cycle of the abort is therefore stale, and the burst gets the ABORTED record only.
+An abort finds the channel's aborted-record slot full only if the previous aborted record of that channel has not been taken by the record port yet, and then stays pending until the port takes it.
+
+Frame passes
+------------
+
+Each ``frames.done`` starts a pass over the channels in ascending order.
+The scan finds the next channel that is not OFF in one cycle and selects its token operation, so OFF channels cost nothing.
+A pass ends when no channel is left.
+A pass that is still running at the next ``frames.done`` is counted as an overrun and flagged by the checker.
+
+A channel's next token frame is the pass frame if the scan has not passed the channel yet, and the next frame otherwise.
+The fixed counts below are kept in the channel's own tokens, so they are equal to frame counts for every channel that is on.
+
+Transitions
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - From
+     - Operation
+     - Result
+   * - SEARCH
+     - Token of frame ``window_frame`` + 512 with a hit held
+     - TIMING. The burst is open.
+   * - TIMING
+     - ``EV_TIMING_DONE``
+     - TRACK, with the boundary offset.
+   * - TIMING
+     - ``EV_NO_TIMING``
+     - SEARCH, NO_TIMING record.
+   * - TRACK
+     - ``EV_SYNC``
+     - FRAME, with the sync stamp and polarity.
+   * - TRACK
+     - ``EV_NO_SYNC``
+     - SEARCH, NO_SYNC record.
+   * - TRACK, FRAME
+     - ``EV_LOSS_OF_LOCK``, ``EV_BUSY``
+     - SEARCH, LOST_LOCK or BUSY record.
+   * - FRAME
+     - Token of the header job's frame + 32 with a header held
+     - Length 8 to 128 and within the limit: ``coded_length`` from then on. Above the limit: DRAIN held to the burst's end, HEADER record. Outside 8 to 128: SEARCH, HEADER record.
+   * - FRAME
+     - ``EV_FRAME_COMPLETE``
+     - DRAIN, with the tracked frequency and Es/N0.
+   * - DRAIN
+     - ``EV_DECODE_DONE`` of the channel's epoch
+     - DECODED or CRC_ERROR record, with the payload buffer if ``aux[1]`` is set.
+   * - DRAIN
+     - Token of frame ``frame complete`` + 256, decode done received
+     - SEARCH.
+
+An event is applied only when its epoch is the channel's epoch and the channel is in the state the table names.
+Every other event is dropped, except an ``EV_DECODE_DONE`` that filled a payload buffer, which becomes a discard for that buffer.
+A detection without a hit, or one that arrives while a hit is already held, changes nothing.
+
+A hit holds its peak, floor, exponent and coarse frequency in the burst RAM and clears the rest of the burst information there, so a record shows zeros for what its burst never reached.
+The token carries ``nco_word`` from TIMING on, ``timing_offset`` from TRACK on, and ``coded_length`` in FRAME and DRAIN once the header has been applied.
+
+Fixed counts
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Applied at the token of frame
+   * - Hit
+     - ``window_frame`` + 512
+   * - Header
+     - job frame + 32
+   * - End of DRAIN
+     - ``frame`` of ``EV_FRAME_COMPLETE`` + 256, or the next token after the decode if that came later
+   * - End of a DRAIN hold
+     - job frame + (16 L - 20) x 2^(11 - r), where the last coded symbol passes
+   * - Adoption of a plain commit to SEARCH
+     - the 512th token after the commit
+
+A hit or a header that arrives after its token is late: it is applied at the next token, counted, and flagged by the checker.
+A DRAIN whose decode has not come by its end is late in the same way and waits for the decode.
+The results of ``wr_fft`` land within 5.6 ms and the decode queue within the 256 frames of DRAIN, so a late result means a fault in another unit.
+
+After an early end, failed detections write no record for the longest burst, 2,156 coded symbols:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Early end
+     - Quiet tokens
+   * - LOST_LOCK, or a HEADER record with a length outside 8 to 128
+     - 2,156 x 2^(11 - r)
+   * - Abort in TIMING, TRACK or FRAME
+     - 2,156 x 2^(11 - r) at the old rate
+   * - Abort in a DRAIN hold
+     - the rest of the hold
+
+That is 137,984 tokens at 1,000 symbols/s and 4,415,488 at 31.25 symbols/s.
+Only NO_TIMING and NO_SYNC records are suppressed, and their bursts still end normally.
+An adoption with the channel off clears the quiet count.
+
+Commit and abort
+----------------
+
+A waiting commit is taken by the first operation on its channel, or by the walk.
+Taking it sets ``pending`` with the commit's epoch and ORs in its abort bit.
+A plain commit to a searching channel starts the 512-token count unless one is already running.
+
+Adoption writes the shadow settings into the settings RAM in one cycle, sets the epoch to the pending epoch, clears the pending flag and every burst field, and moves the channel to SEARCH, or to OFF if the settings disable it.
+It happens:
+
+* at once with the abort bit, unless the channel's aborted record is still waiting for the port,
+* at once in OFF,
+* in SEARCH at the 512th token after the commit, unless a held hit moves the channel to TIMING first,
+* when a burst ends with a record, a suppressed record or the end of DRAIN.
+
+An abort writes an ABORTED record with the old epoch and sequence number, with In progress set if the burst was open.
+``unlock_valid`` follows an adoption by one cycle, unless a COMMIT naming the channel arrived in the cycle of the adoption.
+
+Records
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Source
+   * - Epoch, sequence number
+     - The channel's epoch and count when the record is written.
+   * - Node, length
+     - The frame decode for DECODED and CRC_ERROR, the header job for HEADER, and for LOST_LOCK and BUSY the header job once it has been applied; otherwise 0.
+   * - Sync stamp, inverted
+     - ``EV_SYNC``, or 0.
+   * - Frequency, Es/N0
+     - ``EV_FRAME_COMPLETE`` for DECODED and CRC_ERROR. Otherwise the coarse frequency of the hit and an Es/N0 of 0.
+   * - Peak, floor, exponent
+     - The hit.
+   * - Has payload, buffer
+     - ``aux[1]`` and ``aux[2]`` of ``EV_DECODE_DONE``.
+
+An ABORTED record carries only channel, epoch, sequence number and In progress.
+A discard carries the channel, the event's epoch and the buffer, with ``valid`` clear.
+
+Records of the pipeline go through the record queue.
+Aborted records wait in a slot per channel, so an abort never waits for the port.
+The output register takes the queue first and then the lowest waiting aborted record, which keeps each channel's records in order because no event of a channel is taken while its aborted record waits.
+
+Status
+------
+
+A status read is answered two cycles after ``status_req`` is first seen, with the channel's state, epoch and pending flag as they stand after the write stage of the request cycle.
+The settings come from port A of the settings RAM, or from the shadow block if the write stage adopts that channel in the same cycle.
+A channel that never adopted settings reports them as zeros.
+The cycle of the answer starts no new read.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Array
+     - Depth x width
+     - Port type
+   * - Burst information
+     - 32 x 226
+     - Single-port. One access per operation, in the write stage.
+   * - Active settings
+     - 32 x 91
+     - Dual-port. Port A reads for the status port, port B reads tokens and writes adoptions. Flops, under the wrapper's limit.
+
+The control words (143 bits), mailboxes (18 bits) and aborted-record slots (34 bits) are flops, 6,240 for 32 channels.
+
+Checks and proof
+----------------
+
+``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``.
+They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
+They also carry the commit-atomicity properties of the proof as concurrent assertions.
+Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.
+
+The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, starting in reset.
+``make formal`` runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 60 26
+
+   * - Task
+     - Method
+     - Run time
+   * - ``prove``
+     - k-induction of depth 6 (smtbmc with Yices), unbounded
+     - about 5 s
+   * - ``cover``
+     - a burst's record, an abort inside a burst and an adoption that clears a pending flag, within 30 cycles of reset
+     - about 5 s
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Statement
+   * - Served word
+     - A channel's control word changes only in a cycle whose write stage serves that channel.
+   * - Waiting commit
+     - A mailbox changes only for a COMMIT that names the channel or for the write stage taking it.
+   * - Pending cleared by adoption
+     - A pending flag clears only in an adoption whose new epoch is the epoch the flag held.
+   * - Epoch by adoption
+     - The epoch changes only by adoption.
+   * - Open burst
+     - An open burst keeps the epoch it started under, and a burst is open in TIMING, TRACK, FRAME and DRAIN before its decode.
+   * - Record epoch
+     - A burst's record carries the epoch its burst started under, a payload is committed only for a decode of that epoch, and an ABORTED record carries the epoch it ended.
+   * - Memory writes
+     - The burst and settings RAMs are written only for the channel in the write stage.
+
+Tests
+-----
+
+The testbench ``dv/ctx`` drives ``wr_ctx`` through ``tb_ctx``, which flattens the interfaces and reports the write-stage operation.
+A C++ model of the channel state machines, written from this page and the unit interfaces, predicts every token, record, unlock and status answer.
+The model applies the inputs in the order the ports took them, and takes the order of token and walk operations from the write stage, checking that the tokens of a pass come in ascending order and that every channel that stayed on got one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - Content
+     - Cycles
+   * - ``ctx_random``
+     - 32 channels at full rate (``frames.done`` every 1,250 cycles), lane units emulated from the tokens, random commits, aborts, double commits, shadow writes, status reads, record-port stalls and stale events, a reset in mid-traffic and every input in the first cycle after it.
+     - 6,250,044
+   * - ``ctx_fixed_counts``
+     - Scheduler order, OFF channels skipped and first flags, a whole burst with the hit, header and DRAIN at their frames, every burst ending with its record and sequence number, stale events, detections and decodes.
+     - 309,837
+   * - ``ctx_collisions``
+     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit, an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it.
+     - 585,744
+   * - ``ctx_commit_hit``
+     - A plain commit to a searching channel: adoption at the 512th token, a hit from an earlier window that keeps its burst and epoch, a hit from a later window that is dropped.
+     - 129,813
+   * - ``ctx_early_end``
+     - The DRAIN hold after a header above the limit, the quiet time after a lost lock, none after a busy sync word, and one after an abort inside a burst.
+     - 1,540,777
+   * - ``ctx_late``
+     - A late hit, header and decode, with the late-result assertion allowed.
+     - 16,481
+
+The whole set takes about 70 s with the simulator on two cores, builds included.
+Apart from the scheduler case, the directed cases run with 48-cycle frames (8 cycles for the quiet time), with only the channels under test switched on.

@@ -1,0 +1,773 @@
+// Directed cases of wr_ctx
+
+#include <cstdarg>
+#include <cstdio>
+
+#include <string>
+
+#include "ctx_bench.h"
+
+using namespace ctx;
+
+namespace {
+
+class Directed {
+ public:
+  Directed(Bench& bench, tb::Bench& run) : bench_(bench), run_(run) {}
+
+  Bench& bench() { return bench_; }
+
+  void check(bool condition, const char* format, ...) {
+    if (condition) {
+      return;
+    }
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    run_.error("%s", text);
+  }
+
+  void step(const char* name) {
+    bench_.drain();
+    run_.progress("case: %s", name);
+  }
+
+  // Full-rate frames with every channel served, or short frames for long waits
+  void full_rate() {
+    bench_.frame_period = 1250;
+    bench_.slot_min = 20;
+    bench_.slot_max = 34;
+  }
+
+  // Turn every other channel off at once, then shorten the frames
+  void short_frames(uint32_t keep, int period = 48) {
+    Cfg off;
+    uint32_t others = ~keep;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if (((others >> channel) & 1) && bench_.model().channel(channel).state != OFF) {
+        bench_.write_shadow(channel, off);
+      }
+    }
+    uint32_t on = 0;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if (bench_.model().channel(channel).state != OFF) {
+        on |= 1u << channel;
+      }
+    }
+    if (on & others) {
+      bench_.commit(on & others, true);
+    }
+    bench_.drain();
+    bench_.frame_period = period;
+    bench_.slot_min = 1;
+    bench_.slot_max = 2;
+    bench_.run(2 * 1250);
+  }
+
+  uint16_t epoch(int channel) { return bench_.model().channel(channel).epoch; }
+  int state(int channel) { return bench_.model().channel(channel).state; }
+  uint16_t frame(int channel) { return bench_.last_token_frame(channel); }
+
+  // Give channels new settings at once, and wait for their first tokens: a plain commit for OFF channels, an abort for the others
+  void set(uint32_t mask, const Cfg& cfg) {
+    uint32_t off = 0;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if ((mask >> channel) & 1) {
+        bench_.write_shadow(channel, cfg);
+        if (bench_.model().channel(channel).state == OFF) {
+          off |= 1u << channel;
+        }
+      }
+    }
+    if (off) {
+      bench_.commit(off, false);
+    }
+    if (mask & ~off) {
+      bench_.commit(mask & ~off, true);
+    }
+    bench_.run(200);
+    if (cfg.enable) {
+      for (int channel = 0; channel < kChannels; ++channel) {
+        if ((mask >> channel) & 1) {
+          token(channel);
+        }
+      }
+    }
+  }
+
+  // Wait for the channel's next token
+  Token token(int channel, int frames = 8) {
+    Token found;
+    check(bench_.next_token(channel, found, frames), "no token on channel %d", channel);
+    return found;
+  }
+
+  // Wait for a token of the channel in a given state
+  Token until_state(int channel, int state, int frames) {
+    Token found;
+    for (int index = 0; index < frames + 2 && run_.running(); ++index) {
+      found = token(channel);
+      if (found.state == state) {
+        return found;
+      }
+    }
+    check(false, "channel %d never reached %s", channel, state_name(state));
+    return found;
+  }
+
+  // Send an event in the channel's current slot
+  void send(Source source, int code, int channel, uint64_t data = 0, uint32_t aux = 0,
+            uint64_t delay = 8) {
+    bench_.event(source, make(code, channel, epoch(channel), frame(channel), data, aux), delay);
+  }
+
+  static Event make(int code, int channel, uint16_t epoch, uint16_t frame, uint64_t data = 0,
+                    uint32_t aux = 0) {
+    Event event;
+    event.code = code;
+    event.channel = channel;
+    event.epoch = epoch;
+    event.frame = frame;
+    event.data = data;
+    event.aux = aux;
+    return event;
+  }
+
+  Detection hit(int channel, uint16_t window_frame) {
+    Detection detection;
+    detection.channel = channel;
+    detection.epoch = epoch(channel);
+    detection.hit = 1;
+    detection.nco_word = 0x01234567u + channel;
+    detection.peak = 0x1000 + channel;
+    detection.floor_level = 0x20 + channel;
+    detection.exponent = 3;
+    detection.window_frame = window_frame;
+    return detection;
+  }
+
+  // Bring a channel from SEARCH into TIMING with a hit in its current window
+  uint16_t detect(int channel) {
+    uint16_t window = frame(channel);
+    bench_.detection(hit(channel, window), 8);
+    Token reached = until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+    check(reached.frame == static_cast<uint16_t>(window + HIT_APPLY_FRAMES) && reached.first,
+          "channel %d entered TIMING at frame %u, expected %u", channel, reached.frame,
+          static_cast<uint16_t>(window + HIT_APPLY_FRAMES));
+    return window;
+  }
+
+  // Walk a detected burst up to FRAME with a good header of a given length
+  uint16_t to_frame(int channel, int length) {
+    detect(channel);
+    send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 9);
+    Token track = until_state(channel, TRACK, 4);
+    check(track.timing_offset == 9, "timing offset %d", track.timing_offset);
+    send(SRC_FSYNC, EV_SYNC, channel, 0x1122334455667788ull + channel, 1);
+    until_state(channel, FRAME, 4);
+    uint16_t job = frame(channel);
+    send(SRC_VIT, EV_HEADER, channel, (0x5Au << 8) | static_cast<uint32_t>(length));
+    return job;
+  }
+
+  Record last_record(int channel) {
+    auto& log = bench_.record_log[channel];
+    return log.empty() ? Record() : log.back();
+  }
+
+  size_t records(int channel) { return bench_.record_log[channel].size(); }
+
+ private:
+  Bench& bench_;
+  tb::Bench& run_;
+};
+
+// Tokens only for channels that are on, in ascending order, with first flags
+void scheduler(Directed& d) {
+  Bench& bench = d.bench();
+  d.step("scheduler order, OFF channels skipped, first flags");
+  uint32_t on = (1u << 0) | (1u << 3) | (1u << 7) | (1u << 31);
+  d.set(on, Bench::enabled(5));
+  size_t before[kChannels];
+  for (int channel = 0; channel < kChannels; ++channel) {
+    before[channel] = bench.token_log[channel].size();
+  }
+  bench.run_frames(3);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    size_t count = bench.token_log[channel].size() - before[channel];
+    if ((on >> channel) & 1) {
+      d.check(count >= 2, "channel %d got %zu tokens in three frames", channel, count);
+    } else {
+      d.check(count == 0, "channel %d is OFF but got %zu tokens", channel, count);
+    }
+  }
+  const auto& log = bench.token_log[3];
+  d.check(log.size() >= 3 && log.front().first && !log.back().first,
+          "first flag only on the first token of channel 3");
+
+  // Turning a channel off stops its tokens
+  Cfg off;
+  d.set(1u << 3, off);
+  size_t count = bench.token_log[3].size();
+  bench.run_frames(3);
+  d.check(bench.token_log[3].size() == count, "channel 3 still gets tokens after turning off");
+  d.check(d.state(3) == OFF, "channel 3 not OFF");
+}
+
+// A whole burst, with the hit, the header and DRAIN applied at their fixed frames
+void lifecycle(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 3;
+  d.step("burst through every state with fixed-count application");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  d.token(channel);
+  uint16_t job = d.to_frame(channel, 20);
+  int coded = coded_symbols(20);
+  Token token;
+  do {
+    token = d.token(channel);
+  } while (token.frame != static_cast<uint16_t>(job + HEADER_APPLY_FRAMES - 1) && token.state == FRAME);
+  d.check(token.coded_length == 0, "coded length shown before the header is applied");
+  token = d.token(channel);
+  d.check(token.frame == static_cast<uint16_t>(job + HEADER_APPLY_FRAMES) && token.coded_length == coded,
+          "header applied at frame %u with coded length %d, expected %u and %d", token.frame,
+          token.coded_length, static_cast<uint16_t>(job + HEADER_APPLY_FRAMES), coded);
+  d.send(SRC_FSYNC, EV_FRAME_COMPLETE, channel, 0x00ABCDEF, 0x0345);
+  uint16_t complete = d.frame(channel);
+  Token drain = d.until_state(channel, DRAIN, 4);
+  d.check(drain.first && drain.coded_length == coded, "DRAIN token");
+  bench.run_frames(10);
+  d.send(SRC_VIT, EV_DECODE_DONE, channel, (0x5Au << 8) | 20, 0x3);
+  Token search = d.until_state(channel, SEARCH, DRAIN_FRAMES + 4);
+  d.check(search.frame == static_cast<uint16_t>(complete + DRAIN_FRAMES) && search.first,
+          "DRAIN ended at frame %u, expected %u", search.frame,
+          static_cast<uint16_t>(complete + DRAIN_FRAMES));
+  Record record = d.last_record(channel);
+  d.check(record.status == RS_DECODED && record.node == 0x5A && record.length == 20 &&
+              record.frequency == 0x00ABCDEF && record.esn0 == 0x0345 && record.has_payload &&
+              record.stamp == 0x1122334455667788ull + channel && (record.flags & 1),
+          "decoded record fields: %s", record.text().c_str());
+}
+
+// Every way a burst can end, with per-channel sequence numbers
+void endings(Directed& d) {
+  Bench& bench = d.bench();
+  d.step("burst endings and their records");
+  uint32_t mask = 0;
+  for (int channel = 4; channel <= 10; ++channel) {
+    mask |= 1u << channel;
+  }
+  d.short_frames(mask);
+  d.set(mask, Bench::enabled(5, 64));
+  bench.run_frames(2);
+  size_t base[kChannels];
+  for (int channel = 0; channel < kChannels; ++channel) {
+    base[channel] = d.records(channel);
+  }
+
+  // No timing, twice on one channel
+  for (int round = 0; round < 2; ++round) {
+    d.detect(4);
+    d.send(SRC_TSRCH, EV_NO_TIMING, 4);
+    d.until_state(4, SEARCH, 4);
+  }
+  bench.run(300);
+  d.check(d.records(4) == base[4] + 2 && d.last_record(4).status == RS_NO_TIMING &&
+              d.last_record(4).sequence_number == base[4] + 1,
+          "no-timing records of channel 4");
+
+  // No sync
+  d.detect(5);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, 5, 0, 2);
+  d.until_state(5, TRACK, 4);
+  d.send(SRC_FSYNC, EV_NO_SYNC, 5);
+  d.until_state(5, SEARCH, 4);
+
+  // Lost lock in FRAME after the header, which names the node
+  d.to_frame(6, 16);
+  d.until_state(6, FRAME, 2);
+  bench.run_frames(HEADER_APPLY_FRAMES + 2);
+  d.send(SRC_TRK, EV_LOSS_OF_LOCK, 6);
+  d.until_state(6, SEARCH, 4);
+
+  // Busy at the sync word
+  d.detect(7);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, 7, 0, 1);
+  d.until_state(7, TRACK, 4);
+  d.send(SRC_FSYNC, EV_BUSY, 7);
+  d.until_state(7, SEARCH, 4);
+
+  // Header with an invalid length
+  d.to_frame(8, 200);
+  d.until_state(8, SEARCH, HEADER_APPLY_FRAMES + 4);
+
+  // CRC error with and without a payload
+  for (int round = 0; round < 2; ++round) {
+    d.to_frame(10, 12);
+    bench.run_frames(HEADER_APPLY_FRAMES + 2);
+    d.send(SRC_FSYNC, EV_FRAME_COMPLETE, 10, 0x777, 0x100);
+    d.until_state(10, DRAIN, 4);
+    d.send(SRC_VIT, EV_DECODE_DONE, 10, (0x33u << 8) | 12, round ? 0x6 : 0x0);
+    d.until_state(10, SEARCH, DRAIN_FRAMES + 4);
+  }
+  bench.run(300);
+  d.check(d.records(5) == base[5] + 1 && d.last_record(5).status == RS_NO_SYNC, "no-sync record");
+  d.check(d.records(6) == base[6] + 1 && d.last_record(6).status == RS_LOST_LOCK &&
+              d.last_record(6).node == 0x5A && d.last_record(6).length == 16,
+          "lost-lock record %s", d.last_record(6).text().c_str());
+  d.check(d.records(7) == base[7] + 1 && d.last_record(7).status == RS_BUSY, "busy record");
+  d.check(d.records(8) == base[8] + 1 && d.last_record(8).status == RS_HEADER &&
+              d.last_record(8).length == 200,
+          "header record");
+  d.check(d.records(10) == base[10] + 2 && d.last_record(10).status == RS_CRC_ERROR &&
+              d.last_record(10).has_payload && d.last_record(10).buffer == 1 &&
+              d.last_record(10).sequence_number == base[10] + 1,
+          "CRC error records");
+}
+
+// Events of an old epoch change nothing, and a stale decode frees its buffer
+void stale(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 11;
+  d.step("stale events and detections");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(2);
+  uint16_t old_epoch = d.epoch(channel);
+  uint16_t window = d.frame(channel);
+  bench.commit(1u << channel, true);
+  bench.run(300);
+  d.check(d.epoch(channel) != old_epoch, "abort did not change the epoch");
+  Detection stale_hit = d.hit(channel, window);
+  stale_hit.epoch = old_epoch;
+  bench.detection(stale_hit, 10);
+  for (int code = EV_TIMING_DONE; code <= EV_DECODE_DONE; ++code) {
+    bench.event(SRC_VIT, Directed::make(code, channel, old_epoch, d.frame(channel), 0, 0x1), 20);
+  }
+  bench.event(SRC_VIT, Directed::make(EV_DECODE_DONE, channel, old_epoch, d.frame(channel), 0x0808, 0x7), 30);
+  bench.run_frames(HIT_APPLY_FRAMES + 3);
+  d.check(d.state(channel) == SEARCH, "stale input moved channel %d to %s", channel,
+          state_name(d.state(channel)));
+  Record discard = d.last_record(channel);
+  d.check(discard.discard && discard.buffer == 1 && discard.epoch == old_epoch,
+          "stale decode not discarded: %s", discard.text().c_str());
+}
+
+// R7 (a): an abort adopts in the cycle a hit of the old epoch arrives
+void collision_hit(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 12;
+  d.step("R7 (a): abort and an old-epoch hit in the same cycle");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(4);
+  int same_cycle = 0;
+  for (int offset = -3; offset <= 3; ++offset) {
+    uint16_t window = d.frame(channel);
+    uint64_t at = bench.now() + 20;
+    bench.detection(d.hit(channel, window), at - bench.now() + offset);
+    bench.commit(1u << channel, true, at);
+    bench.run(60);
+    same_cycle += bench.detection_cycle == bench.commit_cycle;
+    bench.run_frames(HIT_APPLY_FRAMES + 8);
+    d.check(d.state(channel) == SEARCH, "old-epoch hit started a burst at offset %d", offset);
+    Record aborted = d.last_record(channel);
+    d.check(aborted.status == RS_ABORTED && !(aborted.flags & 2), "aborted record at offset %d",
+            offset);
+  }
+  d.check(same_cycle > 0, "no hit arrived in the cycle of the abort");
+}
+
+// A plain commit keeps a burst detected in a window that ended before it
+void commit_hit(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 12;
+  d.step("R7 (a): plain commit and an old-epoch hit in the same cycle");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(4);
+  for (int offset = -1; offset <= 1; ++offset) {
+    uint16_t old_epoch = d.epoch(channel);
+    uint16_t window = d.frame(channel);
+    uint64_t at = bench.now() + 20;
+    bench.detection(d.hit(channel, window), at - bench.now() + offset);
+    bench.commit(1u << channel, false, at);
+    Token timing = d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 8);
+    d.check(timing.epoch == old_epoch, "burst lost its epoch at offset %d", offset);
+    d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+    Token after = d.until_state(channel, SEARCH, 4);
+    d.check(after.epoch != old_epoch && after.first, "no adoption at the end of the burst");
+    bench.run(100);
+    d.check(d.last_record(channel).status == RS_NO_TIMING && d.last_record(channel).epoch == old_epoch,
+            "record of the burst has a new epoch");
+  }
+}
+
+// R7 (b): COMMIT {5} then COMMIT {5} with abort a few cycles later
+void collision_commits(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 5;
+  d.step("R7 (b): commit then commit with abort, and the reverse");
+  d.short_frames(1u << channel);
+  for (int start = 0; start < 6; ++start) {
+    bool abort_first = start >= 3;
+    for (int gap = 0; gap <= 4; ++gap) {
+      Cfg cfg = Bench::enabled(5);
+      cfg.enable = start % 3 == 2 ? 0 : 1;
+      d.set(1u << channel, cfg);
+      bench.run_frames(2);
+      if (start % 3 == 1) {
+        d.detect(channel);
+      }
+      size_t count = d.records(channel);
+      uint64_t at = bench.now() + 10;
+      bench.commit(1u << channel, abort_first, at);
+      bench.commit(1u << channel, !abort_first, at + gap);
+      bench.run(400);
+      uint16_t final_epoch = bench.epoch_counter();
+      bool pending = bench.model().channel(channel).pending;
+      if (abort_first) {
+        // The abort adopts at once; a later plain commit may still wait for the channel's idle point
+        d.check((d.epoch(channel) == final_epoch && !pending) ||
+                    (d.epoch(channel) == final_epoch - 1 && pending && bench.locked(channel)),
+                "start %d gap %d: epoch %u pending %d", start, gap, d.epoch(channel), pending);
+      } else {
+        d.check(d.epoch(channel) == final_epoch && !pending && !bench.locked(channel),
+                "start %d gap %d: epoch %u, expected %u, pending %d", start, gap, d.epoch(channel),
+                final_epoch, pending);
+      }
+      d.check(d.records(channel) == count + 1 && d.last_record(channel).status == RS_ABORTED &&
+                  ((d.last_record(channel).flags & 2) != 0) == (start % 3 == 1),
+              "start %d gap %d: one aborted record expected", start, gap);
+      if (pending) {
+        bench.commit(1u << channel, true);
+        bench.run(200);
+      }
+    }
+  }
+}
+
+// R7 (c): two aborts while the record port is stalled
+void collision_aborts(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 9;
+  d.step("R7 (c): two aborts while the record port holds ready low");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(2);
+  uint16_t first_epoch = d.epoch(channel);
+  size_t count = d.records(channel);
+  bench.hold_records = true;
+  bench.run(10);
+  bench.commit(1u << channel, true);
+  bench.run(10);
+  bench.commit(1u << channel, true);
+  bench.run(400);
+  d.check(d.epoch(channel) == static_cast<uint16_t>(bench.epoch_counter() - 1) &&
+              bench.model().channel(channel).pending,
+          "second abort should wait for the first record");
+  d.check(d.records(channel) == count, "records went out while the port was stalled");
+  bench.hold_records = false;
+  bench.run(200);
+  d.check(d.records(channel) == count + 2, "two aborted records expected");
+  const auto& log = bench.record_log[channel];
+  d.check(log[count].epoch == first_epoch &&
+              log[count + 1].epoch == static_cast<uint16_t>(bench.epoch_counter() - 1) &&
+              log[count + 1].sequence_number == log[count].sequence_number + 1,
+          "aborted records out of order");
+  d.check(d.epoch(channel) == bench.epoch_counter(), "second abort not adopted");
+
+  // A plain commit to a channel whose abort waits keeps the abort
+  d.step("abort waiting for its record, then a plain commit");
+  count = d.records(channel);
+  bench.hold_records = true;
+  bench.run(10);
+  bench.commit(1u << channel, true);
+  bench.run(10);
+  bench.commit(1u << channel, true);
+  bench.run(10);
+  bench.commit(1u << channel, false);
+  bench.run(400);
+  bench.hold_records = false;
+  bench.run(200);
+  d.check(d.records(channel) == count + 2 && d.last_record(channel).status == RS_ABORTED,
+          "the waiting abort was lost");
+  d.check(d.epoch(channel) == bench.epoch_counter() && !bench.model().channel(channel).pending,
+          "last commit not adopted");
+}
+
+// Rule (a): a plain commit to a searching channel waits 512 of its tokens
+void commit_to_search(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 13;
+  d.step("plain commit to SEARCH: adoption after 512 tokens");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(4);
+  uint16_t old_epoch = d.epoch(channel);
+  d.token(channel);
+  bench.commit(1u << channel, false);
+  size_t start = bench.token_log[channel].size();
+  d.token(channel);
+  for (int index = 0; index < HIT_APPLY_FRAMES + 8 && bench.token_log[channel].back().epoch == old_epoch;
+       ++index) {
+    d.token(channel);
+  }
+  size_t tokens = bench.token_log[channel].size() - start;
+  d.check(tokens == HIT_APPLY_FRAMES, "adopted at token %zu after the commit, expected %d", tokens,
+          HIT_APPLY_FRAMES);
+
+  // A hit from a window after the commit is dropped by the adoption
+  d.step("plain commit to SEARCH: hit of a later window dropped");
+  old_epoch = d.epoch(channel);
+  d.token(channel);
+  bench.commit(1u << channel, false);
+  bench.run(4);
+  uint16_t later = static_cast<uint16_t>(d.frame(channel) + 2);
+  bench.run_frames(3);
+  Detection detection = d.hit(channel, later);
+  detection.epoch = old_epoch;
+  bench.detection(detection, 10);
+  bench.run_frames(HIT_APPLY_FRAMES + 8);
+  d.check(d.state(channel) == SEARCH && d.epoch(channel) != old_epoch,
+          "hit of a window after the commit was not dropped");
+}
+
+// Rule (b): a header over the length limit waits for the burst's end in DRAIN
+void over_limit(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 20;
+  d.step("header above the length limit holds DRAIN until the burst ends");
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5, 8));
+  bench.run_frames(3);
+  uint16_t job = d.to_frame(channel, 9);
+  Token drain = d.until_state(channel, DRAIN, HEADER_APPLY_FRAMES + 4);
+  d.check(drain.frame == static_cast<uint16_t>(job + HEADER_APPLY_FRAMES) && drain.coded_length == 0,
+          "DRAIN hold started at frame %u", drain.frame);
+  int span = (coded_symbols(9) - 128) << symbol_shift(5);
+  Token search = d.until_state(channel, SEARCH, span + 4);
+  d.check(search.frame == static_cast<uint16_t>(job + span),
+          "DRAIN hold ended at frame %u, expected %u", search.frame, static_cast<uint16_t>(job + span));
+  d.check(d.last_record(channel).status == RS_HEADER && d.last_record(channel).length == 9,
+          "header record of the hold");
+}
+
+// Rule (b): failed detections write no record for the longest burst after an early end
+void quiet_after_loss(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 14;
+  d.step("no records for failed detections after a lost lock");
+  d.short_frames(1u << channel, 8);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(3);
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 4);
+  d.until_state(channel, TRACK, 4);
+  d.send(SRC_TRK, EV_LOSS_OF_LOCK, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  size_t count = d.records(channel);
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  d.check(d.records(channel) == count, "no-timing record written inside the quiet time");
+  int64_t quiet = quiet_tokens(5);
+  bench.run_until([&] { return bench.model().channel(channel).quiet == 0; },
+                  static_cast<uint64_t>(quiet + 10) * bench.frame_period);
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  d.check(d.records(channel) == count + 1 && d.last_record(channel).status == RS_NO_TIMING,
+          "no-timing record missing after the quiet time");
+
+  // A busy sync word starts no quiet time
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 4);
+  d.until_state(channel, TRACK, 4);
+  d.send(SRC_FSYNC, EV_BUSY, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  count = d.records(channel);
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  d.check(d.records(channel) == count + 1 && d.last_record(channel).status == RS_NO_TIMING,
+          "no-timing record missing after a busy sync word");
+
+  // An abort inside a burst starts one
+  d.detect(channel);
+  bench.commit(1u << channel, true);
+  bench.run(200);
+  count = d.records(channel);
+  d.token(channel);
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(200);
+  d.check(d.records(channel) == count, "no-timing record written after an abort inside a burst");
+}
+
+// An abort while the frame is decoded, and a burst result in the cycle of an abort
+void abort_cases(Directed& d) {
+  Bench& bench = d.bench();
+  d.step("abort while the frame is decoded");
+  const int channel = 15;
+  const int other = 16;
+  d.short_frames((1u << channel) | (1u << other));
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(2);
+  d.to_frame(channel, 10);
+  bench.run_frames(HEADER_APPLY_FRAMES + 2);
+  d.send(SRC_FSYNC, EV_FRAME_COMPLETE, channel, 0x1, 0x1);
+  d.until_state(channel, DRAIN, 4);
+  uint16_t old_epoch = d.epoch(channel);
+
+  // The stale decode waits behind the channel's aborted record while the record port is stalled
+  // with another channel's record
+  bench.hold_records = true;
+  bench.commit(1u << other, true);
+  bench.run(20);
+  bench.commit(1u << channel, true);
+  bench.run(100);
+  bench.event(SRC_VIT, Directed::make(EV_DECODE_DONE, channel, old_epoch, d.frame(channel), 0x0A0A, 0x7));
+  bench.run(300);
+  bench.hold_records = false;
+  bench.run(300);
+  const auto& log = bench.record_log[channel];
+  d.check(log.size() >= 2 && log[log.size() - 2].status == RS_ABORTED &&
+              (log[log.size() - 2].flags & 2) && log.back().discard,
+          "abort in DRAIN: aborted record then discard");
+
+  d.step("burst result and abort in the same cycle");
+  d.set(1u << other, Bench::enabled(5));
+  bench.run_frames(2);
+  int same_cycle = 0;
+  for (int offset = -1; offset <= 1; ++offset) {
+    d.detect(other);
+    uint64_t at = bench.now() + 20;
+    size_t count = d.records(other);
+    bench.event(SRC_TSRCH, Directed::make(EV_NO_TIMING, other, d.epoch(other), d.frame(other)),
+                at - bench.now() + offset);
+    bench.commit(1u << other, true, at);
+    bench.run(300);
+    bool same = bench.event_cycle[SRC_TSRCH] == bench.commit_cycle;
+    same_cycle += same;
+    if (offset >= 0) {
+      d.check(d.records(other) == count + 1 && d.last_record(other).status == RS_ABORTED &&
+                  (d.last_record(other).flags & 2),
+              "offset %d: the abort should win", offset);
+    }
+    bench.run_frames(2);
+  }
+  d.check(same_cycle > 0, "no result arrived in the cycle of the abort");
+}
+
+// Reset in the middle of a burst with records waiting, then inputs in the first cycle after it
+void reset_case(Directed& d) {
+  Bench& bench = d.bench();
+  d.step("reset in mid-burst with records held");
+  d.short_frames(0xFFu);
+  d.set(0xFFu, Bench::enabled(5));
+  bench.run_frames(2);
+  d.detect(2);
+  bench.hold_records = true;
+  bench.commit(0xF0u, true);
+  bench.run(100);
+  bench.reset(16);
+  bench.hold_records = false;
+  bench.write_shadow(1, Bench::enabled(5));
+  bench.commit(1u << 1, false);
+  bench.status(1);
+  bench.event(SRC_TRK, Directed::make(EV_LOSS_OF_LOCK, 1, 0, 0));
+  bench.run(3);
+  d.check(bench.event_cycle[SRC_TRK] + 3 == bench.now(), "event not taken in the first cycle after reset");
+  bench.run(100);
+  d.check(d.state(1) == SEARCH && d.epoch(1) == 1, "commit after reset");
+}
+
+}  // namespace
+
+int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
+  Directed d(bench, run);
+  bench.reset(20);
+  d.full_rate();
+  struct Case {
+    const char* name;
+    void (*body)(Directed&);
+  };
+  const Case cases[] = {
+      {"scheduler", scheduler},
+      {"lifecycle", lifecycle},
+      {"endings", endings},
+      {"stale", stale},
+      {"commits", collision_commits},
+      {"aborts", collision_aborts},
+      {"abort", abort_cases},
+      {"hit", collision_hit},
+      {"reset", reset_case},
+      {"commit_hit", commit_hit},
+      {"search", commit_to_search},
+      {"limit", over_limit},
+      {"quiet", quiet_after_loss},
+  };
+  std::string list = "," + only + ",";
+  int ran = 0;
+  for (const Case& item : cases) {
+    if (only.empty() || list.find("," + std::string(item.name) + ",") != std::string::npos) {
+      item.body(d);
+      ++ran;
+    }
+  }
+  d.check(ran > 0, "no case named %s", only.c_str());
+  bench.drain();
+  std::printf("late results %llu, adoptions %llu\n", static_cast<unsigned long long>(bench.late_seen),
+              static_cast<unsigned long long>(bench.model().adoptions));
+  d.check(bench.late_seen == 0, "late results in the directed cases");
+  return 0;
+}
+
+// Results after their application frame: counted, flagged and applied at the next token
+int run_late(Bench& bench, tb::Bench& run) {
+  Directed d(bench, run);
+  bench.reset(20);
+  const int channel = 6;
+  d.short_frames(1u << channel);
+  d.set(1u << channel, Bench::enabled(5));
+  bench.run_frames(3);
+
+  run.progress("case: late hit");
+  uint16_t window = static_cast<uint16_t>(d.frame(channel) - HIT_APPLY_FRAMES - 2);
+  bench.detection(d.hit(channel, window), 10);
+  Token timing = d.until_state(channel, TIMING, 4);
+  d.check(timing.first, "late hit not applied at the next token");
+
+  run.progress("case: late header");
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel);
+  d.until_state(channel, TRACK, 4);
+  d.send(SRC_FSYNC, EV_SYNC, channel, 5);
+  d.until_state(channel, FRAME, 4);
+  bench.event(SRC_VIT, Directed::make(EV_HEADER, channel, d.epoch(channel),
+                                        static_cast<uint16_t>(d.frame(channel) - 40), 20));
+  Token header = d.token(channel);
+  header = d.token(channel);
+  d.check(header.coded_length == coded_symbols(20), "late header not applied");
+
+  run.progress("case: late decode");
+  d.send(SRC_FSYNC, EV_FRAME_COMPLETE, channel);
+  d.until_state(channel, DRAIN, 4);
+  bench.run_frames(DRAIN_FRAMES + 20);
+  d.check(d.state(channel) == DRAIN, "DRAIN ended without its decode");
+  d.send(SRC_VIT, EV_DECODE_DONE, channel, 20, 1);
+  d.until_state(channel, SEARCH, 4);
+  bench.drain();
+  d.check(bench.late_seen == 3, "late results flagged %llu times, expected 3",
+          static_cast<unsigned long long>(bench.late_seen));
+  return 0;
+}

@@ -1,0 +1,52 @@
+# Channel control unit tests
+
+CTX_F   := dv/ctx/tb_ctx.f
+CTX_CPP := dv/ctx/ctx_test.cpp dv/ctx/ctx_directed.cpp
+
+# Random traffic on 32 channels at full rate, with commits, aborts, stalls and a reset
+TESTS += ctx_random
+ctx_random_TOP     := tb_ctx
+ctx_random_F       := $(CTX_F)
+ctx_random_CPP     := $(CTX_CPP)
+ctx_random_ARGS    := +test=random +seed=1
+ctx_random_TIMEOUT := 300
+
+# Scheduler order, every transition and burst ending, the fixed counts and stale inputs
+TESTS += ctx_fixed_counts
+ctx_fixed_counts_TOP     := tb_ctx
+ctx_fixed_counts_F       := $(CTX_F)
+ctx_fixed_counts_CPP     := $(CTX_CPP)
+ctx_fixed_counts_ARGS    := +name=ctx_fixed_counts +test=directed +cases=scheduler,lifecycle,endings,stale +seed=1
+ctx_fixed_counts_TIMEOUT := 300
+
+# Commits, aborts and results meeting on one channel cycle by cycle, and reset with records held
+TESTS += ctx_collisions
+ctx_collisions_TOP     := tb_ctx
+ctx_collisions_F       := $(CTX_F)
+ctx_collisions_CPP     := $(CTX_CPP)
+ctx_collisions_ARGS    := +name=ctx_collisions +test=directed +cases=commits,aborts,abort,hit,reset +seed=1
+ctx_collisions_TIMEOUT := 300
+
+# A plain commit to a searching channel: adoption after 512 tokens, held and later hits
+TESTS += ctx_commit_hit
+ctx_commit_hit_TOP     := tb_ctx
+ctx_commit_hit_F       := $(CTX_F)
+ctx_commit_hit_CPP     := $(CTX_CPP)
+ctx_commit_hit_ARGS    := +name=ctx_commit_hit +test=directed +cases=commit_hit,search +seed=1
+ctx_commit_hit_TIMEOUT := 300
+
+# Early burst ends: the DRAIN hold after a header above the limit and the quiet time
+TESTS += ctx_early_end
+ctx_early_end_TOP     := tb_ctx
+ctx_early_end_F       := $(CTX_F)
+ctx_early_end_CPP     := $(CTX_CPP)
+ctx_early_end_ARGS    := +name=ctx_early_end +test=directed +cases=limit,quiet +seed=1
+ctx_early_end_TIMEOUT := 300
+
+# Shared-engine results after their application frame, with the late-result assertion allowed
+TESTS += ctx_late
+ctx_late_TOP     := tb_ctx
+ctx_late_F       := $(CTX_F)
+ctx_late_CPP     := $(CTX_CPP)
+ctx_late_ARGS    := +test=late +seed=1 +ctx_late_ok
+ctx_late_TIMEOUT := 120

@@ -1,0 +1,3 @@
+# Commit atomicity of the channel control
+
+FORMAL += ctx

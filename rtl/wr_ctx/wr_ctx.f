@@ -1,0 +1,4 @@
+wr_ctx_pkg.sv
+wr_ctx_record.sv
+wr_ctx_core.sv
+wr_ctx.sv

@@ -1,0 +1,178 @@
+// Commit atomicity and epoch invariants of the control words
+
+// The checker reads only some fields of the structures it watches
+/* verilator lint_off UNUSEDSIGNAL */
+
+module wr_ctx_core_checker
+  import wr_pkg::*;
+  import wr_ctx_pkg::*;
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned ADDR_W   = 5
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input ctx_word_t                    words         [CHANNELS],
+    input logic         [ CHANNELS-1:0] mailbox_valid,
+    input logic         [ CHANNELS-1:0] mailbox_abort,
+    input logic         [  EPOCH_W-1:0] mailbox_epoch [CHANNELS],
+    input logic                         channel_ok,
+    input logic         [   ADDR_W-1:0] address,
+    input ctx_word_t                    word_old,
+    input logic                         absorb,
+    input logic                         adopted,
+    input logic                         commit_valid,
+    input logic         [ CHANNELS-1:0] commit_mask,
+    input logic                         record_make,
+    input record_req_t                  record_base,
+    input event_t                       s2_event,
+    input logic                         held_set,
+    input held_record_t                 held_record,
+    input logic                         unlock_valid,
+    input logic         [CHANNEL_W-1:0] unlock_channel,
+    input logic                         late_result,
+    input logic                         cfg_write,
+    input logic                         burst_write
+);
+
+  // Properties read registers only: every signal of a cycle is captured at its closing edge and
+  // checked one cycle later, so that no simulator sees a combinational net after the edge.
+  logic                     late_allowed;
+  logic                     checked;
+  logic      [CHANNELS-1:0] served;
+  logic      [CHANNELS-1:0] taken;
+  logic      [CHANNELS-1:0] adopting;
+  logic      [CHANNELS-1:0] committed;
+  logic      [CHANNELS-1:0] pending_before;
+  logic      [ EPOCH_W-1:0] pending_epoch    [CHANNELS];
+  logic      [ EPOCH_W-1:0] burst_epoch      [CHANNELS];
+  ctx_word_t                word_before      [CHANNELS];
+  logic      [ EPOCH_W+1:0] waiting_before   [CHANNELS];
+  logic                     record_burst;
+  logic                     record_open;
+  logic                     record_epoch_ok;
+  logic                     record_start_ok;
+  logic                     payload_epoch_ok;
+  logic                     held_epoch_ok;
+  logic                     late_seen;
+  logic                     writes_served;
+
+  // Allow late results only in the test that forces them
+  initial late_allowed = $test$plusargs("ctx_late_ok");
+
+  // Capture the cycle
+  always_ff @(posedge clk) begin
+    checked <= rst_n;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      served[channel] <= channel_ok && (address == ADDR_W'(channel));
+      taken[channel] <= absorb && (address == ADDR_W'(channel));
+      adopting[channel] <= channel_ok && adopted && (address == ADDR_W'(channel));
+      committed[channel] <= commit_valid && commit_mask[channel];
+      pending_before[channel] <= mailbox_valid[channel] || words[channel].pending;
+      pending_epoch[channel] <= mailbox_valid[channel] ? mailbox_epoch[channel] :
+          words[channel].pending_epoch;
+      word_before[channel] <= words[channel];
+      waiting_before[channel] <= {
+        mailbox_valid[channel], mailbox_abort[channel], mailbox_epoch[channel]
+      };
+      if (!words[channel].burst_open) begin
+        burst_epoch[channel] <= words[channel].epoch;
+      end
+    end
+    record_burst <= channel_ok && record_make && !record_base.discard;
+    record_open <= word_old.burst_open;
+    record_epoch_ok <= record_base.header.epoch == word_old.epoch;
+    record_start_ok <= !word_old.burst_open || (record_base.header.epoch == burst_epoch[address]);
+    payload_epoch_ok <= !(channel_ok && record_make && record_base.has_payload) ||
+        (s2_event.epoch == record_base.header.epoch);
+    held_epoch_ok <= !held_set || (held_record.epoch == word_old.epoch);
+    late_seen <= late_result;
+    writes_served <= (!cfg_write || (channel_ok && adopted)) && (!burst_write || channel_ok);
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    // Change a control word only for the channel in the write stage
+    a_word_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !served[channel] |-> words[channel] == word_before[channel])
+    else $error("%m: control word of channel %0d changed while another was served", channel);
+
+    // Change a waiting commit only for a COMMIT naming the channel or the write stage taking it
+    a_mailbox_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !committed[channel] && !taken[channel]
+        |-> {mailbox_valid[channel], mailbox_abort[channel], mailbox_epoch[channel]} ==
+            waiting_before[channel])
+    else $error("%m: waiting commit of channel %0d changed", channel);
+
+    // Clear a pending flag only by adopting the epoch it holds
+    a_pending_adopted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && pending_before[channel] &&
+        !(mailbox_valid[channel] || words[channel].pending)
+        |-> adopting[channel] && (words[channel].epoch == pending_epoch[channel]))
+    else $error("%m: pending flag of channel %0d cleared without adopting its epoch", channel);
+
+    // Change the epoch only by adoption
+    a_epoch_adopted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !adopting[channel] |-> words[channel].epoch == word_before[channel].epoch)
+    else $error("%m: epoch of channel %0d changed without adoption", channel);
+
+    // Keep a burst open in every state inside it, and closed outside
+    a_burst_open_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && ((words[channel].state == ST_TIMING) || (words[channel].state == ST_TRACK) ||
+                    (words[channel].state == ST_FRAME) ||
+                    ((words[channel].state == ST_DRAIN) && !words[channel].drain_hold &&
+                     !words[channel].decoded))
+        |-> words[channel].burst_open)
+    else $error("%m: channel %0d inside a burst without an open burst", channel);
+
+    a_burst_closed_outside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && ((words[channel].state == ST_OFF) || (words[channel].state == ST_SEARCH))
+        |-> !words[channel].burst_open)
+    else $error("%m: channel %0d has a burst open outside a burst", channel);
+
+    // Keep the epoch of an open burst
+    a_burst_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && words[channel].burst_open |-> words[channel].epoch == burst_epoch[channel])
+    else $error("%m: channel %0d changed epoch inside a burst", channel);
+  end
+
+  // Write a burst's record inside the burst, with the epoch of the whole burst
+  a_record_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && record_burst |-> record_open && record_epoch_ok && record_start_ok)
+  else $error("%m: record epoch differs from the burst's epoch");
+
+  // Write the settings and burst memories only for the channel in the write stage
+  a_memory_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> writes_served)
+  else $error("%m: memory written outside the write stage's channel");
+
+  // Commit a payload only for a decode of the channel's epoch
+  a_payload_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> payload_epoch_ok)
+  else $error("%m: payload committed for another epoch");
+
+  // Write an aborted record with the epoch it ended
+  a_held_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> held_epoch_ok)
+  else $error("%m: aborted record carries the wrong epoch");
+
+  // Unlock a shadow only once nothing is pending
+  a_unlock_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlock_valid |-> !(mailbox_valid[unlock_channel[ADDR_W-1:0]] ||
+                         words[unlock_channel[ADDR_W-1:0]].pending))
+  else $error("%m: shadow of channel %0d unlocked while pending", unlock_channel);
+
+  // Flag a shared-engine result that came after its application frame
+  a_no_late_result :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && late_seen |-> late_allowed)
+  else $error("%m: shared-engine result arrived after its application frame");
+
+endmodule
