@@ -50,7 +50,7 @@ The test names are the names that ``make test`` prints.
      - Unordered writers to a channel's control word let a record take the wrong epoch, lose an abort, or lose an aborted record.
      - Serious
      - One read-modify-write pipeline for events, commits and adoptions, which re-reads at its write stage. A pending flag clears only by adopting its epoch, and aborted records are held per channel.
-     - ``ctx_collisions``, ``ctx_proof``
+     - ``ctx_collisions``, ``ctx_prove``
    * - R8
      - Changing a ring's base or size under traffic splits a record between two rings.
      - Serious

@@ -175,10 +175,10 @@ Record header, as four little-endian 64-bit words:
      - Sync stamp in ns of the timebase, 0 if no sync word was found.
    * - 2
      - 31:0
-     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). It is the tracked frequency once the burst reached TRACK, and the search estimate before that.
+     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). It is the tracked frequency once the frame was complete, and the search estimate before that.
    * - 2
      - 47:32
-     - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the burst never reached TRACK.
+     - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete.
    * - 2
      - 56
      - Inverted: the sync word was received inverted.
@@ -246,6 +246,7 @@ Suppressed records
 A burst that ends early leaves the rest of its symbols on the air, and its payload can look like carrier to the search.
 The block therefore writes no NO_TIMING or NO_SYNC record for a detection within the longest burst time (2 x (16 + 1,024 + 32 + 6) coded symbols) after a LOST_LOCK, a HEADER record with an invalid length, or an abort of a burst in progress.
 After a HEADER record whose length is valid (8 to 128) but above the channel's limit, the channel waits for the end of that burst before it searches again.
+An abort during that wait ends the wait but keeps the suppression until the burst's end.
 
 Rings
 -----
@@ -295,7 +296,7 @@ A pending channel adopts its shadow bank when it reaches its next idle point:
 
 * A channel that is OFF adopts at once.
 * A searching channel adopts 512 frames (8 ms) after the COMMIT, unless a burst detected in a window that ended before the COMMIT begins first; it then adopts when that burst ends. This is always within one window hop.
-* A channel inside a burst adopts when the burst's record has been written.
+* A channel inside a burst adopts when the burst ends: at its record, or for a decoded frame at the end of DRAIN, 256 frames after the frame was complete.
 
 Adoption copies the shadow bank into the active bank in one step, sets the channel's epoch to the pending epoch, restarts its search, and unlocks its shadow words when no newer commit is pending.
 The channel status then shows the new epoch and settings.

@@ -119,6 +119,8 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
      - One ABORTED record per aborted channel, with no header or payload, the old epoch, and In progress set for an abort from the sync word to the end of DRAIN and clear far from any burst.
    * - Counters
      - OVERFLOWS and MISSED_WINDOWS zero, DROPS as the case expects, no ring halted at the end.
+   * - AGC
+     - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
    * - Watchdog
      - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
 
@@ -131,7 +133,9 @@ Tests
 -----
 
 All tests use fixed seeds.
-Air time maps to cycles at 78,125 cycles per millisecond, so 0.1 s of air is 8 million cycles.
+Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
+With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 8.4 s of air takes over an hour of processor time.
+The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -150,40 +154,40 @@ Air time maps to cycles at 78,125 cycles per millisecond, so 0.1 s of air is 8 m
      - 0.06
      - CI
    * - ``top_one_burst``
-     - One 16-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
-     - 0.62
+     - One 8-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
+     - 0.48
      - CI
    * - ``top_all_channels``
      - One 8-byte burst on each of the 32 channels, 10 to 16 dB, +/-1.4 kHz, +/-20 ppm.
      - 0.52
      - CI
    * - ``top_back_to_back``
-     - Three 8-byte bursts back to back on channels 9 and 22, 20 ms apart.
-     - 1.26
+     - Two 8-byte bursts back to back on channels 9 and 22, 20 ms apart.
+     - 0.86
      - CI
    * - ``top_payload_lengths``
      - One burst per channel with lengths 8 to 128 bytes.
-     - 2.42
-     - CI
+     - 2.43
+     - full
    * - ``top_corners``
      - Carrier at half a bin and at +/-1.5 kHz, +/-20 ppm with drift, carrier drift, 6 and 20 dB, preambles at four phases of the search hop.
-     - 0.64
+     - 0.54
      - CI
    * - ``top_adjacent``
      - Wanted burst at 12 dB on channel 10 beside a carrier on channel 11 and slow BPSK on channel 9, each 40 dB stronger.
-     - 0.62
+     - 0.50
      - CI
    * - ``top_dc_edges``
      - Channels 0 and 31 at 0 Hz with a DC offset on the input and a DC step during the bursts.
-     - 0.64
+     - 0.50
      - CI
    * - ``top_reset_random``
      - Random initial state, reset while bursts and aborted records are in flight, a full new configuration, bursts after it.
-     - 0.86
+     - 0.76
      - CI
    * - ``top_disable_busy``
-     - Disable and abort channels whose 2,048-point windows are queued or running in the FFT, abort a channel while its frame decodes beside another, other channels receiving.
-     - 1.00
+     - Disable and abort channels whose 1,024-point windows are queued or running in the FFT, abort a channel while its frame decodes beside another, other channels receiving.
+     - 0.56
      - CI
    * - ``top_commit_idle``
      - Commits to searching channels (new threshold, rate, range), to channels that are off, and to disable searching channels; adoption timed through the status block.
@@ -191,23 +195,23 @@ Air time maps to cycles at 78,125 cycles per millisecond, so 0.1 s of air is 8 m
      - CI
    * - ``top_ring_full_pps``
      - Ring 0 of four slots held full with eight records staged and eight dropped, PPS capture and an armed load meanwhile, bursts with sync words before and after the step.
-     - 0.76
+     - 0.63
      - CI
    * - ``top_ring_move``
      - Ring 1 moved to a new base and then resized while records are written.
-     - 0.54
+     - 0.47
      - CI
    * - ``top_axi_error``
      - SLVERR on ring 2: halt, error address, drops, RESTART; ring 0 unaffected.
      - 0.10
      - CI
    * - ``top_capacity``
-     - Reduced capacity target: 32 channels tracking 32-byte bursts at once, AXI stalled on half the cycles.
-     - 0.90
+     - Reduced capacity target: 32 channels tracking 16-byte bursts at once, AXI stalled on half the cycles.
+     - 0.64
      - CI
    * - ``top_isolation``
      - Reduced isolation target: 32 channels, two 8-byte bursts each, 20 commits and 2 aborts on channels 20 to 31, and an abort of channel 17 while its frame decodes beside channel 18's; compared with a run without them.
-     - 2 x 1.04
+     - 2 x 0.90
      - CI
    * - ``top_capacity_full``
      - Capacity target: four bursts of 8 to 64 bytes back to back on all 32 channels, AXI stalled on half the cycles.
@@ -238,7 +242,7 @@ Requirements and findings
      - ``top_selftest``, every burst test
      - ``record_DECODED``
    * - Payload lengths 8 to 128
-     - ``top_payload_lengths``
+     - ``top_payload_lengths`` (full set); 8 and 16 bytes in the CI set
      - ``record_DECODED``
    * - Offsets to +/-1.5 kHz and +/-20 ppm, carrier at half a bin
      - ``top_corners``, ``top_all_channels``
