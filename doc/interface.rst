@@ -244,7 +244,7 @@ Suppressed records
 ~~~~~~~~~~~~~~~~~~
 
 A burst that ends early leaves the rest of its symbols on the air, and its payload can look like carrier to the search.
-The block therefore writes no NO_TIMING or NO_SYNC record for a detection within the longest burst time (2 x (16 + 1,024 + 32 + 6) coded symbols) after a LOST_LOCK, a HEADER record with an invalid length, or an abort of a burst in progress.
+The block therefore writes no NO_TIMING or NO_SYNC record for a detection within the longest burst time (2 x (16 + 1,024 + 32 + 6) coded symbols) after a LOST_LOCK or BUSY record, a HEADER record with an invalid length, or an abort of a burst in progress.
 After a HEADER record whose length is valid (8 to 128) but above the channel's limit, the channel waits for the end of that burst before it searches again.
 An abort during that wait ends the wait but keeps the suppression until the burst's end.
 

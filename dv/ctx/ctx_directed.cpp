@@ -586,7 +586,7 @@ void quiet_after_loss(Directed& d) {
   d.check(d.records(channel) == count + 1 && d.last_record(channel).status == RS_NO_TIMING,
           "no-timing record missing after the quiet time");
 
-  // A busy sync word starts no quiet time
+  // A busy sync word starts a quiet time, because the rest of its burst is still on the air
   d.detect(channel);
   d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 4);
   d.until_state(channel, TRACK, 4);
@@ -598,8 +598,9 @@ void quiet_after_loss(Directed& d) {
   d.send(SRC_TSRCH, EV_NO_TIMING, channel);
   d.until_state(channel, SEARCH, 4);
   bench.run(200);
-  d.check(d.records(channel) == count + 1 && d.last_record(channel).status == RS_NO_TIMING,
-          "no-timing record missing after a busy sync word");
+  d.check(d.records(channel) == count, "no-timing record written in the quiet time after busy");
+  bench.run_until([&] { return bench.model().channel(channel).quiet == 0; },
+                  static_cast<uint64_t>(quiet + 10) * bench.frame_period);
 
   // An abort inside a burst starts one
   d.detect(channel);

@@ -204,9 +204,7 @@ class Model {
           burst_record(e.channel, c, e.code == EV_BUSY ? RS_BUSY : RS_LOST_LOCK,
                        c.header_applied ? c.node : 0, c.header_applied ? c.length : 0, false,
                        false, 0);
-          if (e.code == EV_LOSS_OF_LOCK) {
-            c.quiet = quiet_tokens(c.active.rate);
-          }
+          c.quiet = quiet_tokens(c.active.rate);
         }
         break;
       case EV_SYNC:

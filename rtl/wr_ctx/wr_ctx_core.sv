@@ -260,9 +260,7 @@ module wr_ctx_core
                 record_base.header.status = (s2_event.code == EV_BUSY) ? RS_BUSY : RS_LOST_LOCK;
                 record_base.header.length = word.header_applied ? word.length : '0;
                 record_node = word.header_applied;
-                if (s2_event.code == EV_LOSS_OF_LOCK) begin
-                  word.quiet = quiet_tokens(word.rate);
-                end
+                word.quiet = quiet_tokens(word.rate);
               end
             end
 
