@@ -391,7 +391,7 @@ Global registers:
      - IRQ_STATUS
      - W1C
      - 0
-     - 3:0: ring record. 7:4: ring error. 11:8: ring drop. 12: overflow. 13: missed window. 14: PPS.
+     - 3:0: ring record. 7:4: ring error. 11:8: ring drop. 12: overflow. 13: missed window. 14: PPS. 15: late result.
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -422,6 +422,11 @@ Global registers:
      - RO
      - 0
      - Input samples dropped, saturating.
+   * - 0x034
+     - LATE_RESULTS
+     - RO
+     - 0
+     - Search, header or decode results that arrived after the frame at which they were due, saturating. It stays 0 unless the design is overloaded beyond its budgets.
    * - 0x040
      - TB_STEP_NS
      - RW

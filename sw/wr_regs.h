@@ -16,6 +16,7 @@
 #define WR_EPOCH              0x028u
 #define WR_MISSED_WINDOWS     0x02Cu
 #define WR_OVERFLOWS          0x030u
+#define WR_LATE_RESULTS       0x034u
 #define WR_TB_STEP_NS         0x040u
 #define WR_TB_STEP_FRAC       0x044u
 #define WR_TB_NOW_LO          0x048u
@@ -42,8 +43,9 @@
 #define WR_IRQ_OVERFLOW           (1u << 12)
 #define WR_IRQ_MISSED_WINDOW      (1u << 13)
 #define WR_IRQ_PPS                (1u << 14)
+#define WR_IRQ_LATE_RESULT        (1u << 15)
 #define WR_IRQ_RECORDS_MASK       0x000Fu
-#define WR_IRQ_EVENTS_MASK        0x7FF0u
+#define WR_IRQ_EVENTS_MASK        0xFFF0u
 
 #define WR_COMMIT_ABORT           (1u << 0)
 #define WR_TB_CTRL_ARM            (1u << 0)

@@ -156,6 +156,8 @@ module tb_ctx
     end
   end
 
+  logic late_result;
+
   wr_ctx #(
       .CHANNELS(CHANNELS)
   ) u_ctx (
@@ -169,7 +171,8 @@ module tb_ctx
       .fsync_events(fsync_events),
       .vit_events  (vit_events),
       .records     (records),
-      .host        (host)
+      .host        (host),
+      .late_result (late_result)
   );
 
   // Write-stage view for the scoreboard
@@ -177,7 +180,7 @@ module tb_ctx
   assign op_kind = u_ctx.s2_kind;
   assign op_channel = u_ctx.s2_channel;
   assign op_frame = u_ctx.s2_frame;
-  assign op_late = u_ctx.late_result;
+  assign op_late = late_result;
 
   // Ports the unit does not drive or read
   logic unused_tb;

@@ -3,43 +3,43 @@
 module tb_regs
   import wr_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB
-    input  logic                    psel,
-    input  logic                    penable,
-    input  logic                    pwrite,
-    input  logic [APB_ADDR_W-1:0]   paddr,
-    input  logic [APB_DATA_W-1:0]   pwdata,
-    input  logic [3:0]              pstrb,
-    output logic [APB_DATA_W-1:0]   prdata,
-    output logic                    pready,
-    output logic                    pslverr,
-    input  logic                    pps,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    input  logic                  pps,
 
     // Commit and shadow
     output logic                    commit_valid,
     output logic [NUM_CHANNELS-1:0] commit_mask,
     output logic                    commit_abort,
-    output logic [EPOCH_W-1:0]      commit_epoch,
-    input  logic [CHANNEL_W-1:0]    shadow_channel,
-    output logic [31:0]             shadow_cfg_word,
-    output logic [31:0]             shadow_search_word,
-    output logic [31:0]             shadow_sync_word,
-    output logic [31:0]             shadow_loop_word,
+    output logic [     EPOCH_W-1:0] commit_epoch,
+    input  logic [   CHANNEL_W-1:0] shadow_channel,
+    output logic [            31:0] shadow_cfg_word,
+    output logic [            31:0] shadow_search_word,
+    output logic [            31:0] shadow_sync_word,
+    output logic [            31:0] shadow_loop_word,
     input  logic                    unlock_valid,
-    input  logic [CHANNEL_W-1:0]    unlock_channel,
+    input  logic [   CHANNEL_W-1:0] unlock_channel,
 
     // Channel status
-    output logic                    status_req,
-    output logic [CHANNEL_W-1:0]    status_channel,
-    input  logic                    status_valid,
-    input  logic [2:0]              status_state,
-    input  logic [EPOCH_W-1:0]      status_epoch,
-    input  logic                    status_pending,
-    input  logic [31:0]             status_sync_word,
-    input  logic [2:0]              status_rate,
+    output logic                 status_req,
+    output logic [CHANNEL_W-1:0] status_channel,
+    input  logic                 status_valid,
+    input  logic [          2:0] status_state,
+    input  logic [  EPOCH_W-1:0] status_epoch,
+    input  logic                 status_pending,
+    input  logic [         31:0] status_sync_word,
+    input  logic [          2:0] status_rate,
 
     // Rings
     output logic [NUM_RINGS*64-1:0] ring_base,
@@ -57,17 +57,18 @@ module tb_regs
     input  logic [NUM_RINGS-1:0]    ring_switched,
 
     // Global settings and status
-    output logic [15:0]             gain_target,
-    output logic                    agc_freeze,
-    output logic [3:0]              power_log2,
-    output logic [3:0]              dc_shift,
-    output logic [STAMP_W-1:0]      timebase,
-    input  logic                    overflow_event,
-    input  logic [31:0]             power_level,
-    input  logic [15:0]             gain_level,
-    input  logic                    missed_window,
-    output logic                    irq_records,
-    output logic                    irq_events
+    output logic [       15:0] gain_target,
+    output logic               agc_freeze,
+    output logic [        3:0] power_log2,
+    output logic [        3:0] dc_shift,
+    output logic [STAMP_W-1:0] timebase,
+    input  logic               overflow_event,
+    input  logic [       31:0] power_level,
+    input  logic [       15:0] gain_level,
+    input  logic               missed_window,
+    input  logic               late_result,
+    output logic               irq_records,
+    output logic               irq_events
 );
 
   wr_host_if host ();
@@ -163,6 +164,7 @@ module tb_regs
       .power_level   (power_level),
       .gain_level    (gain_level),
       .missed_window (missed_window),
+      .late_result   (late_result),
       .irq_records   (irq_records),
       .irq_events    (irq_events)
   );

@@ -3,34 +3,34 @@
 module wr_top
   import wr_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // IQ stream from the radio
-    input  logic                  s_axis_tvalid,
-    output logic                  s_axis_tready,
-    input  logic [AXIS_W-1:0]     s_axis_tdata,
+    input  logic              s_axis_tvalid,
+    output logic              s_axis_tready,
+    input  logic [AXIS_W-1:0] s_axis_tdata,
 
     // Record writes, AXI4 manager
-    output logic [AXI_ID_W-1:0]   m_axi_awid,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [7:0]            m_axi_awlen,
-    output logic [2:0]            m_axi_awsize,
-    output logic [1:0]            m_axi_awburst,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
     output logic                  m_axi_awlock,
-    output logic [3:0]            m_axi_awcache,
-    output logic [2:0]            m_axi_awprot,
-    output logic [3:0]            m_axi_awqos,
-    output logic [3:0]            m_axi_awregion,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic [           3:0] m_axi_awregion,
     output logic                  m_axi_awvalid,
     input  logic                  m_axi_awready,
     output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [7:0]            m_axi_wstrb,
+    output logic [           7:0] m_axi_wstrb,
     output logic                  m_axi_wlast,
     output logic                  m_axi_wvalid,
     input  logic                  m_axi_wready,
-    input  logic [AXI_ID_W-1:0]   m_axi_bid,
-    input  logic [1:0]            m_axi_bresp,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
 
@@ -40,43 +40,44 @@ module wr_top
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [3:0]            pstrb,
-    input  logic [2:0]            pprot,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
 
     // Time and interrupts
-    input  logic                  pps,
-    output logic                  irq_records,
-    output logic                  irq_events
+    input  logic pps,
+    output logic irq_records,
+    output logic irq_events
 );
 
   // Unit boundaries
-  wr_sample_if  samples ();
-  wr_frame_if   frames ();
-  wr_token_if   tokens ();
-  wr_tap_if     taps ();
-  wr_window_if  windows ();
-  wr_detect_if  detections ();
-  wr_event_if   tsrch_events ();
-  wr_event_if   trk_events ();
-  wr_event_if   fsync_events ();
-  wr_event_if   vit_events ();
-  wr_symbol_if  symbols ();
-  wr_vitjob_if  vit_jobs ();
+  wr_sample_if samples ();
+  wr_frame_if frames ();
+  wr_token_if tokens ();
+  wr_tap_if taps ();
+  wr_window_if windows ();
+  wr_detect_if detections ();
+  wr_event_if tsrch_events ();
+  wr_event_if trk_events ();
+  wr_event_if fsync_events ();
+  wr_event_if vit_events ();
+  wr_symbol_if symbols ();
+  wr_vitjob_if vit_jobs ();
   wr_payload_if payload ();
-  wr_record_if  records ();
-  wr_host_if    host ();
-  wr_ring_if    rings ();
+  wr_record_if records ();
+  wr_host_if host ();
+  wr_ring_if rings ();
 
   // Global settings and status
-  global_cfg_t        global_cfg;
-  logic [STAMP_W-1:0] timebase;
-  logic               overflow_event;
-  logic [31:0]        power_level;
-  logic [15:0]        gain_level;
-  logic               missed_window;
+  global_cfg_t               global_cfg;
+  logic        [STAMP_W-1:0] timebase;
+  logic                      overflow_event;
+  logic        [       31:0] power_level;
+  logic        [       15:0] gain_level;
+  logic                      missed_window;
+  logic                      late_result;
 
   // Front end
   wr_ingress u_ingress (
@@ -171,7 +172,8 @@ module wr_top
       .fsync_events(fsync_events),
       .vit_events  (vit_events),
       .records     (records),
-      .host        (host)
+      .host        (host),
+      .late_result (late_result)
   );
 
   // Records
@@ -227,6 +229,7 @@ module wr_top
       .power_level   (power_level),
       .gain_level    (gain_level),
       .missed_window (missed_window),
+      .late_result   (late_result),
       .irq_records   (irq_records),
       .irq_events    (irq_events)
   );

@@ -6,17 +6,18 @@ module wr_ctx
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          wr_frame_if.sched   frames,
-          wr_token_if.source  tokens,
-          wr_detect_if.sink   detections,
-          wr_event_if.sink    tsrch_events,
-          wr_event_if.sink    trk_events,
-          wr_event_if.sink    fsync_events,
-          wr_event_if.sink    vit_events,
-          wr_record_if.source records,
-          wr_host_if.ctx      host
+    input  logic               clk,
+    input  logic               rst_n,
+           wr_frame_if.sched   frames,
+           wr_token_if.source  tokens,
+           wr_detect_if.sink   detections,
+           wr_event_if.sink    tsrch_events,
+           wr_event_if.sink    trk_events,
+           wr_event_if.sink    fsync_events,
+           wr_event_if.sink    vit_events,
+           wr_record_if.source records,
+           wr_host_if.ctx      host,
+    output logic               late_result
 );
 
   localparam int unsigned TOKEN_DEPTH = 2;
@@ -75,7 +76,6 @@ module wr_ctx
   token_t                           token_data;
   logic                             record_push;
   record_req_t                      record_data;
-  logic                             late_result;
 
   // Queues
   logic         [QUEUE_COUNT_W-1:0] token_count;
@@ -334,6 +334,6 @@ module wr_ctx
 
   // Signals that only the checker reads
   logic unused_ctx;
-  assign unused_ctx = ^{token_ready, pass_overrun, late_result, frames.stamp};
+  assign unused_ctx = ^{token_ready, pass_overrun, frames.stamp};
 
 endmodule

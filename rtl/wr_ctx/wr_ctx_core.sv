@@ -75,7 +75,6 @@ module wr_ctx_core
   logic        [ CHANNELS-1:0] mailbox_abort;
   logic        [  EPOCH_W-1:0] mailbox_epoch      [CHANNELS];
   logic        [ CHANNELS-1:0] cfg_valid;
-  logic        [         15:0] late_count;
 
   // Write stage
   logic                        channel_ok;
@@ -515,19 +514,15 @@ module wr_ctx_core
     end
   end
 
-  // Mark adopted settings and count late results
+  // Mark adopted settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_valid <= '0;
-      late_count <= '0;
       unlock_valid <= 1'b0;
       unlock_channel <= '0;
     end else begin
       if (cfg_write) begin
         cfg_valid[address] <= 1'b1;
-      end
-      if (late && (late_count != '1)) begin
-        late_count <= late_count + 1'b1;
       end
       unlock_valid   <= channel_ok && unlock;
       unlock_channel <= s2_channel;
@@ -681,7 +676,7 @@ module wr_ctx_core
 
   // Fields that only the checker reads
   logic unused_core;
-  assign unused_core = ^{late_count, s2_detection.channel, s2_detection.window_stamp,
+  assign unused_core = ^{s2_detection.channel, s2_detection.window_stamp,
       s2_event.channel, s2_event.aux[31:16]};
 
 endmodule

@@ -27,17 +27,19 @@ module wr_regs
     input  logic           [          31:0] power_level,
     input  logic           [          15:0] gain_level,
     input  logic                            missed_window,
+    input  logic                            late_result,
     output logic                            irq_records,
     output logic                            irq_events
 );
 
   localparam logic [31:0] ID_VALUE = 32'h5752_0001;
-  localparam int unsigned IRQ_W = 15;
-  localparam logic [IRQ_W-1:0] IRQ_RECORDS_MASK = 15'h000F;
-  localparam logic [IRQ_W-1:0] IRQ_EVENTS_MASK = 15'h7FF0;
+  localparam int unsigned IRQ_W = 16;
+  localparam logic [IRQ_W-1:0] IRQ_RECORDS_MASK = 16'h000F;
+  localparam logic [IRQ_W-1:0] IRQ_EVENTS_MASK = 16'hFFF0;
   localparam int unsigned IRQ_OVERFLOW = 12;
   localparam int unsigned IRQ_MISSED = 13;
   localparam int unsigned IRQ_PPS = 14;
+  localparam int unsigned IRQ_LATE = 15;
 
   // Register offsets
   localparam logic [7:0] A_ID = 8'h00;
@@ -52,6 +54,7 @@ module wr_regs
   localparam logic [7:0] A_EPOCH = 8'h28;
   localparam logic [7:0] A_MISSED = 8'h2C;
   localparam logic [7:0] A_OVERFLOWS = 8'h30;
+  localparam logic [7:0] A_LATE = 8'h34;
   localparam logic [7:0] A_TB_STEP_NS = 8'h40;
   localparam logic [7:0] A_TB_STEP_FRAC = 8'h44;
   localparam logic [7:0] A_TB_NOW_LO = 8'h48;
@@ -101,6 +104,7 @@ module wr_regs
   logic [EPOCH_W-1:0] epoch;
   logic [31:0] missed_count;
   logic [31:0] overflow_count;
+  logic [31:0] late_count;
 
   // Timebase
   logic [7:0] step_ns;
@@ -166,7 +170,7 @@ module wr_regs
     read_only_write = 1'b0;
     if (is_global) begin
       unique case (global_offset)
-        A_ID, A_POWER, A_GAIN, A_EPOCH, A_MISSED, A_OVERFLOWS, A_TB_NOW_LO, A_TB_NOW_HI, A_PPS_LO,
+        A_ID, A_POWER, A_GAIN, A_EPOCH, A_MISSED, A_OVERFLOWS, A_LATE, A_TB_NOW_LO, A_TB_NOW_HI, A_PPS_LO,
         A_PPS_HI: begin
           decode_hit = 1'b1;
           read_only_write = 1'b1;
@@ -275,12 +279,13 @@ module wr_regs
         A_GAIN_TARGET: read_data = {16'd0, gain_target};
         A_POWER: read_data = power_level;
         A_GAIN: read_data = {16'd0, gain_level};
-        A_IRQ_STATUS: read_data = {17'd0, irq_status};
-        A_IRQ_ENABLE: read_data = {17'd0, irq_enable};
+        A_IRQ_STATUS: read_data = {16'd0, irq_status};
+        A_IRQ_ENABLE: read_data = {16'd0, irq_enable};
         A_COMMIT_MASK: read_data = commit_mask;
         A_EPOCH: read_data = {16'd0, epoch};
         A_MISSED: read_data = missed_count;
         A_OVERFLOWS: read_data = overflow_count;
+        A_LATE: read_data = late_count;
         A_TB_STEP_NS: read_data = {24'd0, step_ns};
         A_TB_STEP_FRAC: read_data = step_frac;
         A_TB_NOW_LO: read_data = timebase[31:0];
@@ -465,17 +470,21 @@ module wr_regs
     end
   end
 
-  // Count missed windows and dropped samples
+  // Count missed windows, dropped samples and late results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      missed_count   <= '0;
+      missed_count <= '0;
       overflow_count <= '0;
+      late_count <= '0;
     end else begin
       if (missed_window && (missed_count != '1)) begin
         missed_count <= missed_count + 1'b1;
       end
       if (overflow_event && (overflow_count != '1)) begin
         overflow_count <= overflow_count + 1'b1;
+      end
+      if (late_result && (late_count != '1)) begin
+        late_count <= late_count + 1'b1;
       end
     end
   end
@@ -543,6 +552,7 @@ module wr_regs
     irq_set[IRQ_OVERFLOW] = overflow_event;
     irq_set[IRQ_MISSED] = missed_window;
     irq_set[IRQ_PPS] = pps_edge;
+    irq_set[IRQ_LATE] = late_result;
   end
 
   always_ff @(posedge clk) begin
