@@ -34,7 +34,7 @@ help:
 	@echo "make lint         Verilator -Wall and slang on the shipped and simulation builds, and the testbenches"
 	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator)"
 	@echo "make elab         elaboration checks of the shipped build"
-	@echo "make ci           lint, elab and test"
+	@echo "make ci           lint, elab, formal and test"
 	@echo "make build-NAME   build one test"
 	@echo "make run-NAME     build and run one test in $(RUN_ROOT)/NAME"
 	@echo "make list-tests   the declared tests"
@@ -51,6 +51,7 @@ ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory formal || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
