@@ -70,7 +70,8 @@ module wr_ctx_core
   localparam int unsigned CFG_W = $bits(chan_cfg_t);
 
   // Control words and commit intake
-  ctx_word_t                   words              [CHANNELS];
+  // The control words are read and written every cycle with a bypass, so they stay in flops
+  ctx_word_t   [ CHANNELS-1:0] words;
   logic        [ CHANNELS-1:0] mailbox_valid;
   logic        [ CHANNELS-1:0] mailbox_abort;
   logic        [  EPOCH_W-1:0] mailbox_epoch      [CHANNELS];

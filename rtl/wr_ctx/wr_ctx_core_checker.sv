@@ -12,7 +12,7 @@ module wr_ctx_core_checker
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input ctx_word_t                    words         [CHANNELS],
+    input ctx_word_t    [ CHANNELS-1:0] words,
     input logic         [ CHANNELS-1:0] mailbox_valid,
     input logic         [ CHANNELS-1:0] mailbox_abort,
     input logic         [  EPOCH_W-1:0] mailbox_epoch [CHANNELS],
