@@ -23,10 +23,13 @@ RUN_DIR      := $${RUN_DIR}
 TEST_TIMEOUT := 300
 TESTS        :=
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
-test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+TIMEOUT_SCALE ?= 1
+test_timeout = $(shell echo $$(( $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) * $(TIMEOUT_SCALE) )))
 
 include tools/tools.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 .PHONY: help ci lint lint-rtl lint-tests test list-tests clean
 
@@ -43,6 +46,7 @@ help:
 	@echo "make equiv        prove the synthesized netlist equal to the RTL"
 	@echo "make coverage     every test under Verilator with line and branch coverage"
 	@echo "make formal       the declared proofs"
+	@echo "make mutants      the mutant table against its tests (MUTANT_UNITS=\"dma regs\" for some units)"
 	@echo "Tests: $(TESTS)"
 
 # Continuous integration
@@ -67,7 +71,7 @@ lint-tests: $(addprefix lint-test-,$(LINT_TESTS))
 
 test:
 	@python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) \
-		--known-issues dv/known_issues.txt \
+		--known-issues dv/known_issues.txt --run-root $(RUN_ROOT) \
 		$(foreach test,$(TESTS),$(test):$(call test_timeout,$(test)))
 
 list-tests:

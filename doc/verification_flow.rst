@@ -24,7 +24,9 @@ Coverage
 --------
 
 ``make coverage`` runs every declared test through ``dv/run_tests.py`` with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the build.
-Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, up to one test per core, and each harness writes ``coverage.dat`` in its run folder.
+Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, up to one test per core.
+Every harness must write ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set), and a test that writes none fails the target.
+Instrumented builds run at about half the speed of plain Verilator builds, so every time limit is multiplied by ``COVERAGE_TIME_SCALE`` (3).
 Beside the tests, the target builds ``wr_top`` from the simulation file list as a coverage model and writes its points before the first cycle, so every point of the design is present with a count of zero.
 Code that no test reaches therefore counts as missed instead of disappearing from the totals.
 ``verilator_coverage`` merges the model and the test files into ``build/coverage/merged.dat``.
@@ -72,7 +74,7 @@ Code that is hard to reach needs a test instead.
 An exclusion drops the measured lines in its range, and every branch arm whose lines all lie in the range.
 An arm without lines of its own, such as an ``else`` that is not written, lies on the line of its ``if``.
 The report prints how many lines and branches were excluded.
-An entry without a reason, for a file that is not measured, or that excludes nothing fails the target, so an entry cannot go stale unnoticed when the RTL moves.
+An entry without a reason, for a file that is not measured, or that excludes nothing fails the target, which keeps entries from going stale when the RTL moves.
 If excluded code was reached after all, the report notes it.
 
 Results
@@ -96,6 +98,13 @@ The target prints the figures per unit and in total, the exclusions and the cove
      - The points of the measured files, merged over instances, as Verilator data and as lcov data.
    * - ``model.log``, ``model/``
      - Build of the coverage model.
+
+Run time
+~~~~~~~~
+
+With coverage, the top-level testbench simulates at about 0.1 million cycles a second, against 0.18 million without it, and ``top_one_burst`` alone takes 6 minutes to run after a build of 2 to 3 minutes.
+On 8 cores shared with other work, the unit tests took about 10 minutes of a coverage run and the coverage model 3 minutes.
+The top-level tests need the scaled time limits, because 14 of the 15 ran out of time with their own.
 
 Mutants
 -------
@@ -128,7 +137,7 @@ Running
 ``make mutants`` runs ``dv/mutants/run_mutants.py``.
 It first runs every named test once on an unchanged copy in ``build/mutants/baseline``, because a test that already fails would kill every mutant.
 It then takes the rows in parallel, up to one per core.
-For each row it copies ``rtl/``, ``dv/``, ``sw/``, ``tools/`` and the ``Makefile`` into ``build/mutants/<id>/``, checks that the line still reads the old text, and replaces it by the new text with the old indentation.
+For each row it copies ``rtl/``, ``dv/``, ``sw/``, ``tools/``, the ``Makefile`` and every other folder that holds a makefile of the build (such as ``formal/``) into ``build/mutants/<id>/``, checks that the line still reads the old text, and replaces it by the new text with the old indentation.
 It builds and runs each named test in the copy with ``make build-<test>`` and ``make run-<test>``, in the order given, and stops at the first test that kills the mutant.
 The tree itself is never touched.
 
@@ -155,10 +164,10 @@ Verdicts
      - Counts against the score only.
    * - build error
      - The mutated copy does not build.
-     - Reported; the row leaves the table.
+     - Reported, and the row leaves the table.
    * - line gone
      - The line no longer reads the old text.
-     - Reported; the row leaves the table.
+     - Reported, and the row leaves the table.
    * - time-out
      - A test reached its time limit or the wall-clock limit. A time-out is not a kill.
      - Fails the run.

@@ -108,9 +108,9 @@ def tail(path, lines):
 
 
 def run_test(name, limit, options):
-    log_path = os.path.join("build", "run", f"{name}.log")
+    log_path = os.path.join(options.run_root, f"{name}.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
-    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.build_jobs}"]
+    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.build_jobs}", f"RUN_ROOT={options.run_root}"]
     say(f"start {name}")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -133,7 +133,7 @@ def run_test(name, limit, options):
         "passed": passed,
         "reason": reason,
         "seconds": seconds,
-        "cycles": cycle_count(os.path.join("build", "run", name)) if stage == "run" else None,
+        "cycles": cycle_count(os.path.join(options.run_root, name)) if stage == "run" else None,
         "log": log_path,
     }
 
@@ -159,6 +159,7 @@ def main():
     parser.add_argument("--sim", required=True, help="the simulator, passed on to make as SIM")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
+    parser.add_argument("--run-root", default=os.path.join("build", "run"))
     options = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)

@@ -11,6 +11,9 @@
 
 #include "lane_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace lane {
 
@@ -90,6 +93,9 @@ class Bench {
   int errors() const { return errors_; }
 
   int finish() {
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
     const bool failed = errors_ > 0 || watchdog_ || context_->gotError();
     if (failed) {
       std::printf("FAIL %s (%llu cycles): %d errors\n", name_, (unsigned long long)cycles_,

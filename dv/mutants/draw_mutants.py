@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Draw the mutant lines once and write the mutant table."""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|pending|first|epoch|count|full|empty|done|busy|"
+    r"halted|drop|claim|push|pop|enable|last|owner|abort|commit)\w*")
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|logic|"
+                  r"typedef|function|endfunction|begin|end\b|end else|default|\)|\.|wr_|assert|else)")
+
+
+def candidate_lines(units):
+    """Every line of unit RTL that one fixed operator can change."""
+    lines = []
+    for unit in units:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            name = path.name
+            if name.endswith(("_checker.sv", "_bind.sv", "_tables_pkg.sv")) or "pkg" in name:
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                    continue
+                if operator_for(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                lines.append((str(path.relative_to(ROOT)), number, text, kind))
+    return lines
+
+
+def operator_for(text):
+    """The first operator of the fixed list that applies to the line's expression."""
+    code = text.split("//")[0]
+    body = code.split("<=", 1)[1] if re.search(r"\w\s*<=", code) else code
+    for old, new in OPERATORS:
+        if old == "<=" and body is not code:
+            continue
+        if old in body:
+            return old, new
+    return None
+
+
+def mutate(text, old, new):
+    code = text.split("//")[0]
+    if re.search(r"\w\s*<=", code) and old != "<=":
+        head, body = code.split("<=", 1)
+        return head + "<=" + body.replace(old, new, 1)
+    return code.replace(old, new, 1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--seed", default="wallowa-mutants")
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    args = parser.parse_args()
+
+    lines = candidate_lines(args.units)
+    print(f"{len(lines)} candidate lines in {len(args.units)} units")
+    control = [line for line in lines if line[3] == "control"]
+    data = [line for line in lines if line[3] == "data"]
+
+    # Draw each half once with shuf from a fixed random source
+    def draw(pool, count):
+        listing = "\n".join(f"{index}" for index in range(len(pool))) + "\n"
+        source = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source=<(yes {args.seed})"],
+                                input=listing, capture_output=True, text=True, check=True)
+        return [pool[int(index)] for index in source.stdout.split()]
+
+    picked = draw(control, args.count // 2) + draw(data, args.count - args.count // 2)
+    table = pathlib.Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    first_id = len(existing)
+    rows = [] if existing else ["id\tfile\tline\tclass\told\tnew\ttest"]
+    for offset, (path, number, text, kind) in enumerate(picked):
+        old, new = operator_for(text)
+        mutated = mutate(text, old, new)
+        unit = pathlib.Path(path).parent.name.removeprefix("wr_")
+        rows.append("\t".join([f"M{first_id + offset:02d}", path, str(number), kind,
+                               text.strip(), mutated.strip(), f"@{unit}"]))
+        print(f"M{first_id + offset:02d} {path}:{number} ({kind}) {old} -> {new}")
+    with table.open("a") as handle:
+        handle.write("\n".join(rows) + "\n")
+    print(f"table {table} now has {len(existing) + len(rows) - (0 if existing else 1)} mutants")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
