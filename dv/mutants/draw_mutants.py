@@ -28,8 +28,24 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|pending|first|epoch|count|full|empty|done|busy|"
+    r"(?:\b|_)(if|case|state|valid|ready|pending|first|epoch|count|full|empty|done|busy|"
     r"halted|drop|claim|push|pop|enable|last|owner|abort|commit)\w*")
+
+# Tests that each unit's mutants run against
+UNIT_TESTS = {
+    "ingress": "ingress_model,ingress_flow",
+    "chan": "chan_flow,chan_dc",
+    "ddc": "ddc_tones,ddc_isolation,ddc_first",
+    "acqbuf": "search_agc",
+    "fft": "fft_sqnr,fft_detect,fft_sched",
+    "tsrch": "tsrch_unit",
+    "trk": "trk_unit",
+    "fsync": "fsync_sync,fsync_frame",
+    "vit": "vit_decode,vit_control",
+    "ctx": "ctx_random,ctx_collisions,ctx_fixed_counts",
+    "dma": "dma_basic,dma_stall,dma_switch,dma_error",
+    "regs": "regs_map,regs_lock,regs_irq,regs_timebase",
+}
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|logic|"
                   r"typedef|function|endfunction|begin|end\b|end else|default|\)|\.|wr_|assert|else)")
@@ -41,10 +57,11 @@ def candidate_lines(units):
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             name = path.name
-            if name.endswith(("_checker.sv", "_bind.sv", "_tables_pkg.sv")) or "pkg" in name:
+            if name.endswith(("_checker.sv", "_bind.sv", "_props.sv")) or "pkg" in name or \
+                    "_rom" in name or "_table" in name:
                 continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
-                if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                if SKIP.match(text) or "rst_n" in text:
                     continue
                 if operator_for(text) is None:
                     continue
@@ -53,10 +70,13 @@ def candidate_lines(units):
     return lines
 
 
+ASSIGNMENT = re.compile(r"^\s*(?:[\w']+\s*:\s*)?[A-Za-z_][\w.\[\]:+\-' ]*<=")
+
+
 def operator_for(text):
     """The first operator of the fixed list that applies to the line's expression."""
     code = text.split("//")[0]
-    body = code.split("<=", 1)[1] if re.search(r"\w\s*<=", code) else code
+    body = code.split("<=", 1)[1] if ASSIGNMENT.match(code) else code
     for old, new in OPERATORS:
         if old == "<=" and body is not code:
             continue
@@ -67,7 +87,7 @@ def operator_for(text):
 
 def mutate(text, old, new):
     code = text.split("//")[0]
-    if re.search(r"\w\s*<=", code) and old != "<=":
+    if ASSIGNMENT.match(code) and old != "<=":
         head, body = code.split("<=", 1)
         return head + "<=" + body.replace(old, new, 1)
     return code.replace(old, new, 1)
@@ -103,7 +123,7 @@ def main():
         mutated = mutate(text, old, new)
         unit = pathlib.Path(path).parent.name.removeprefix("wr_")
         rows.append("\t".join([f"M{first_id + offset:02d}", path, str(number), kind,
-                               text.strip(), mutated.strip(), f"@{unit}"]))
+                               text.strip(), mutated.strip(), UNIT_TESTS[unit]]))
         print(f"M{first_id + offset:02d} {path}:{number} ({kind}) {old} -> {new}")
     with table.open("a") as handle:
         handle.write("\n".join(rows) + "\n")
