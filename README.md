@@ -1,0 +1,64 @@
+# Wallowa-RX
+
+Wallowa-RX is a 32-channel burst receiver for BPSK at 31.25 to 1,000 symbols/s, written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
+It channelizes a 1.024 MS/s IQ stream, finds bursts by an FFT search, recovers symbol timing and carrier, decodes a K = 7 rate-1/2 frame and writes time-stamped records to memory over AXI4.
+The host retunes channels through an APB shadow bank with commit and abort, and a retune never touches another channel's packet.
+
+```
+AXIS -> wr_ingress -> wr_chan -> wr_ddc -+- search tap --> wr_acqbuf -> wr_fft ----------+
+ IQ      DC, power,   32-channel  NCO and |                                                |
+         AGC, stamp   polyphase   halfband+- tracking tap -> wr_tsrch -> wr_trk -> wr_fsync|
+                                                                                 |        |
+APB <--> wr_regs (registers, timebase, PPS) <--> wr_ctx (states, scheduler) <----+--------+
+                                                    |                 ^
+AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Viterbi, CRC)
+```
+
+## Features
+
+- 32 channels on an odd-stacked 32 kHz grid, so the radio's DC sits between channels.
+- Six symbol rates per channel, 31.25 to 1,000 symbols/s, with carrier offsets to +/-1.5 kHz and symbol clocks to +/-20 ppm.
+- FFT search over windows of 128 to 2,048 samples, earliest deadline first, with block floating point and magnitude-ratio interpolation.
+- Timing search by sliding energy sums, a second-order Costas loop, early-late timing, lock and Es/N0 estimates.
+- Sync-word correlation in both polarities with a programmable tolerance, and a shared soft-decision Viterbi decoder with CRC-32.
+- Records with a per-channel sequence number, the epoch of the settings, a sync stamp to 1/16 symbol, frequency, Es/N0, peak and floor, in four rings with interrupt coalescing.
+- Shadow configuration with commit and abort per channel, adopted at each channel's next idle point.
+
+The ports, registers, record format and commit rules are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
+`doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
+
+## Running the tests
+
+```
+make ci
+```
+
+`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs and every test, and ends with the line `N passed, N failed`.
+`.ci/run` installs what the tests need and calls `make ci`.
+Other targets are `make test`, `make run-NAME`, `make coverage`, `make mutants`, `make formal`, `make synth`, `make pnr` and `make equiv`.
+The tools that run each step, and their versions, are listed in `tools/README.rst`.
+
+## Measured results
+
+Each figure names the make target that measured it.
+
+| Target | Required | Measured | Make target |
+| --- | --- | --- | --- |
+| Uncoded BER at Es/N0 = 7.8 dB, 62.5 symbols/s, 50,000 symbols | at most 1e-3 | 3.6e-4 | `make run-lane_ber` |
+| Uncoded BER at Es/N0 = 7.8 dB, 1,000 symbols/s, 50,000 symbols | at most 1e-3 | 3.0e-4 | `make run-lane_ber` |
+| Detection probability at Es/N0 = 3 dB, 62.5 symbols/s, 256 bursts | at least 0.9 | 0.992 to 1.000 over 4 seeds | `make run-search_detect` |
+| False detections over 2,001 noise-only windows | at most 1e-3 per window | 0 | `make run-search_false` |
+| Frequency error across the bin | at most 0.25 bin RMS | 0.170 to 0.197 bin | `make run-search_detect` |
+| Frequency error at +/-1.5 kHz | at most 0.25 bin RMS | 0.203 to 0.243 bin | `make run-search_detect` |
+| FFT SQNR against NumPy at 2,048 points | at least 50 dB | 58.2 dB | `make run-fft_sqnr` |
+| Worst search result after its window, 32 channels at 2,048 points | at most 8 ms | 5.55 ms | `make run-fft_sched` |
+| Channelizer passband ripple and stopband | 0.5 dB, 60 dB | 0.0009 dB, 74.4 dB | `make run-chan_mask` |
+| Bursts reaching the sync word in TRACK, every block length and detection phase, 3 dB | the design review's R1 case | 0.973 to 1.000 | `make run-lane_r1` |
+| Decode of a 128-byte frame | at most 8,000 cycles | 5,572 cycles | `make run-vit_control` |
+
+The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
+The top-level tests run the whole block at 1,000 symbols/s.
+
+## Known issues
+
+`dv/known_issues.txt` lists every failing test and missed target with its reason, and the runner reports them without failing CI.
