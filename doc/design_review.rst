@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements later added the cases D1 to D6.
 Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it.
-The test names are the names that ``make test`` prints.
+The test names are the names that ``make test`` prints, and the names ending in ``_prove`` are proofs of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -40,12 +40,12 @@ The test names are the names that ``make test`` prints.
      - A clock gate driven by a channel's enable freezes a shared engine on that channel's job.
      - Serious
      - Each engine's gate is enabled by a queued or running job, never by a channel's enable. Adoption clears the channel's search request, and the decoder drops a stale job at its start.
-     - ``fft_table``, ``vit_stale``, ``top_disable_busy``
+     - ``fft_sched``, ``vit_control``, ``top_disable_busy``
    * - R6
      - Discarding an open record leaves a hole in its ring, so the producer index sticks or the host reads an old header.
      - Serious
      - Payloads wait in two payload buffers. A slot is claimed only when the record is committed, and a discard frees the buffer without touching the ring.
-     - ``dma_discard``, ``dma_proof``
+     - ``dma_discard``, ``dma_prove``
    * - R7
      - Unordered writers to a channel's control word let a record take the wrong epoch, lose an abort, or lose an aborted record.
      - Serious
@@ -60,17 +60,17 @@ The test names are the names that ``make test`` prints.
      - The 62.5 symbols/s targets need 6.4e10 cycles through the real-time chain.
      - Serious
      - The tracking-lane and search-lane harnesses measure BER, detection, false detection and frequency error, one sample per 34-cycle slot.
-     - ``lane_ber``, ``search_lane``
+     - ``lane_ber``, ``search_false``, ``search_detect``
    * - m1
      - Parabolic interpolation on \|X\|^2 is biased by 0.2 bin RMS, nearly the whole frequency budget.
      - Minor
      - Magnitude-ratio estimator with a sequential square root on three bins.
-     - ``fft_interp``, ``search_lane``
+     - ``fft_interp``, ``search_detect``
    * - m2
      - A quantiser scale step inside a window splits the tone 2:1 and pulls the estimate by up to 0.175 bin.
      - Minor
      - The request carries each half's scale, and the FFT equalises the halves by a shift.
-     - ``fft_scale_step``
+     - ``fft_interp``, ``search_agc``
    * - m3
      - The RAM wrapper promised dual-port macros that the kit does not have.
      - Minor
