@@ -116,9 +116,9 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Decoded bursts
      - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset between the sync word's end and the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
-     - One ABORTED record per aborted channel, with no header or payload, the old epoch, and In progress set for an abort from the sync word to the end of DRAIN and clear far from any burst.
+     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither.
    * - Counters
-     - OVERFLOWS and MISSED_WINDOWS zero, DROPS as the case expects, no ring halted at the end.
+     - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
      - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
    * - Watchdog
@@ -126,8 +126,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
 
 A burst is checked exactly when no commit, abort or reset falls from 0.12 s before its start to 0.03 s after its end.
 Otherwise its record, if any, must still carry its exact payload and an epoch that was in force for the whole burst, and header-only records are allowed on the disturbed channel.
-
-Records that a case expects to have no exact outcome (a channel disturbed by commits, a reset) are noted in the log, not failed.
+Such header-only records are noted in the log.
 
 Tests
 -----
@@ -136,6 +135,7 @@ All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
 With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 8.4 s of air takes over an hour of processor time.
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
+The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +174,7 @@ The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
      - 0.54
      - CI
    * - ``top_adjacent``
-     - Wanted burst at 12 dB on channel 10 beside a carrier on channel 11 and slow BPSK on channel 9, each 40 dB stronger.
+     - Wanted burst at 12 dB on channel 10 between carriers on channels 9 and 11, each 40 dB stronger.
      - 0.50
      - CI
    * - ``top_dc_edges``
@@ -320,5 +320,6 @@ Each is a place where the specification should say more.
 * Bits outside a register's fields are expected to read as 0. A register that returns other bits gets a note in the log, not a failure.
 * The true carrier offset of a drifting burst is taken as any value between its offsets at the sync word's end and at the burst's end.
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
-* Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses a carrier and slow BPSK as the strong neighbours.
+* Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses carriers as the strong neighbours.
 * The AXI memory is reset together with the block, so a write response outstanding at reset is dropped with it.
+* A decoded frame's channel stays inside its burst until the end of DRAIN for adoption, but its record may already be written by then. The model reads In progress as "the burst's own record was discarded", so an abort in DRAIN after the record went out gives In progress clear.

@@ -1,0 +1,596 @@
+// Generator and model self test
+
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "wr_air.h"
+#include "wr_bfm.h"
+#include "wr_burst.h"
+#include "wr_model.h"
+#include "wr_rng.h"
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const std::string& what) {
+  ++checks;
+  if (!condition) {
+    ++failures;
+    std::printf("  FAIL %s\n", what.c_str());
+  }
+}
+
+using Complex = std::complex<double>;
+constexpr double kPi = 3.14159265358979323846;
+
+// Generate a whole burst and keep the samples that cover it
+std::vector<Complex> capture(wr::BurstGenerator& generator, double until) {
+  std::vector<Complex> samples;
+  while (generator.time() < until) {
+    const wr::Sample sample = generator.next();
+    samples.emplace_back(sample.i, sample.q);
+  }
+  return samples;
+}
+
+// Integrate and dump with known timing and carrier, one complex value per symbol
+std::vector<Complex> matched_symbols(const std::vector<Complex>& samples, const wr::BurstSpec& burst,
+                                     int symbols) {
+  std::vector<Complex> result;
+  const double centre = wr::channel_centre(burst.channel);
+  for (int s = 0; s < symbols; ++s) {
+    const double begin = wr::BurstGenerator::boundary_time(burst, s);
+    const double end = wr::BurstGenerator::boundary_time(burst, s + 1);
+    auto first = static_cast<size_t>(std::ceil(begin * wr::kSampleRate));
+    auto last = static_cast<size_t>(std::ceil(end * wr::kSampleRate));
+    Complex sum = 0.0;
+    for (size_t n = first; n < last && n < samples.size(); ++n) {
+      const double t = static_cast<double>(n) / wr::kSampleRate;
+      const double elapsed = t - burst.start;
+      const double angle =
+          2.0 * kPi * ((centre + burst.carrier_hz) * elapsed + 0.5 * burst.carrier_drift * elapsed * elapsed) +
+          burst.phase;
+      sum += samples[n] * std::polar(1.0, -angle);
+    }
+    result.push_back(sum / static_cast<double>(last - first));
+  }
+  return result;
+}
+
+wr::Frame random_frame(wr::Rng& rng, int length) {
+  wr::Frame frame;
+  frame.node = static_cast<uint8_t>(rng.range(0, 255));
+  for (int i = 0; i < length; ++i) frame.payload.push_back(static_cast<uint8_t>(rng.range(0, 255)));
+  return frame;
+}
+
+void test_crc() {
+  std::printf("crc32\n");
+  const char* text = "123456789";
+  check(wr::crc32(reinterpret_cast<const uint8_t*>(text), std::strlen(text)) == 0xCBF43926u,
+        "CRC-32 check value of 123456789");
+  check(wr::crc32(nullptr, 0) == 0x00000000u, "CRC-32 of no bytes");
+  const std::vector<uint8_t> zeros(4, 0);
+  check(wr::crc32(zeros) == 0x2144DF1Cu, "CRC-32 of four zero bytes");
+
+  // Appending the CRC little end first gives the IEEE residue
+  wr::Frame frame;
+  frame.node = 0x5A;
+  frame.payload = {1, 2, 3, 4, 5, 6, 7, 8};
+  std::vector<uint8_t> bytes = frame.crc_bytes();
+  const uint32_t crc = wr::crc32(bytes);
+  for (int i = 0; i < 4; ++i) bytes.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  check((~wr::crc32(bytes)) == 0xDEBB20E3u, "CRC-32 residue");
+}
+
+void test_encoder() {
+  std::printf("encoder\n");
+  std::vector<uint8_t> impulse(7, 0);
+  impulse[0] = 1;
+  const std::vector<uint8_t> response = wr::conv_encode(impulse);
+  const std::vector<uint8_t> expected = {1, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1};
+  check(response == expected, "impulse response 11 10 11 11 00 01 11");
+
+  // Info bit layout
+  wr::Rng rng(3);
+  for (int length : {8, 9, 64, 127, 128}) {
+    const wr::Frame frame = random_frame(rng, length);
+    const std::vector<uint8_t> bits = wr::info_bits(frame);
+    check(bits.size() == static_cast<size_t>(16 + 8 * length + 32 + 6), "info bit count");
+    check(wr::conv_encode(bits).size() == static_cast<size_t>(wr::coded_symbols(length)),
+          "coded symbol count");
+    uint32_t header = 0;
+    for (int i = 0; i < 16; ++i) header = (header << 1) | bits[static_cast<size_t>(i)];
+    check(header == ((static_cast<uint32_t>(frame.node) << 8) | static_cast<uint32_t>(length)),
+          "header bits, node then length, MSB first");
+    uint32_t crc = 0;
+    for (int i = 0; i < 32; ++i) crc = (crc << 1) | bits[static_cast<size_t>(16 + 8 * length + i)];
+    check(crc == frame.crc(), "CRC sent bit 31 first");
+    bool tail_zero = true;
+    for (size_t i = bits.size() - 6; i < bits.size(); ++i) tail_zero = tail_zero && bits[i] == 0;
+    check(tail_zero, "six zero tail bits");
+  }
+
+  // Preamble layout
+  const wr::Frame frame = random_frame(rng, 8);
+  const std::vector<uint8_t> burst = wr::burst_bits(0xA5F00F5Au, frame);
+  check(burst.size() == static_cast<size_t>(wr::burst_symbols(8)), "burst symbol count");
+  bool carrier = true;
+  for (int i = 0; i < 64; ++i) carrier = carrier && burst[static_cast<size_t>(i)] == 0;
+  check(carrier, "64 carrier symbols of bit 0");
+  bool alternating = true;
+  for (int i = 0; i < 32; ++i) alternating = alternating && burst[static_cast<size_t>(64 + i)] == ((i & 1) == 0);
+  check(alternating, "32 alternating symbols starting with bit 1");
+  uint32_t sync = 0;
+  for (int i = 0; i < 32; ++i) sync = (sync << 1) | burst[static_cast<size_t>(96 + i)];
+  check(sync == 0xA5F00F5Au, "sync word MSB first");
+}
+
+void test_round_trip() {
+  std::printf("encode and decode round trip\n");
+  wr::Rng rng(7);
+  int decoded = 0;
+  int total = 0;
+  for (int length = wr::kMinPayload; length <= wr::kMaxPayload; ++length) {
+    const wr::Frame frame = random_frame(rng, length);
+    const std::vector<uint8_t> coded = wr::conv_encode(wr::info_bits(frame));
+
+    // Noise-free, then soft symbols at Eb/N0 = 4 dB quantised to 4 bits
+    for (int noisy = 0; noisy < 2; ++noisy) {
+      std::vector<int> soft;
+      const double sigma = noisy ? std::sqrt(1.0 / (2.0 * 0.5 * std::pow(10.0, 0.4))) : 0.0;
+      for (uint8_t bit : coded) {
+        const double value = (bit ? -1.0 : 1.0) + sigma * rng.normal();
+        soft.push_back(static_cast<int>(std::max(-8.0, std::min(7.0, std::nearbyint(4.0 * value)))));
+      }
+      wr::Frame parsed;
+      const bool good = wr::parse_info_bits(wr::viterbi_decode(soft), parsed);
+      ++total;
+      if (good && parsed.node == frame.node && parsed.payload == frame.payload) ++decoded;
+      if (!noisy) check(good && parsed.payload == frame.payload, "clean decode of length " + std::to_string(length));
+    }
+  }
+  std::printf("  %d of %d frames decoded\n", decoded, total);
+  check(decoded >= total - 3, "round trip at Eb/N0 = 4 dB");
+
+  // A corrupted CRC must be caught
+  const wr::Frame frame = random_frame(rng, 16);
+  std::vector<uint8_t> bits = wr::info_bits(frame);
+  bits[16 + 8 * 16 + 3] ^= 1u;
+  wr::Frame parsed;
+  check(!wr::parse_info_bits(bits, parsed), "CRC error detected");
+}
+
+void test_nco() {
+  std::printf("NCO words\n");
+  check(wr::nco_word(1500.0) == 100663296u, "1,500 Hz");
+  check(wr::nco_word(-1500.0) == static_cast<uint32_t>(-100663296), "-1,500 Hz");
+  check(std::fabs(wr::nco_hz(wr::nco_word(-733.25)) + 733.25) < 1.0e-4, "word round trip");
+  check(wr::channel_centre(0) == 16000.0 && wr::channel_centre(15) == 496000.0, "upper channel centres");
+  check(wr::channel_centre(16) == -496000.0 && wr::channel_centre(31) == -16000.0, "lower channel centres");
+}
+
+// Carrier preamble spectrum: the peak must sit at the channel centre plus offset
+void test_spectrum() {
+  std::printf("spectrum at the channel centres\n");
+  struct Case {
+    int channel;
+    double offset;
+  };
+  const Case cases[] = {{0, 0.0}, {5, 1500.0}, {15, -1500.0}, {16, 977.0}, {31, 0.9765625}, {20, -444.0}};
+  wr::Rng rng(11);
+  for (const Case& item : cases) {
+    wr::BurstGenerator generator(5, 0.0);
+    wr::BurstSpec burst;
+    burst.channel = item.channel;
+    burst.rate = 5;
+    burst.start = 0.0;
+    burst.frame = random_frame(rng, 8);
+    burst.amplitude = 1000.0;
+    burst.carrier_hz = item.offset;
+    burst.phase = 1.0;
+    generator.add_burst(burst);
+    const std::vector<Complex> samples = capture(generator, 0.064);
+
+    // Power at a frequency over the 64 carrier symbols
+    auto power = [&samples](double hz) {
+      Complex sum = 0.0;
+      const Complex step = std::polar(1.0, -2.0 * kPi * hz / wr::kSampleRate);
+      Complex rotor = 1.0;
+      for (const Complex& sample : samples) {
+        sum += sample * rotor;
+        rotor *= step;
+        if ((&sample - samples.data()) % 4096 == 0) rotor /= std::abs(rotor);
+      }
+      return std::norm(sum / static_cast<double>(samples.size()));
+    };
+
+    // Search +/-2 kHz around the centre in 1 Hz steps, after a coarse 15.625 Hz pass
+    const double centre = wr::channel_centre(item.channel);
+    double best = centre;
+    double best_power = -1.0;
+    for (double hz = centre - 2000.0; hz <= centre + 2000.0; hz += 15.625) {
+      const double p = power(hz);
+      if (p > best_power) best_power = p, best = hz;
+    }
+    const double coarse = best;
+    for (double hz = coarse - 16.0; hz <= coarse + 16.0; hz += 0.5) {
+      const double p = power(hz);
+      if (p > best_power) best_power = p, best = hz;
+    }
+    const double neighbour = power(wr::channel_centre((item.channel + 1) % wr::kChannels));
+    std::printf("  channel %2d offset %9.3f Hz: peak at %+10.2f Hz from centre, %.1f dB above the next channel\n",
+                item.channel, item.offset, best - centre, 10.0 * std::log10(best_power / neighbour));
+    check(std::fabs(best - centre - item.offset) <= 1.0, "carrier peak position");
+    check(std::fabs(std::sqrt(best_power) - 1000.0) < 5.0, "carrier amplitude");
+    check(best_power / neighbour > 1.0e5, "energy in the next channel");
+  }
+}
+
+// Es/N0, timing and decode through an ideal receiver with known parameters
+void test_ideal_receiver() {
+  std::printf("ideal receiver on generated bursts\n");
+  struct Case {
+    int channel;
+    int rate;
+    double esn0;
+    double offset;
+    double drift;
+    double ppm;
+    double ppm_drift;
+    int length;
+  };
+  const Case cases[] = {
+      {3, 5, 6.0, 1500.0, 0.0, 20.0, 0.0, 32},   {28, 5, 10.0, -1500.0, 20.0, -20.0, 5.0, 128},
+      {0, 4, 8.0, 0.0, 0.0, 0.0, 0.0, 8},        {31, 5, 3.0, 250.0, -10.0, 10.0, -2.0, 64},
+  };
+  wr::Rng rng(13);
+  for (const Case& item : cases) {
+    wr::BurstGenerator generator(17 + static_cast<uint64_t>(item.channel), 40.0);
+    wr::BurstSpec burst;
+    burst.channel = item.channel;
+    burst.rate = item.rate;
+    burst.start = 0.003;
+    burst.sync_word = 0x1ACFFC1Du;
+    burst.frame = random_frame(rng, item.length);
+    burst.esn0_db = item.esn0;
+    burst.carrier_hz = item.offset;
+    burst.carrier_drift = item.drift;
+    burst.clock_ppm = item.ppm;
+    burst.clock_drift = item.ppm_drift;
+    burst.phase = rng.uniform(0.0, 2.0 * kPi);
+    generator.add_burst(burst);
+
+    // A second burst in the next channel must not disturb the first
+    wr::BurstSpec other = burst;
+    other.channel = (item.channel + 1) % wr::kChannels;
+    other.esn0_db = item.esn0 + 20.0;
+    other.frame = random_frame(rng, 8);
+    generator.add_burst(other);
+
+    const std::vector<Complex> samples = capture(generator, wr::BurstGenerator::end_time(burst) + 0.001);
+    const int symbols = wr::burst_symbols(item.length);
+    const std::vector<Complex> values = matched_symbols(samples, burst, symbols);
+    const std::vector<uint8_t> bits = wr::burst_bits(burst.sync_word, burst.frame);
+
+    // Es/N0 from the real part's mean and the imaginary part's spread
+    double mean = 0.0;
+    double spread = 0.0;
+    for (int s = 0; s < symbols; ++s) {
+      const Complex& value = values[static_cast<size_t>(s)];
+      mean += (bits[static_cast<size_t>(s)] ? -1.0 : 1.0) * value.real();
+      spread += value.imag() * value.imag();
+    }
+    mean /= symbols;
+    spread /= symbols;
+    const double measured = 10.0 * std::log10(mean * mean / (2.0 * spread));
+    std::printf("  channel %2d rate %d: Es/N0 set %.1f dB, measured %.2f dB\n", item.channel, item.rate,
+                item.esn0, measured);
+    check(std::fabs(measured - item.esn0) < 0.5, "Es/N0 calibration");
+
+    // Decode the coded block after the sync word
+    std::vector<int> soft;
+    for (int s = wr::kPreambleSymbols; s < symbols; ++s) {
+      const double value = values[static_cast<size_t>(s)].real() / mean;
+      soft.push_back(static_cast<int>(std::max(-8.0, std::min(7.0, std::nearbyint(4.0 * value)))));
+    }
+    wr::Frame parsed;
+    const bool good = wr::parse_info_bits(wr::viterbi_decode(soft), parsed);
+    check(good && parsed.payload == burst.frame.payload && parsed.node == burst.frame.node,
+          "decode of generated burst");
+
+    // Sync end lands where the drifting clock puts it
+    const double expected = burst.start + 128.0 / (wr::symbol_rate(item.rate) * (1.0 + 1.0e-6 * item.ppm));
+    check(std::fabs(wr::BurstGenerator::sync_end_time(burst) - expected) < 2.0e-6 * (1.0 + std::fabs(item.ppm_drift)),
+          "sync end time");
+  }
+}
+
+void test_dc_and_quantiser() {
+  std::printf("DC offset and quantiser\n");
+  wr::BurstGenerator generator(23, 10.0);
+  generator.set_dc(300.0, -200.0);
+  generator.add_dc_step({0.01, -500.0, 400.0});
+  double sum_i = 0.0;
+  double sum_q = 0.0;
+  double after_i = 0.0;
+  double after_q = 0.0;
+  int before = 0;
+  int after = 0;
+  while (generator.time() < 0.02) {
+    const double t = generator.time();
+    const wr::Sample sample = generator.next();
+    if (t < 0.01) {
+      sum_i += sample.i, sum_q += sample.q, ++before;
+    } else {
+      after_i += sample.i, after_q += sample.q, ++after;
+    }
+  }
+  check(std::fabs(sum_i / before - 300.0) < 1.0 && std::fabs(sum_q / before + 200.0) < 1.0, "DC offset");
+  check(std::fabs(after_i / after + 500.0) < 1.0 && std::fabs(after_q / after - 400.0) < 1.0, "DC step");
+
+  wr::BurstGenerator loud(29, 3000.0);
+  int low = 0;
+  int high = 0;
+  for (int n = 0; n < 10000; ++n) {
+    const wr::Sample sample = loud.next();
+    low = std::min<int>(low, sample.i);
+    high = std::max<int>(high, sample.i);
+  }
+  check(low == -2048 && high == 2047 && loud.clipped() > 0, "12-bit clipping");
+}
+
+
+// Stream source pacing and packing
+void test_stream_source() {
+  std::printf("stream source\n");
+  wr::BurstGenerator generator(31, 20.0);
+  wr::StreamSource source(generator, 5, 8);
+  source.start(10);
+  uint64_t previous = 0;
+  uint64_t shortest = ~0ULL;
+  uint64_t longest = 0;
+  for (uint64_t cycle = 0; cycle < 800000; ++cycle) {
+    uint8_t tvalid = 0;
+    uint32_t tdata = 0;
+    source.drive(cycle, false, tvalid, tdata);
+    source.observe(cycle, tvalid, true);
+    if (tvalid) {
+      if (previous) {
+        shortest = std::min(shortest, cycle - previous);
+        longest = std::max(longest, cycle - previous);
+      }
+      previous = cycle;
+    }
+  }
+  std::printf("  %llu samples in 800,000 cycles, spacing %llu to %llu cycles\n",
+              static_cast<unsigned long long>(source.accepted()), static_cast<unsigned long long>(shortest),
+              static_cast<unsigned long long>(longest));
+  check(std::llabs(static_cast<long long>(source.accepted()) - 10240) <= 1, "1.024 MS/s on average");
+  check(shortest >= 78 - 16 && longest <= 79 + 16, "jitter within +/-8 cycles");
+  check(wr::StreamSource::pack({-1, 5}) == 0x0005FFFFu, "I in bits 15:0, Q in 31:16, sign-extended");
+  check(wr::StreamSource::pack({-2048, -2048}) == 0xF800F800u, "most negative sample");
+}
+
+// APB requester against a target with two wait states
+void test_apb() {
+  std::printf("APB requester\n");
+  wr::ApbDriver driver;
+  wr::ApbResult result;
+  bool done = false;
+  driver.push({false, 0x2004, 0, 0, &result, &done});
+  wr::ApbPins pins;
+  int access_cycles = 0;
+  bool setup_seen = false;
+  for (uint64_t cycle = 0; cycle < 20 && !done; ++cycle) {
+    driver.drive(pins);
+    if (pins.psel && !pins.penable) setup_seen = true;
+    const bool access = pins.psel && pins.penable;
+    if (access) ++access_cycles;
+    driver.observe(cycle, access && access_cycles == 3, 0xCAFEF00Du, false);
+  }
+  check(setup_seen && done, "setup then access");
+  check(result.data == 0xCAFEF00Du && result.wait_states == 2 && !result.error, "read data and wait states");
+}
+
+// AXI memory: a well-formed burst, then protocol faults
+void test_axi_memory() {
+  std::printf("AXI write memory\n");
+  wr::AxiMemory memory(9);
+  memory.set_stall(0.5);
+  std::vector<std::string> faults;
+  std::vector<wr::AxiBurst> responses;
+  memory.on_error = [&faults](const std::string& text) { faults.push_back(text); };
+  memory.on_response = [&responses](const wr::AxiBurst& burst) { responses.push_back(burst); };
+
+  // Send one burst, holding each valid until its ready
+  auto send = [&memory](uint64_t address, int beats, uint8_t strobes, uint64_t limit) {
+    wr::AxiOut out;
+    out.awaddr = address;
+    out.awlen = static_cast<uint8_t>(beats - 1);
+    out.awsize = 3;
+    out.awburst = 1;
+    out.awvalid = 1;
+    out.bready = 1;
+    int sent = 0;
+    for (uint64_t cycle = 0; cycle < limit; ++cycle) {
+      out.wvalid = sent < beats;
+      out.wdata = 0x1111111111111111ULL * static_cast<uint64_t>(sent + 1);
+      out.wlast = sent == beats - 1;
+      out.wstrb = strobes;
+      wr::AxiIn in;
+      memory.drive(in);
+      const bool aw = out.awvalid && in.awready;
+      const bool w = out.wvalid && in.wready;
+      memory.observe(cycle, false, true, out);
+      if (aw) out.awvalid = 0;
+      if (w) ++sent;
+    }
+  };
+  send(0x1000000100, 4, 0xFF, 200);
+  check(faults.empty(), "clean burst raises no fault");
+  check(responses.size() == 1 && responses[0].response == 0, "one OKAY response");
+  check(memory.read(0x1000000100) == 0x1111111111111111ULL && memory.read(0x1000000118) == 0x4444444444444444ULL,
+        "beats written in order");
+
+  send(0x10000001E0, 8, 0xFF, 200);
+  check(!faults.empty(), "burst across a 256-byte slot is flagged");
+  faults.clear();
+  send(0x1000000200, 1, 0x0F, 200);
+  check(!faults.empty(), "partial strobes are flagged");
+
+  faults.clear();
+  memory.add_error({0x2000000000, 0x2000001000, 2, true});
+  responses.clear();
+  send(0x2000000000, 2, 0xFF, 200);
+  check(responses.size() == 1 && responses[0].response == 2 && !memory.written(0x2000000000),
+        "error range answers SLVERR and writes nothing");
+}
+
+// Scoreboard against hand-made records
+void test_scoreboard() {
+  std::printf("scoreboard\n");
+  int errors = 0;
+  std::string last;
+  wr::Scoreboard board([&](const std::string& text) { ++errors, last = text; }, [](const std::string&) {});
+  board.stamp_of = [](uint64_t sample) { return static_cast<double>(sample) * 1.0e9 / wr::kSampleRate; };
+
+  wr::Rng rng(41);
+  wr::BurstSpec burst;
+  burst.channel = 4;
+  burst.rate = 5;
+  burst.start = 0.05;
+  burst.frame = random_frame(rng, 12);
+  burst.esn0_db = 12.0;
+  burst.carrier_hz = 700.0;
+  board.add_burst(burst, true);
+  board.commit(4, 0.0, 1, false, true);
+  board.settle(0.12, 0.03);
+
+  const double sync_end = wr::BurstGenerator::sync_end_time(burst);
+  const auto sample = static_cast<uint64_t>(std::ceil(sync_end * wr::kSampleRate)) - 1;
+  auto good = [&]() {
+    wr::Record record;
+    record.ring = 0;
+    record.words[0] = 1u | (static_cast<uint64_t>(WR_RS_DECODED) << 4) | (4ULL << 8) | (1ULL << 16) |
+                      (0ULL << 32) | (static_cast<uint64_t>(burst.frame.node) << 48) | (12ULL << 56);
+    record.words[1] = static_cast<uint64_t>(static_cast<double>(sample) * 1.0e9 / wr::kSampleRate + 20000.0);
+    record.words[2] = wr::nco_word(704.0) | (static_cast<uint64_t>(256.0 * std::pow(10.0, 1.3)) << 32) |
+                      WR_REC_FLAG_HAS_PAYLOAD;
+    record.payload = burst.frame.payload;
+    return record;
+  };
+
+  board.observe(good(), 1.0);
+  board.finish(1.0, true);
+  check(errors == 0, "matching record passes" + (errors ? ": " + last : std::string()));
+
+  // Each single fault must be caught by a fresh board
+  struct Fault {
+    const char* name;
+    std::function<void(wr::Record&)> change;
+  };
+  const Fault faults[] = {
+      {"payload byte", [](wr::Record& r) { r.payload[3] ^= 0x10; }},
+      {"epoch", [](wr::Record& r) { r.words[0] ^= 3ULL << 16; }},
+      {"sequence number", [](wr::Record& r) { r.words[0] |= 1ULL << 32; }},
+      {"node", [](wr::Record& r) { r.words[0] ^= 1ULL << 48; }},
+      {"stamp a quarter symbol late", [](wr::Record& r) { r.words[1] += 250000; }},
+      {"frequency 20 Hz off", [](wr::Record& r) { r.words[2] = (r.words[2] & ~0xFFFFFFFFULL) | wr::nco_word(724.0); }},
+      {"Es/N0 2 dB high", [](wr::Record& r) { r.words[2] = (r.words[2] & ~(0xFFFFULL << 32)) | (static_cast<uint64_t>(256.0 * std::pow(10.0, 1.4)) << 32); }},
+      {"status CRC_ERROR", [](wr::Record& r) { r.words[0] |= static_cast<uint64_t>(WR_RS_CRC_ERROR) << 4; }},
+      {"reserved bit", [](wr::Record& r) { r.words[2] |= 1ULL << 50; }},
+  };
+  for (const Fault& fault : faults) {
+    int count = 0;
+    wr::Scoreboard faulty([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    faulty.stamp_of = board.stamp_of;
+    faulty.add_burst(burst, true);
+    faulty.commit(4, 0.0, 1, false, true);
+    faulty.settle(0.12, 0.03);
+    wr::Record record = good();
+    fault.change(record);
+    faulty.observe(record, 1.0);
+    check(count > 0, std::string("fault caught: ") + fault.name);
+  }
+
+  // A missing record, and a record for no burst on a quiet channel
+  {
+    int count = 0;
+    wr::Scoreboard missing([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    missing.add_burst(burst, true);
+    missing.settle(0.12, 0.03);
+    missing.finish(1.0, true);
+    check(count == 1, "missing record caught");
+  }
+  {
+    int count = 0;
+    wr::Scoreboard extra([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    wr::Record record;
+    record.words[0] = 1u | (static_cast<uint64_t>(WR_RS_NO_TIMING) << 4) | (4ULL << 8);
+    extra.observe(record, 1.0);
+    check(count == 1, "unexpected header-only record caught");
+  }
+
+  // An abort gets exactly one ABORTED record with the old epoch
+  {
+    int count = 0;
+    wr::Scoreboard aborts([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    aborts.commit(9, 0.0, 1, false, true);
+    aborts.plan_disturbance(9, 0.2);
+    aborts.commit(9, 0.2, 2, true, false);
+    aborts.settle(0.12, 0.03);
+    wr::Record record;
+    record.ring = 1;
+    record.words[0] = 1u | (static_cast<uint64_t>(WR_RS_ABORTED) << 4) | (9ULL << 8) | (1ULL << 16);
+    aborts.observe(record, 0.3);
+    aborts.finish(0.3, true);
+    check(count == 0 && aborts.aborted() == 1, "aborted record with the old epoch passes");
+    aborts.observe(record, 0.3);
+    check(count > 0, "second aborted record without an abort caught");
+  }
+}
+
+// Register map matches the header
+void test_register_map() {
+  std::printf("register map\n");
+  const std::vector<wr::RegisterSpec> map = wr::register_map();
+  check(map.size() == 22 + 4 * 14 + 32 * 9, "register count");
+  check(wr::register_mapped(WR_CHAN_STATUS(31) + WR_CHAN_ACTIVE_LOOP), "last status register mapped");
+  check(!wr::register_mapped(0x001C) && !wr::register_mapped(0x1010) && !wr::register_mapped(0x2400),
+        "holes unmapped");
+  wr::ChannelSettings settings;
+  check(settings.cfg_word() == WR_CFG_RESET && settings.search_word() == WR_SEARCH_RESET &&
+            settings.loop_word() == WR_LOOP_RESET,
+        "default settings encode to the reset values");
+  const wr::ChannelSettings decoded = wr::ChannelSettings::from_words(0x00400735u, 0x1800012Cu, 0x12345678u, 0x4321u);
+  check(decoded.cfg_word() == 0x00400735u && decoded.search_word() == 0x1800012Cu && decoded.loop_word() == 0x4321u,
+        "settings round trip");
+}
+
+}  // namespace
+
+int main() {
+  test_crc();
+  test_encoder();
+  test_round_trip();
+  test_nco();
+  test_spectrum();
+  test_ideal_receiver();
+  test_dc_and_quantiser();
+  test_stream_source();
+  test_apb();
+  test_axi_memory();
+  test_scoreboard();
+  test_register_map();
+  std::printf("%d checks, %d failed\n", checks, failures);
+  std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
+  return failures == 0 ? 0 : 1;
+}

@@ -1,0 +1,491 @@
+// Transaction-level reference model
+
+#include "wr_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cmath>
+#include <cstdio>
+#include <sstream>
+
+namespace wr {
+
+namespace {
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* pattern, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+}  // namespace
+
+// Channel settings
+
+uint32_t ChannelSettings::cfg_word() const {
+  return (enable ? WR_CFG_ENABLE : 0u) | (static_cast<uint32_t>(rate) << WR_CFG_RATE_SHIFT) |
+         (static_cast<uint32_t>(timing_block) << WR_CFG_TIMING_BLOCK_SHIFT) |
+         (static_cast<uint32_t>(tolerance) << WR_CFG_TOLERANCE_SHIFT) |
+         (static_cast<uint32_t>(length_limit) << WR_CFG_LENGTH_LIMIT_SHIFT);
+}
+
+uint32_t ChannelSettings::search_word() const {
+  return (static_cast<uint32_t>(search_range) << WR_SEARCH_RANGE_SHIFT) |
+         (static_cast<uint32_t>(threshold) << WR_SEARCH_THRESHOLD_SHIFT);
+}
+
+uint32_t ChannelSettings::loop_word() const {
+  return (static_cast<uint32_t>(loop_kp) << WR_LOOP_KP_SHIFT) |
+         (static_cast<uint32_t>(loop_ki) << WR_LOOP_KI_SHIFT) |
+         (static_cast<uint32_t>(timing_gain) << WR_LOOP_TIMING_GAIN_SHIFT) |
+         (static_cast<uint32_t>(lock_windows) << WR_LOOP_LOCK_WINDOWS_SHIFT);
+}
+
+ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint32_t sync,
+                                            uint32_t loop) {
+  ChannelSettings settings;
+  settings.enable = (cfg & WR_CFG_ENABLE) != 0;
+  settings.rate = static_cast<int>((cfg & WR_CFG_RATE_MASK) >> WR_CFG_RATE_SHIFT);
+  settings.timing_block = static_cast<int>((cfg & WR_CFG_TIMING_BLOCK_MASK) >> WR_CFG_TIMING_BLOCK_SHIFT);
+  settings.tolerance = static_cast<int>((cfg & WR_CFG_TOLERANCE_MASK) >> WR_CFG_TOLERANCE_SHIFT);
+  settings.length_limit = static_cast<int>((cfg & WR_CFG_LENGTH_LIMIT_MASK) >> WR_CFG_LENGTH_LIMIT_SHIFT);
+  settings.search_range = static_cast<int>(search & WR_SEARCH_RANGE_MASK);
+  settings.threshold = static_cast<int>((search & WR_SEARCH_THRESHOLD_MASK) >> WR_SEARCH_THRESHOLD_SHIFT);
+  settings.sync_word = sync;
+  settings.loop_kp = static_cast<int>((loop >> WR_LOOP_KP_SHIFT) & 0xF);
+  settings.loop_ki = static_cast<int>((loop >> WR_LOOP_KI_SHIFT) & 0xF);
+  settings.timing_gain = static_cast<int>((loop >> WR_LOOP_TIMING_GAIN_SHIFT) & 0xF);
+  settings.lock_windows = static_cast<int>((loop >> WR_LOOP_LOCK_WINDOWS_SHIFT) & 0xF);
+  return settings;
+}
+
+// Register map
+
+std::vector<RegisterSpec> register_map() {
+  std::vector<RegisterSpec> map = {
+      {WR_ID, "ID", Access::kRo, WR_ID_VALUE, 0xFFFFFFFFu},
+      {WR_CTRL, "CTRL", Access::kRw, WR_CTRL_RESET, 0x00000FF1u},
+      {WR_GAIN_TARGET, "GAIN_TARGET", Access::kRw, WR_GAIN_TARGET_RESET, 0x0000FFFFu},
+      {WR_POWER, "POWER", Access::kRo, 0, 0xFFFFFFFFu},
+      {WR_GAIN, "GAIN", Access::kRo, 0x00000030u, 0x0000007Fu},
+      {WR_IRQ_STATUS, "IRQ_STATUS", Access::kW1c, 0, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK},
+      {WR_IRQ_ENABLE, "IRQ_ENABLE", Access::kRw, 0, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK},
+      {WR_COMMIT_MASK, "COMMIT_MASK", Access::kRw, 0, 0xFFFFFFFFu},
+      {WR_COMMIT, "COMMIT", Access::kWo, 0, 0x00000001u},
+      {WR_EPOCH, "EPOCH", Access::kRo, 0, 0x0000FFFFu},
+      {WR_MISSED_WINDOWS, "MISSED_WINDOWS", Access::kRo, 0, 0xFFFFFFFFu},
+      {WR_OVERFLOWS, "OVERFLOWS", Access::kRo, 0, 0xFFFFFFFFu},
+      {WR_LATE_RESULTS, "LATE_RESULTS", Access::kRo, 0, 0xFFFFFFFFu},
+      {WR_TB_STEP_NS, "TB_STEP_NS", Access::kRw, WR_TB_STEP_NS_RESET, 0x000000FFu},
+      {WR_TB_STEP_FRAC, "TB_STEP_FRAC", Access::kRw, WR_TB_STEP_FRAC_RESET, 0xFFFFFFFFu},
+      {WR_TB_NOW_LO, "TB_NOW_LO", Access::kLive, 0, 0xFFFFFFFFu},
+      {WR_TB_NOW_HI, "TB_NOW_HI", Access::kLive, 0, 0xFFFFFFFFu},
+      {WR_TB_LOAD_LO, "TB_LOAD_LO", Access::kRw, 0, 0xFFFFFFFFu},
+      {WR_TB_LOAD_HI, "TB_LOAD_HI", Access::kRw, 0, 0xFFFFFFFFu},
+      {WR_TB_CTRL, "TB_CTRL", Access::kRw, 0, 0x00000001u},
+      {WR_PPS_CAPTURE_LO, "PPS_CAPTURE_LO", Access::kRo, 0, 0xFFFFFFFFu},
+      {WR_PPS_CAPTURE_HI, "PPS_CAPTURE_HI", Access::kRo, 0, 0xFFFFFFFFu},
+  };
+  for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+    const auto base = static_cast<uint16_t>(WR_RING_BASE(ring));
+    const std::string prefix = "RING" + std::to_string(ring) + ".";
+    const RegisterSpec ring_map[] = {
+        {WR_RING_BASE_LO, "BASE_LO", Access::kRw, 0, 0xFFFFFF00u},
+        {WR_RING_BASE_HI, "BASE_HI", Access::kRw, 0, 0xFFFFFFFFu},
+        {WR_RING_SIZE, "SIZE", Access::kRw, 0, 0x0000000Fu},
+        {WR_RING_APPLY, "APPLY", Access::kApply, 0, 0x00000001u},
+        {WR_RING_PRODUCER, "PRODUCER", Access::kRo, 0, 0x0000FFFFu},
+        {WR_RING_CONSUMER, "CONSUMER", Access::kRw, 0, 0x0000FFFFu},
+        {WR_RING_STATUS, "STATUS", Access::kRo, 0, 0x0000000Fu},
+        {WR_RING_RESTART, "RESTART", Access::kWo, 0, 0},
+        {WR_RING_DROPS, "DROPS", Access::kRo, 0, 0xFFFFFFFFu},
+        {WR_RING_ERROR_ADDR_LO, "ERROR_ADDR_LO", Access::kRo, 0, 0xFFFFFFFFu},
+        {WR_RING_ERROR_ADDR_HI, "ERROR_ADDR_HI", Access::kRo, 0, 0xFFFFFFFFu},
+        {WR_RING_COALESCE_COUNT, "COALESCE_COUNT", Access::kRw, 1, 0x0000FFFFu},
+        {WR_RING_COALESCE_TIMEOUT, "COALESCE_TIMEOUT", Access::kRw, 0, 0xFFFFFFFFu},
+        {WR_RING_LAST_PRODUCER, "LAST_PRODUCER", Access::kRo, 0, 0x0000FFFFu},
+    };
+    for (const RegisterSpec& spec : ring_map)
+      map.push_back({static_cast<uint16_t>(base + spec.address), prefix + spec.name, spec.access,
+                     spec.reset, spec.fields});
+  }
+  for (unsigned channel = 0; channel < WR_NUM_CHANNELS; ++channel) {
+    const auto shadow = static_cast<uint16_t>(WR_CHAN_SHADOW(channel));
+    const auto status = static_cast<uint16_t>(WR_CHAN_STATUS(channel));
+    const std::string prefix = "CH" + std::to_string(channel) + ".";
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_CFG), prefix + "CFG", Access::kRw,
+                   WR_CFG_RESET, 0x00FF073Fu});
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_SEARCH), prefix + "SEARCH", Access::kRw,
+                   WR_SEARCH_RESET, 0xFFFF03FFu});
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_SYNC), prefix + "SYNC", Access::kRw,
+                   WR_SYNC_RESET, 0xFFFFFFFFu});
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_LOOP), prefix + "LOOP", Access::kRw,
+                   WR_LOOP_RESET, 0x0000FFFFu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_STATE), prefix + "STATE", Access::kRo, 0,
+                   0xFFFF000Fu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_CFG), prefix + "ACTIVE_CFG",
+                   Access::kLive, 0, 0x00FF073Fu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SEARCH), prefix + "ACTIVE_SEARCH",
+                   Access::kLive, 0, 0xFFFF03FFu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SYNC), prefix + "ACTIVE_SYNC",
+                   Access::kLive, 0, 0xFFFFFFFFu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_LOOP), prefix + "ACTIVE_LOOP",
+                   Access::kLive, 0, 0x0000FFFFu});
+  }
+  return map;
+}
+
+bool register_mapped(uint16_t address) {
+  static const std::vector<RegisterSpec> map = register_map();
+  const uint16_t word = static_cast<uint16_t>(address & ~3u);
+  for (const RegisterSpec& spec : map)
+    if (spec.address == word) return true;
+  return false;
+}
+
+bool register_is_status(uint16_t address) {
+  return address >= WR_CHAN_STATUS(0) && address < WR_CHAN_STATUS(WR_NUM_CHANNELS);
+}
+
+// Timebase
+
+double Timebase::value(uint64_t cycle) const {
+  const Anchor* anchor = nullptr;
+  for (const Anchor& candidate : anchors_)
+    if (candidate.cycle <= cycle) anchor = &candidate;
+  if (anchor == nullptr) return 0.0;
+  return anchor->value + static_cast<double>(cycle - anchor->cycle) * anchor->step;
+}
+
+// Records
+
+const char* status_name(int status) {
+  static const char* names[] = {"DECODED", "CRC_ERROR", "HEADER", "NO_TIMING",
+                                "NO_SYNC", "LOST_LOCK", "BUSY",   "ABORTED"};
+  return status >= 0 && status < 8 ? names[status] : "RESERVED";
+}
+
+std::string Record::describe() const {
+  return format("ring %d index %u: %s channel %d epoch %u seq %u node %d length %d stamp %" PRIu64
+                " freq %.2f Hz esn0 %.2f dB flags %c%c%c exp %d peak %u floor %u",
+                ring, index, status_name(status()), channel(), epoch(), sequence(), node(), length(),
+                stamp(), nco_hz(frequency()),
+                esn0() ? 10.0 * std::log10(esn0() / 256.0) : -99.0, inverted() ? 'I' : '-',
+                in_progress() ? 'P' : '-', has_payload() ? 'D' : '-', exponent(), peak(),
+                floor_level());
+}
+
+std::string Record::serialise() const {
+  std::string text = format("%016" PRIx64 " %016" PRIx64 " %016" PRIx64 " %016" PRIx64 " ",
+                            words[0], words[1], words[2], words[3]);
+  for (uint8_t byte : payload) text += format("%02x", byte);
+  if (payload.empty()) text += "-";
+  return text;
+}
+
+bool Record::parse(const std::string& line, Record& record) {
+  std::istringstream stream(line);
+  std::string payload;
+  for (uint64_t& word : record.words) {
+    std::string field;
+    if (!(stream >> field)) return false;
+    word = std::stoull(field, nullptr, 16);
+  }
+  if (!(stream >> payload)) return false;
+  record.payload.clear();
+  if (payload != "-")
+    for (size_t i = 0; i + 1 < payload.size(); i += 2)
+      record.payload.push_back(static_cast<uint8_t>(std::stoul(payload.substr(i, 2), nullptr, 16)));
+  return true;
+}
+
+// Scoreboard
+
+void Scoreboard::add_burst(const BurstSpec& burst, bool enabled_channel) {
+  ExpectedBurst expected;
+  expected.spec = burst;
+  expected.sync_end = BurstGenerator::sync_end_time(burst);
+  expected.end = BurstGenerator::end_time(burst);
+  expected.stamp_sample = static_cast<uint64_t>(std::ceil(expected.sync_end * kSampleRate)) - 1;
+  expected.certain = enabled_channel;
+  auto& list = bursts_[burst.channel];
+  list.push_back(expected);
+  std::stable_sort(list.begin(), list.end(), [](const ExpectedBurst& a, const ExpectedBurst& b) {
+    return a.spec.start < b.spec.start;
+  });
+}
+
+void Scoreboard::commit(int channel, double time, uint16_t epoch, bool abort, bool was_off) {
+  actions_[channel].push_back({time, abort, epoch, stage_, false, was_off});
+}
+
+void Scoreboard::reset() {
+  ++stage_;
+  for (int channel = 0; channel < kChannels; ++channel) {
+    next_sequence_[channel] = 0;
+    seen_[channel] = false;
+  }
+}
+
+uint16_t Scoreboard::epoch_at(int channel, double time) const {
+  int stage = 0;
+  for (double reset_time : resets_)
+    if (reset_time <= time) ++stage;
+  uint16_t epoch = 0;
+  for (const ChannelAction& action : actions_[channel]) {
+    if (action.stage != stage) continue;
+    const double adopted = action.abort || action.was_off ? action.time : action.time + kAdoptSeconds;
+    if (adopted <= time) epoch = action.epoch;
+  }
+  return epoch;
+}
+
+bool Scoreboard::quiet_between(int channel, double from, double to) const {
+  for (double time : disturbances_[channel])
+    if (time >= from && time <= to) return false;
+  for (double reset_time : resets_)
+    if (reset_time >= from && reset_time <= to) return false;
+  return true;
+}
+
+void Scoreboard::settle(double margin_before, double margin_after) {
+  for (int channel = 0; channel < kChannels; ++channel) {
+    for (ExpectedBurst& burst : bursts_[channel]) {
+      if (!quiet_between(channel, burst.spec.start - margin_before, burst.end + margin_after))
+        burst.certain = false;
+      burst.stage = 0;
+      for (double reset_time : resets_)
+        if (reset_time <= burst.spec.start) ++burst.stage;
+    }
+  }
+}
+
+void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool strict) {
+  const BurstSpec& spec = burst.spec;
+  const int channel = spec.channel;
+  const std::string where =
+      format("channel %d burst at %.6f s (node %u, %zu bytes, %.1f dB, %+.1f Hz, %+.1f ppm)", channel,
+             spec.start, spec.frame.node, spec.frame.payload.size(), spec.esn0_db, spec.carrier_hz,
+             spec.clock_ppm);
+  auto fail = [&](const std::string& what) { error_(where + ": " + what + "; record " + record.describe()); };
+
+  if (record.status() != WR_RS_DECODED) fail(format("status %s, expected DECODED", status_name(record.status())));
+  if (record.node() != spec.frame.node) fail(format("node %d, expected %u", record.node(), spec.frame.node));
+  if (record.length() != static_cast<int>(spec.frame.payload.size()))
+    fail(format("length %d, expected %zu", record.length(), spec.frame.payload.size()));
+  if (record.payload != spec.frame.payload) fail("payload differs");
+  if (!record.has_payload() || record.in_progress()) fail("flags");
+
+  // Epoch under which the whole burst was received
+  if (strict) {
+    const uint16_t expected = epoch_at(channel, spec.start);
+    if (record.epoch() != expected) fail(format("epoch %u, expected %u", record.epoch(), expected));
+  } else {
+    bool plausible = record.epoch() == epoch_at(channel, spec.start - 1.0);
+    for (const ChannelAction& action : actions_[channel])
+      if (action.epoch == record.epoch() && action.time < burst.sync_end) plausible = true;
+    uint16_t floor = 0;
+    for (const ChannelAction& action : actions_[channel])
+      if (action.abort && action.time <= spec.start) floor = action.epoch;
+    if (!plausible || static_cast<uint16_t>(record.epoch() - floor) > 0x8000u)
+      fail(format("epoch %u was not active for the whole burst", record.epoch()));
+  }
+
+  // Stamp within 1/8 symbol
+  if (stamp_of) {
+    const double expected = stamp_of(burst.stamp_sample);
+    const double tolerance = 1.0e9 / (8.0 * symbol_rate(spec.rate));
+    const double error = static_cast<double>(record.stamp()) - expected;
+    const double symbols = error * symbol_rate(spec.rate) * 1.0e-9;
+    accuracy_.stamp_square += symbols * symbols;
+    accuracy_.stamp_worst = std::max(accuracy_.stamp_worst, std::fabs(symbols));
+    if (std::fabs(error) > tolerance)
+      fail(format("stamp off by %.0f ns (expected %.0f, tolerance %.0f)", error, expected, tolerance));
+  }
+
+  // Frequency within 2 Hz plus 1 % of the symbol rate of the carrier during the burst
+  const double measured = nco_hz(record.frequency());
+  const double low = std::min(BurstGenerator::carrier_at(spec, burst.sync_end), BurstGenerator::carrier_at(spec, burst.end));
+  const double high = std::max(BurstGenerator::carrier_at(spec, burst.sync_end), BurstGenerator::carrier_at(spec, burst.end));
+  const double tolerance = 2.0 + 0.01 * symbol_rate(spec.rate);
+  const double offset = measured < low ? measured - low : (measured > high ? measured - high : 0.0);
+  ++accuracy_.count;
+  accuracy_.frequency_square += offset * offset;
+  accuracy_.frequency_worst = std::max(accuracy_.frequency_worst, std::fabs(offset));
+  if (measured < low - tolerance || measured > high + tolerance)
+    fail(format("frequency %.2f Hz, expected %.2f to %.2f Hz within %.2f Hz", measured, low, high, tolerance));
+
+  // Es/N0 within 1.5 dB from 3 to 20 dB
+  if (spec.esn0_db >= 3.0 && spec.esn0_db <= 20.0) {
+    const double estimate = record.esn0() ? 10.0 * std::log10(record.esn0() / 256.0) : -99.0;
+    const double difference = estimate - spec.esn0_db;
+    ++accuracy_.esn0_count;
+    accuracy_.esn0_sum += difference;
+    accuracy_.esn0_square += difference * difference;
+    accuracy_.esn0_worst = std::max(accuracy_.esn0_worst, std::fabs(difference));
+    if (std::fabs(estimate - spec.esn0_db) > 1.5)
+      fail(format("Es/N0 %.2f dB, expected %.2f dB within 1.5 dB", estimate, spec.esn0_db));
+  }
+}
+
+void Scoreboard::observe(const Record& record, double now) {
+  const int channel = record.channel();
+  records_[channel].push_back(record);
+  auto fail = [&](const std::string& what) { error_(what + "; record " + record.describe()); };
+
+  if (!record.valid()) fail("valid bit clear");
+  if (!record.reserved_clear()) fail("reserved bits set");
+  if (ring_of(channel) != record.ring) fail(format("record of channel %d in ring %d", channel, record.ring));
+  const bool payload_status = record.status() == WR_RS_DECODED || record.status() == WR_RS_CRC_ERROR;
+  if (record.has_payload() != payload_status) fail("has-payload flag does not match the status");
+
+  // Sequence numbers count every record of the channel
+  const uint16_t expected_sequence = static_cast<uint16_t>(next_sequence_[channel]);
+  uint16_t lost = 0;
+  if (record.sequence() != expected_sequence) {
+    const uint16_t gap = static_cast<uint16_t>(record.sequence() - expected_sequence);
+    const int ring = ring_of(channel);
+    if (gap < 0x8000u && gaps_seen_[ring] + gap <= gaps_allowed_[ring]) {
+      gaps_seen_[ring] += gap;
+      lost = gap;
+    } else {
+      fail(format("sequence number %u, expected %u", record.sequence(), expected_sequence));
+    }
+  }
+  next_sequence_[channel] = record.sequence() + 1;
+
+  switch (record.status()) {
+    case WR_RS_DECODED:
+    case WR_RS_CRC_ERROR: {
+      for (ExpectedBurst& burst : bursts_[channel]) {
+        if (burst.matched || burst.stage != stage_) continue;
+        if (burst.spec.frame.payload == record.payload && burst.spec.frame.node == record.node()) {
+          burst.matched = true;
+          burst.decoded = true;
+          ++decoded_;
+          check_decoded(record, burst, burst.certain);
+          return;
+        }
+        if (burst.certain && burst.end < now) {
+          error_(format("channel %d burst at %.6f s (node %u) has no record before a later one",
+                        channel, burst.spec.start, burst.spec.frame.node));
+          burst.matched = true;
+          ++missed_;
+        }
+      }
+      fail("decoded record matches no burst sent on its channel");
+      return;
+    }
+    case WR_RS_ABORTED: {
+      for (ChannelAction& action : actions_[channel]) {
+        if (action.matched || !action.abort || action.stage != stage_) continue;
+        action.matched = true;
+
+        // Records dropped on the way (counted drops) belong to the oldest aborts
+        if (lost > 0) {
+          --lost;
+          ++lost_aborts_[ring_of(channel)];
+          continue;
+        }
+        ++aborted_;
+        if (record.node() != 0 || record.length() != 0 || record.has_payload())
+          fail("aborted record carries a header or payload");
+
+        // The aborted record carries the epoch that the abort ended. It is known when
+        // the action before it was an abort, which adopts at once, or a commit that had
+        // time to adopt with no burst that could have held it back
+        const ChannelAction* first = nullptr;
+        const ChannelAction* previous = nullptr;
+        for (const ChannelAction& other : actions_[channel]) {
+          if (&other == &action || other.stage != action.stage || other.time >= action.time) continue;
+          if (!first) first = &other;
+          previous = &other;
+        }
+        bool settled = true;
+        if (previous && !previous->abort && !(previous == first && previous->was_off)) {
+          // Whether a channel was off is only known for its first commit
+          if (previous->was_off || action.time - previous->time < 2.0 * kAdoptSeconds) settled = false;
+          for (const ExpectedBurst& burst : bursts_[channel])
+            if (burst.spec.start - 0.12 < action.time && burst.end + 0.01 > previous->time) settled = false;
+        }
+        const uint16_t before = epoch_at(channel, action.time - 1.0e-6);
+        if (settled && record.epoch() != before)
+          fail(format("aborted record epoch %u, expected %u", record.epoch(), before));
+
+        // In progress when the abort fell well inside a burst, clear when far from any
+        action.recorded = true;
+        action.in_progress = record.in_progress();
+        bool inside = false;
+        bool near = false;
+        for (const ExpectedBurst& burst : bursts_[channel]) {
+          if (action.time > burst.sync_end + 0.002 && action.time < burst.end - 0.002) inside = true;
+          if (action.time > burst.spec.start - 0.02 && action.time < burst.end + 0.02) near = true;
+        }
+        if (inside && !record.in_progress()) fail("abort inside a burst without the in-progress flag");
+        if (!near && record.in_progress()) fail("abort outside any burst with the in-progress flag");
+        return;
+      }
+      fail("aborted record without an abort");
+      return;
+    }
+    default:
+      ++spurious_;
+      if (spurious_allowed_ || disturbed(channel)) {
+        note_(format("header-only record on channel %d: ", channel) + record.describe());
+      } else {
+        fail("record for no burst");
+      }
+  }
+}
+
+void Scoreboard::finish(double now, bool final_stage) {
+  // An abort between a burst's sync word and the end of its DRAIN either finds the
+  // burst's record written, or discards it and sets In progress, never both or neither
+  for (int channel = 0; channel < kChannels; ++channel) {
+    for (ChannelAction& action : actions_[channel]) {
+      if (!action.abort || !action.recorded || action.stage != stage_) continue;
+      for (const ExpectedBurst& burst : bursts_[channel]) {
+        if (burst.stage != stage_ || action.time <= burst.sync_end || action.time >= burst.end + 0.003) continue;
+        const bool decoded = burst.matched && burst.decoded;
+        if (decoded && action.in_progress)
+          error_(format("channel %d abort at %.6f s: the burst has a decoded record and the abort is in progress",
+                        channel, action.time));
+        if (!decoded && !action.in_progress)
+          error_(format("channel %d abort at %.6f s: the burst has neither a decoded record nor an in-progress abort",
+                        channel, action.time));
+      }
+      action.recorded = false;
+    }
+  }
+
+  for (int channel = 0; channel < kChannels; ++channel) {
+    for (ExpectedBurst& burst : bursts_[channel]) {
+      if (burst.matched || burst.stage != stage_ || !burst.certain) continue;
+      if (burst.end + 0.05 > now) continue;
+      burst.matched = true;
+      ++missed_;
+      error_(format("channel %d burst at %.6f s (node %u, %zu bytes, %.1f dB, %+.1f Hz, %+.1f ppm) got no record",
+                    channel, burst.spec.start, burst.spec.frame.node, burst.spec.frame.payload.size(),
+                    burst.spec.esn0_db, burst.spec.carrier_hz, burst.spec.clock_ppm));
+    }
+    for (ChannelAction& action : actions_[channel]) {
+      if (action.matched || !action.abort || action.stage != stage_) continue;
+      if (!final_stage && action.time > now - 0.01) continue;
+      action.matched = true;
+      const int ring = ring_of(channel);
+      if (gaps_allowed_[ring] > lost_aborts_[ring]) {
+        ++lost_aborts_[ring];
+        continue;
+      }
+      error_(format("abort of channel %d at %.6f s got no ABORTED record", channel, action.time));
+    }
+  }
+}
+
+}  // namespace wr

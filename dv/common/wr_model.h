@@ -1,0 +1,235 @@
+// Transaction-level reference model
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "wr_burst.h"
+
+extern "C" {
+#include "../../sw/wr_regs.h"
+}
+
+namespace wr {
+
+constexpr double kClockHz = 80.0e6;
+constexpr int kRingRecordsStaged = 8;
+constexpr double kFrameSeconds = 16.0 / kSampleRate;
+constexpr double kAdoptSeconds = 512.0 * kFrameSeconds;
+
+inline int ring_of(int channel) { return channel / 8; }
+
+// Search window length and hop per rate
+inline int window_points(int rate) {
+  static const int points[kRates] = {2048, 2048, 1024, 512, 256, 128};
+  return points[rate];
+}
+inline double window_hop(int rate) { return window_points(rate) / 2 / 4000.0; }
+
+// Per-channel settings, as written to the shadow bank
+struct ChannelSettings {
+  bool enable = (WR_CFG_RESET & WR_CFG_ENABLE) != 0;
+  int rate = static_cast<int>((WR_CFG_RESET & WR_CFG_RATE_MASK) >> WR_CFG_RATE_SHIFT);
+  int timing_block = static_cast<int>((WR_CFG_RESET & WR_CFG_TIMING_BLOCK_MASK) >> WR_CFG_TIMING_BLOCK_SHIFT);
+  int tolerance = static_cast<int>((WR_CFG_RESET & WR_CFG_TOLERANCE_MASK) >> WR_CFG_TOLERANCE_SHIFT);
+  int length_limit = static_cast<int>((WR_CFG_RESET & WR_CFG_LENGTH_LIMIT_MASK) >> WR_CFG_LENGTH_LIMIT_SHIFT);
+  int search_range = static_cast<int>(WR_SEARCH_RESET & WR_SEARCH_RANGE_MASK);
+  int threshold = static_cast<int>((WR_SEARCH_RESET & WR_SEARCH_THRESHOLD_MASK) >> WR_SEARCH_THRESHOLD_SHIFT);
+  uint32_t sync_word = WR_SYNC_RESET;
+  int loop_kp = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_KP_SHIFT) & 0xF);
+  int loop_ki = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_KI_SHIFT) & 0xF);
+  int timing_gain = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_TIMING_GAIN_SHIFT) & 0xF);
+  int lock_windows = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_LOCK_WINDOWS_SHIFT) & 0xF);
+
+  uint32_t cfg_word() const;
+  uint32_t search_word() const;
+  uint32_t sync() const { return sync_word; }
+  uint32_t loop_word() const;
+  static ChannelSettings from_words(uint32_t cfg, uint32_t search, uint32_t sync, uint32_t loop);
+};
+
+// Register map as specified
+enum class Access { kRo, kRw, kW1c, kWo, kLive, kApply };
+
+struct RegisterSpec {
+  uint16_t address;
+  std::string name;
+  Access access;
+  uint32_t reset;
+  uint32_t fields;  // bits that the map defines
+};
+
+std::vector<RegisterSpec> register_map();
+bool register_mapped(uint16_t address);
+bool register_is_status(uint16_t address);
+
+// Timebase in ns as a function of the cycle count
+class Timebase {
+ public:
+  void reset(uint64_t cycle) {
+    anchors_.clear();
+    anchors_.push_back({cycle, 0.0, 12.5});
+  }
+  void set_step(uint64_t cycle, uint32_t ns, uint32_t fraction) {
+    anchors_.push_back({cycle, value(cycle), ns + fraction / 4294967296.0});
+  }
+  void load(uint64_t cycle, uint64_t value_ns) {
+    const double step = anchors_.empty() ? 12.5 : anchors_.back().step;
+    anchors_.push_back({cycle, static_cast<double>(value_ns), step});
+  }
+  double value(uint64_t cycle) const;
+  double step() const { return anchors_.empty() ? 12.5 : anchors_.back().step; }
+
+ private:
+  struct Anchor {
+    uint64_t cycle;
+    double value;
+    double step;
+  };
+  std::vector<Anchor> anchors_;
+};
+
+// A record as read from its slot
+struct Record {
+  uint64_t words[4] = {};
+  std::vector<uint8_t> payload;
+  int ring = 0;
+  uint16_t index = 0;
+  uint64_t read_cycle = 0;
+
+  bool valid() const { return words[0] & 1u; }
+  int status() const { return static_cast<int>((words[0] >> 4) & 0xF); }
+  int channel() const { return static_cast<int>((words[0] >> 8) & 0x1F); }
+  uint16_t epoch() const { return static_cast<uint16_t>(words[0] >> 16); }
+  uint16_t sequence() const { return static_cast<uint16_t>(words[0] >> 32); }
+  int node() const { return static_cast<int>((words[0] >> 48) & 0xFF); }
+  int length() const { return static_cast<int>((words[0] >> 56) & 0xFF); }
+  uint64_t stamp() const { return words[1]; }
+  uint32_t frequency() const { return static_cast<uint32_t>(words[2]); }
+  uint16_t esn0() const { return static_cast<uint16_t>(words[2] >> 32); }
+  bool inverted() const { return (words[2] & WR_REC_FLAG_INVERTED) != 0; }
+  bool in_progress() const { return (words[2] & WR_REC_FLAG_IN_PROGRESS) != 0; }
+  bool has_payload() const { return (words[2] & WR_REC_FLAG_HAS_PAYLOAD) != 0; }
+  int exponent() const { return static_cast<int>(words[2] >> 59); }
+  uint32_t peak() const { return static_cast<uint32_t>(words[3]); }
+  uint32_t floor_level() const { return static_cast<uint32_t>(words[3] >> 32); }
+  bool reserved_clear() const {
+    return (words[0] & 0xE00EULL) == 0 && (words[2] & 0x00FF000000000000ULL) == 0;
+  }
+
+  std::string describe() const;
+  std::string serialise() const;
+  static bool parse(const std::string& line, Record& record);
+};
+
+const char* status_name(int status);
+
+// A burst as the scoreboard expects it
+struct ExpectedBurst {
+  BurstSpec spec;
+  double sync_end = 0.0;
+  double end = 0.0;
+  uint64_t stamp_sample = 0;  // last input sample of the sync word
+  int stage = 0;
+  bool certain = true;  // no commit, abort or reset near it
+  bool matched = false;
+  bool decoded = false;
+};
+
+// Host actions on one channel that the expectation depends on
+struct ChannelAction {
+  double time = 0.0;
+  bool abort = false;
+  uint16_t epoch = 0;
+  int stage = 0;
+  bool matched = false;
+  bool was_off = false;
+  bool in_progress = false;
+  bool recorded = false;
+};
+
+// Error statistics of the decoded records
+struct Accuracy {
+  int count = 0;
+  double esn0_sum = 0.0;
+  double esn0_square = 0.0;
+  double esn0_worst = 0.0;
+  double frequency_square = 0.0;
+  double frequency_worst = 0.0;
+  double stamp_square = 0.0;
+  double stamp_worst = 0.0;
+  int esn0_count = 0;
+};
+
+// Per-channel comparison of records against the bursts sent
+class Scoreboard {
+ public:
+  using Report = std::function<void(const std::string&)>;
+
+  explicit Scoreboard(Report error, Report note) : error_(std::move(error)), note_(std::move(note)) {}
+
+  void add_burst(const BurstSpec& burst, bool enabled_channel);
+
+  // Planned host actions, known before the run, decide which bursts are certain
+  void plan_disturbance(int channel, double time) { disturbances_[channel].push_back(time); }
+  void plan_reset(double time) { resets_.push_back(time); }
+
+  // Host actions as they happen
+  void commit(int channel, double time, uint16_t epoch, bool abort, bool was_off);
+  void reset();
+
+  // Mark bursts whose outcome a disturbance makes uncertain
+  void settle(double margin_before, double margin_after);
+
+  // The stamp the block should give a burst, from the accepted sample's cycle
+  std::function<double(uint64_t sample)> stamp_of;
+
+  void observe(const Record& record, double now);
+  void finish(double now, bool final_stage);
+
+  void set_spurious_allowed(bool allowed) { spurious_allowed_ = allowed; }
+  void allow_sequence_gaps(int ring, uint64_t count) { gaps_allowed_[ring] += count; }
+
+  int decoded() const { return decoded_; }
+  int aborted() const { return aborted_; }
+  int spurious() const { return spurious_; }
+  int missed() const { return missed_; }
+  int stage() const { return stage_; }
+  const Accuracy& accuracy() const { return accuracy_; }
+  const std::vector<Record>& records(int channel) const { return records_[channel]; }
+  std::vector<ExpectedBurst>& bursts(int channel) { return bursts_[channel]; }
+  bool disturbed(int channel) const { return !disturbances_[channel].empty(); }
+  uint64_t lost_aborts(int ring) const { return lost_aborts_[ring]; }
+  uint64_t sequence_gaps(int ring) const { return gaps_seen_[ring]; }
+
+ private:
+  uint16_t epoch_at(int channel, double time) const;
+  bool quiet_between(int channel, double from, double to) const;
+  void check_decoded(const Record& record, ExpectedBurst& burst, bool strict);
+
+  Report error_;
+  Report note_;
+  int stage_ = 0;
+  std::vector<ExpectedBurst> bursts_[kChannels];
+  std::vector<ChannelAction> actions_[kChannels];
+  std::vector<double> resets_;
+  std::vector<double> disturbances_[kChannels];
+  uint64_t lost_aborts_[4] = {};
+  Accuracy accuracy_;
+  std::vector<Record> records_[kChannels];
+  int next_sequence_[kChannels] = {};
+  bool seen_[kChannels] = {};
+  uint64_t gaps_allowed_[4] = {};
+  uint64_t gaps_seen_[4] = {};
+  bool spurious_allowed_ = false;
+  int decoded_ = 0;
+  int aborted_ = 0;
+  int spurious_ = 0;
+  int missed_ = 0;
+};
+
+}  // namespace wr

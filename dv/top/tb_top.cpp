@@ -1,0 +1,1436 @@
+// Top-level testbench
+
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <chrono>
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_top.h"
+#include "case_file.h"
+#include "tb_util.h"
+#include "wr_bfm.h"
+#include "wr_burst.h"
+#include "wr_model.h"
+
+namespace {
+
+constexpr uint64_t kResetCycles = 20;
+constexpr uint64_t kRingBase = 0x0000001000000000ULL;
+constexpr uint64_t kRingSpacing = 0x0000000001000000ULL;
+constexpr int kDefaultThreshold = 24 * 256;
+constexpr double kDefaultNoise = 30.0;
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+
+std::string format(const char* pattern, ...) {
+  char text[768];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+uint16_t ring_register(int ring, uint16_t offset) {
+  return static_cast<uint16_t>(WR_RING_BASE(static_cast<unsigned>(ring)) + offset);
+}
+
+uint16_t shadow_register(int channel, uint16_t offset) {
+  return static_cast<uint16_t>(WR_CHAN_SHADOW(static_cast<unsigned>(channel)) + offset);
+}
+
+uint16_t status_register(int channel, uint16_t offset) {
+  return static_cast<uint16_t>(WR_CHAN_STATUS(static_cast<unsigned>(channel)) + offset);
+}
+
+struct Region {
+  bool valid = false;
+  uint64_t base = 0;
+  int size = 0;
+
+  uint64_t bytes() const { return static_cast<uint64_t>(WR_SLOT_BYTES) << size; }
+  bool contains(uint64_t address) const {
+    return valid && address >= base && address < base + bytes();
+  }
+};
+
+struct HostRing {
+  Region current;
+  Region next;
+  Region retired;
+  bool moving = false;
+  bool never_apply = false;
+  uint16_t consumer = 0;
+  double hold_until = 0.0;
+  int coalesce_count = 1;
+  uint32_t coalesce_timeout = 0;
+  uint64_t expected_drops = 0;
+  bool drops_unknown = false;
+  uint64_t records = 0;
+  uint64_t moves = 0;
+};
+
+struct Event {
+  double time = 0.0;
+  int order = 0;
+  std::string name;
+  bool disturbance = false;
+  std::function<void()> action;
+};
+
+struct SettingsChange {
+  std::map<std::string, double> fields;
+
+  void apply(wr::ChannelSettings& settings) const {
+    for (const auto& [name, value] : fields) {
+      const int integer = static_cast<int>(std::lround(value));
+      if (name == "enable") settings.enable = integer != 0;
+      if (name == "rate") settings.rate = integer;
+      if (name == "block") settings.timing_block = integer;
+      if (name == "tolerance") settings.tolerance = integer;
+      if (name == "limit") settings.length_limit = integer;
+      if (name == "range") settings.search_range = integer;
+      if (name == "threshold") settings.threshold = static_cast<int>(std::lround(value * 256.0));
+      if (name == "sync") settings.sync_word = static_cast<uint32_t>(value);
+      if (name == "kp") settings.loop_kp = integer;
+      if (name == "ki") settings.loop_ki = integer;
+      if (name == "tgain") settings.timing_gain = integer;
+      if (name == "lock") settings.lock_windows = integer;
+    }
+  }
+
+  static SettingsChange from(const wr::Directive& directive) {
+    SettingsChange change;
+    for (const char* key : {"enable", "rate", "block", "tolerance", "limit", "range", "threshold",
+                            "sync", "kp", "ki", "tgain", "lock"})
+      if (directive.has(key)) change.fields[key] = directive.number(key, 0.0);
+    return change;
+  }
+};
+
+class Env {
+ public:
+  Env(VerilatedContext* context, tb::Bench& bench, const wr::CaseFile& file, bool reference)
+      : context_(context),
+        bench_(bench),
+        file_(file),
+        reference_(reference),
+        generator_(1, kDefaultNoise),
+        source_(generator_, 2, 8),
+        memory_(3),
+        scoreboard_([this](const std::string& text) { fail("%s", text.c_str()); },
+                    [this](const std::string& text) { note(text); }) {
+    top_ = std::make_unique<Vtb_top>(context_);
+  }
+
+  bool plan();
+  void run();
+  void final_checks();
+  void write_records(const std::string& path) const;
+  const std::vector<int>& quiet_channels() const { return quiet_; }
+  double wall_seconds() const { return wall_; }
+
+ private:
+  // Clock and bus models
+  void tick();
+  void observe();
+  void drive();
+  void idle(uint64_t cycles);
+  void service();
+  double air() const { return source_.air_time(); }
+  void cover(const std::string& name, uint64_t count = 1) { covers_[name] += count; }
+
+  // Report a failure, unless the run has already stopped and reads return nothing
+  template <typename... Args>
+  void fail(const char* pattern, Args... args) {
+    if (bench_.running()) bench_.error(pattern, args...);
+  }
+  void note(const std::string& text) {
+    if (notes_++ < 200) bench_.progress("note: %s", text.c_str());
+  }
+
+  // Register access
+  wr::ApbResult apb(bool write, uint16_t address, uint32_t data = 0, uint8_t strobes = 0xF);
+  uint32_t read(uint16_t address);
+  void write(uint16_t address, uint32_t data);
+
+  // Reset and configuration
+  void hold_reset(uint64_t cycles);
+  void release_reset(bool first);
+  void configure();
+  void apply_ring(int ring);
+
+  // Host actions
+  void commit(const std::vector<int>& channels, bool abort, const SettingsChange& change);
+  void commit_watch(const std::vector<int>& channels, const SettingsChange& change);
+  void mid_reset(uint64_t cycles);
+  void pulse_pps(bool load, uint64_t value);
+  void move_ring(int ring, uint64_t base, int size);
+  void complete_move(int ring);
+  void axi_error(int ring, bool start, uint8_t response);
+  void register_test();
+
+  // Records
+  void host_service();
+  void drain(int ring, const Region& region, uint16_t from, uint16_t to, uint64_t cycle);
+  void check_write(const wr::AxiBurst& burst);
+  void check_response(const wr::AxiBurst& burst);
+  int region_of(uint64_t address, Region* region) const;
+
+  // Plan helpers
+  wr::BurstSpec make_burst(const wr::Directive& directive, int channel, double start);
+  void add_event(double time, const std::string& name, bool disturbance, std::function<void()> action);
+
+  VerilatedContext* context_;
+  tb::Bench& bench_;
+  const wr::CaseFile& file_;
+  bool reference_;
+  std::unique_ptr<Vtb_top> top_;
+  wr::BurstGenerator generator_;
+  wr::StreamSource source_;
+  wr::ApbDriver apb_;
+  wr::ApbPins apb_pins_;
+  wr::AxiMemory memory_;
+  wr::Scoreboard scoreboard_;
+  wr::Timebase timebase_;
+  wr::Rng plan_rng_{1};
+
+  uint64_t cycle_ = 0;
+  uint8_t reset_level_ = 0;
+  uint8_t pps_level_ = 0;
+  uint64_t pps_until_ = 0;
+  uint64_t reset_run_ = 0;
+  uint64_t irq_high_run_ = 0;
+  uint64_t tready_low_reported_ = 0;
+  std::set<std::string> reset_reported_;
+  bool in_host_ = false;
+  uint64_t next_host_ = 0;
+  uint64_t last_host_ = 0;
+  uint64_t host_interval_ = 20000;
+  uint32_t irq_enable_ = 0;
+  uint32_t irq_seen_ = 0;
+  uint16_t epoch_ = 0;
+  int notes_ = 0;
+
+  double end_time_ = 0.1;
+  bool registers_ = false;
+  bool missed_allowed_ = false;
+  std::vector<Event> events_;
+  size_t next_event_ = 0;
+  wr::ChannelSettings settings_[wr::kChannels];
+  wr::ChannelSettings initial_[wr::kChannels];
+  bool active_enable_[wr::kChannels] = {};
+  std::vector<int> configured_;
+  std::vector<int> quiet_;
+  HostRing rings_[4];
+  std::map<uint64_t, uint64_t> header_done_;
+  std::map<uint64_t, uint8_t> header_written_;
+  std::map<uint64_t, uint8_t> header_responded_;
+  std::set<uint64_t> filled_;
+  uint64_t error_responses_ = 0;
+  uint64_t records_ = 0;
+  std::vector<double> adoption_latency_;
+  std::map<std::string, uint64_t> covers_;
+  double wall_ = 0.0;
+};
+
+// Clocking
+
+void Env::tick() {
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+  observe();
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+  bench_.step();
+  drive();
+}
+
+void Env::observe() {
+  const bool in_reset = !top_->rst_n;
+
+  // Nothing is accepted or raised in reset, from the second reset cycle on
+  if (in_reset) {
+    if (++reset_run_ > 1) {
+      const struct {
+        const char* name;
+        bool high;
+      } outputs[] = {{"s_axis_tready", top_->s_axis_tready != 0},
+                     {"pready", top_->pready != 0},
+                     {"irq_records", top_->irq_records != 0},
+                     {"irq_events", top_->irq_events != 0}};
+      for (const auto& output : outputs)
+        if (output.high && reset_reported_.insert(output.name).second)
+          fail("%s high during reset", output.name);
+    }
+  } else {
+    reset_reported_.clear();
+    reset_run_ = 0;
+    if (!top_->s_axis_tready && tready_low_reported_++ < 3)
+      fail("s_axis_tready low out of reset");
+  }
+
+  source_.observe(cycle_, top_->s_axis_tvalid, top_->s_axis_tready);
+  if (!in_reset) apb_.observe(cycle_, top_->pready, top_->prdata, top_->pslverr);
+
+  wr::AxiOut out;
+  out.awid = top_->m_axi_awid;
+  out.awaddr = top_->m_axi_awaddr;
+  out.awlen = top_->m_axi_awlen;
+  out.awsize = top_->m_axi_awsize;
+  out.awburst = top_->m_axi_awburst;
+  out.awlock = top_->m_axi_awlock;
+  out.awcache = top_->m_axi_awcache;
+  out.awprot = top_->m_axi_awprot;
+  out.awqos = top_->m_axi_awqos;
+  out.awregion = top_->m_axi_awregion;
+  out.awvalid = top_->m_axi_awvalid;
+  out.wdata = top_->m_axi_wdata;
+  out.wstrb = top_->m_axi_wstrb;
+  out.wlast = top_->m_axi_wlast;
+  out.wvalid = top_->m_axi_wvalid;
+  out.bready = top_->m_axi_bready;
+  memory_.observe(cycle_, in_reset, reset_run_ > 1, out);
+
+  irq_high_run_ = top_->irq_records ? irq_high_run_ + 1 : 0;
+}
+
+void Env::drive() {
+  top_->rst_n = reset_level_;
+
+  uint8_t tvalid = 0;
+  uint32_t tdata = 0;
+  source_.drive(cycle_, !reset_level_, tvalid, tdata);
+  top_->s_axis_tvalid = tvalid;
+  top_->s_axis_tdata = tdata;
+
+  apb_.drive(apb_pins_);
+  top_->psel = apb_pins_.psel;
+  top_->penable = apb_pins_.penable;
+  top_->pwrite = apb_pins_.pwrite;
+  top_->paddr = apb_pins_.paddr;
+  top_->pwdata = apb_pins_.pwdata;
+  top_->pstrb = apb_pins_.pstrb;
+  top_->pprot = apb_pins_.pprot;
+
+  wr::AxiIn in;
+  memory_.drive(in);
+  top_->m_axi_awready = in.awready;
+  top_->m_axi_wready = in.wready;
+  top_->m_axi_bvalid = in.bvalid;
+  top_->m_axi_bresp = in.bresp;
+  top_->m_axi_bid = in.bid;
+
+  if (pps_level_ && cycle_ >= pps_until_) pps_level_ = 0;
+  top_->pps = pps_level_;
+}
+
+void Env::idle(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && bench_.running(); ++i) {
+    tick();
+    service();
+  }
+}
+
+void Env::service() {
+  if (in_host_ || !reset_level_) return;
+  if (cycle_ >= next_host_ || (irq_high_run_ > 20 && cycle_ - last_host_ > 400)) host_service();
+}
+
+// Register access
+
+wr::ApbResult Env::apb(bool write, uint16_t address, uint32_t data, uint8_t strobes) {
+  wr::ApbResult result;
+  bool done = false;
+  apb_.push({write, address, data, strobes, &result, &done});
+  const uint64_t limit = cycle_ + 64;
+  while (!done && bench_.running()) {
+    tick();
+    if (cycle_ > limit) {
+      fail("APB %s of 0x%04x got no PREADY", write ? "write" : "read", address);
+      apb_.reset();
+      break;
+    }
+  }
+  const uint64_t allowed = wr::register_is_status(address) ? 6 : 0;
+  if (done && result.wait_states > 0) cover("apb_wait_states");
+  if (done && result.wait_states > allowed)
+    fail("APB access to 0x%04x took %" PRIu64 " wait states, at most %" PRIu64 " allowed",
+                 address, result.wait_states, allowed);
+  return result;
+}
+
+uint32_t Env::read(uint16_t address) {
+  const wr::ApbResult result = apb(false, address);
+  if (result.error) fail("read of 0x%04x returned PSLVERR", address);
+  return result.data;
+}
+
+void Env::write(uint16_t address, uint32_t data) {
+  const wr::ApbResult result = apb(true, address, data);
+  if (result.error) fail("write of 0x%08x to 0x%04x returned PSLVERR", data, address);
+}
+
+// Reset and configuration
+
+void Env::hold_reset(uint64_t cycles) {
+  reset_level_ = 0;
+  pps_level_ = 0;
+  apb_.reset();
+  memory_.reset();
+  for (uint64_t i = 0; i < cycles && bench_.running(); ++i) tick();
+}
+
+void Env::release_reset(bool first) {
+  // Stream transfer and APB setup both in the first cycle after reset
+  if (first) source_.start(cycle_ + 1);
+  source_.present_now();
+  reset_level_ = 1;
+  wr::ApbResult id;
+  bool done = false;
+  apb_.push({false, WR_ID, 0, 0, &id, &done});
+  const uint64_t index = generator_.sample_index();
+  tick();
+  const uint64_t first_cycle = cycle_;
+  timebase_.reset(first_cycle);
+  for (int i = 0; i < 16 && !done && bench_.running(); ++i) tick();
+
+  if (source_.accept_cycle(index) != first_cycle)
+    fail("no stream transfer in the first cycle after reset (accepted at %" PRIu64 ", expected %" PRIu64 ")",
+                 source_.accept_cycle(index), first_cycle);
+  if (source_.accept_cycle(index) == first_cycle) cover("stream_first_cycle_after_reset");
+  if (done && id.done_cycle == first_cycle + 1) cover("apb_first_cycle_after_reset");
+  if (!done || id.error || id.data != WR_ID_VALUE || id.done_cycle != first_cycle + 1)
+    fail("APB read of ID in the first cycle after reset: data 0x%08x, error %d, done at %" PRIu64
+                 ", expected 0x%08x at %" PRIu64,
+                 id.data, id.error ? 1 : 0, id.done_cycle, WR_ID_VALUE, first_cycle + 1);
+  next_host_ = cycle_ + host_interval_;
+}
+
+void Env::apply_ring(int ring) {
+  HostRing& host = rings_[ring];
+  write(ring_register(ring, WR_RING_BASE_LO), static_cast<uint32_t>(host.next.base));
+  write(ring_register(ring, WR_RING_BASE_HI), static_cast<uint32_t>(host.next.base >> 32));
+  write(ring_register(ring, WR_RING_SIZE), static_cast<uint32_t>(host.next.size));
+  write(ring_register(ring, WR_RING_COALESCE_COUNT), static_cast<uint32_t>(host.coalesce_count));
+  write(ring_register(ring, WR_RING_COALESCE_TIMEOUT), host.coalesce_timeout);
+  write(ring_register(ring, WR_RING_APPLY), 1);
+  for (int poll = 0; poll < 50 && bench_.running(); ++poll) {
+    if ((read(ring_register(ring, WR_RING_APPLY)) & 1u) == 0) break;
+    if (poll == 49) fail("ring %d: first APPLY never completed", ring);
+  }
+  const uint32_t status = read(ring_register(ring, WR_RING_STATUS));
+  if ((status & WR_RING_STATUS_APPLIED) == 0) fail("ring %d: STATUS not applied after APPLY", ring);
+  host.current = host.next;
+  host.current.valid = true;
+  host.consumer = 0;
+}
+
+void Env::configure() {
+  irq_enable_ = WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK;
+  write(WR_IRQ_ENABLE, irq_enable_);
+  for (int ring = 0; ring < 4; ++ring) {
+    rings_[ring].current.valid = false;
+    rings_[ring].moving = false;
+    if (!rings_[ring].never_apply) apply_ring(ring);
+  }
+
+  // Shadow banks, then one commit for every configured channel
+  uint32_t mask = 0;
+  for (int channel : configured_) {
+    settings_[channel] = initial_[channel];
+    write(shadow_register(channel, WR_CHAN_CFG), settings_[channel].cfg_word());
+    write(shadow_register(channel, WR_CHAN_SEARCH), settings_[channel].search_word());
+    write(shadow_register(channel, WR_CHAN_SYNC), settings_[channel].sync());
+    write(shadow_register(channel, WR_CHAN_LOOP), settings_[channel].loop_word());
+    mask |= 1u << channel;
+  }
+  if (mask == 0) return;
+  write(WR_COMMIT_MASK, mask);
+  write(WR_COMMIT, 0);
+  ++epoch_;
+  for (int channel : configured_) {
+    scoreboard_.commit(channel, air(), epoch_, false, true);
+    active_enable_[channel] = settings_[channel].enable;
+  }
+  if ((read(WR_EPOCH) & 0xFFFF) != epoch_) fail("EPOCH is not %u after the first commit", epoch_);
+
+  // Channels that were off adopt at once
+  idle(64);
+  for (int channel : configured_) {
+    const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+    const uint32_t expected_state = settings_[channel].enable ? WR_STATE_SEARCH : WR_STATE_OFF;
+    if ((state & WR_STATE_PENDING) || (state >> WR_STATE_EPOCH_SHIFT) != epoch_ ||
+        (state & WR_STATE_MASK) != expected_state)
+      fail("channel %d: STATE 0x%08x after its first commit, expected state %u epoch %u",
+                   channel, state, expected_state, epoch_);
+    if (read(status_register(channel, WR_CHAN_ACTIVE_CFG)) != settings_[channel].cfg_word())
+      fail("channel %d: ACTIVE_CFG differs from the committed CFG", channel);
+  }
+}
+
+// Host actions
+
+void Env::commit(const std::vector<int>& channels, bool abort, const SettingsChange& change) {
+  uint32_t mask = 0;
+  for (int channel : channels) {
+    const bool pending = (read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_PENDING) != 0;
+    wr::ChannelSettings updated = settings_[channel];
+    change.apply(updated);
+    const uint32_t words[4] = {updated.cfg_word(), updated.search_word(), updated.sync(), updated.loop_word()};
+    const uint16_t offsets[4] = {WR_CHAN_CFG, WR_CHAN_SEARCH, WR_CHAN_SYNC, WR_CHAN_LOOP};
+    bool refused = false;
+    for (int word = 0; word < 4; ++word) {
+      const wr::ApbResult result = apb(true, shadow_register(channel, offsets[word]), words[word]);
+      refused = refused || result.error;
+      if (result.error) cover("shadow_write_refused");
+      if (result.error && !pending)
+        fail("channel %d: shadow write refused although STATE showed no pending commit", channel);
+    }
+    if (pending && !refused) note(format("channel %d adopted between its STATE read and a shadow write", channel));
+    if (!refused) settings_[channel] = updated;
+    mask |= 1u << channel;
+  }
+  write(WR_COMMIT_MASK, mask);
+  write(WR_COMMIT, abort ? WR_COMMIT_ABORT : 0u);
+  cover(abort ? "commit_abort" : "commit");
+  ++epoch_;
+  for (int channel : channels) {
+    scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel]);
+    active_enable_[channel] = settings_[channel].enable;
+  }
+  const uint32_t epoch = read(WR_EPOCH) & 0xFFFF;
+  if (epoch != epoch_) fail("EPOCH reads %u after a commit, expected %u", epoch, epoch_);
+}
+
+// Commit to idle channels and time the adoption through the status block
+void Env::commit_watch(const std::vector<int>& channels, const SettingsChange& change) {
+  std::map<int, int> old_rate;
+  std::map<int, bool> was_off;
+  for (int channel : channels) {
+    const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+    if ((state & WR_STATE_MASK) > WR_STATE_SEARCH || (state & WR_STATE_PENDING))
+      fail("channel %d is not idle before the commit (STATE 0x%08x)", channel, state);
+    old_rate[channel] = settings_[channel].rate;
+    was_off[channel] = (state & WR_STATE_MASK) == WR_STATE_OFF;
+  }
+  commit(channels, false, change);
+  const uint64_t committed = cycle_;
+
+  // A searching channel stays pending for 512 frames, and its shadow is locked meanwhile
+  for (int channel : channels) {
+    if (was_off[channel]) continue;
+    const uint16_t address = shadow_register(channel, WR_CHAN_CFG);
+    const wr::ApbResult result = apb(true, address, settings_[channel].cfg_word() ^ 0x00010000u);
+    if (!result.error) fail("channel %d: shadow write accepted while pending", channel);
+    if (read(address) != settings_[channel].cfg_word())
+      fail("channel %d: refused shadow write changed CFG", channel);
+  }
+
+  std::set<int> waiting(channels.begin(), channels.end());
+  const uint64_t limit = committed + static_cast<uint64_t>(0.1 * wr::kClockHz);
+  while (!waiting.empty() && cycle_ < limit && bench_.running()) {
+    for (auto it = waiting.begin(); it != waiting.end();) {
+      const int channel = *it;
+      const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+      if ((state & WR_STATE_PENDING) == 0 && (state >> WR_STATE_EPOCH_SHIFT) == epoch_) {
+        const double latency = static_cast<double>(cycle_ - committed) / wr::kClockHz;
+        const double hop = wr::window_hop(old_rate[channel]);
+        adoption_latency_.push_back(latency);
+        cover(was_off[channel] ? "adopt_from_off" : "adopt_from_search");
+        bench_.progress("channel %d adopted epoch %u %.3f ms after COMMIT (window hop %.1f ms)", channel,
+                        epoch_, latency * 1e3, hop * 1e3);
+        if (was_off[channel] ? latency > 2.0e-6 : latency > hop)
+          fail("channel %d: adoption took %.3f ms, more than %s", channel, latency * 1e3,
+                       was_off[channel] ? "a few cycles for an OFF channel" : "one window hop");
+        if (!was_off[channel] && std::fabs(latency - wr::kAdoptSeconds) > 3.0 * wr::kFrameSeconds)
+          fail("channel %d: searching channel adopted %.3f ms after COMMIT, expected 512 frames (%.3f ms)",
+                       channel, latency * 1e3, wr::kAdoptSeconds * 1e3);
+        const wr::ChannelSettings& expected = settings_[channel];
+        const uint32_t active[4] = {read(status_register(channel, WR_CHAN_ACTIVE_CFG)),
+                                    read(status_register(channel, WR_CHAN_ACTIVE_SEARCH)),
+                                    read(status_register(channel, WR_CHAN_ACTIVE_SYNC)),
+                                    read(status_register(channel, WR_CHAN_ACTIVE_LOOP))};
+        const uint32_t wanted[4] = {expected.cfg_word(), expected.search_word(), expected.sync(), expected.loop_word()};
+        for (int word = 0; word < 4; ++word)
+          if (active[word] != wanted[word])
+            fail("channel %d: active word %d is 0x%08x after adoption, expected 0x%08x", channel, word,
+                         active[word], wanted[word]);
+        const uint32_t expected_state = expected.enable ? WR_STATE_SEARCH : WR_STATE_OFF;
+        if ((state & WR_STATE_MASK) != expected_state)
+          fail("channel %d: state %u after adoption, expected %u", channel, state & WR_STATE_MASK,
+                       expected_state);
+
+        // The shadow unlocks with the adoption
+        const wr::ApbResult result = apb(true, shadow_register(channel, WR_CHAN_CFG), expected.cfg_word());
+        if (result.error) fail("channel %d: shadow still locked after adoption", channel);
+        it = waiting.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    idle(250);
+  }
+  for (int channel : waiting) fail("channel %d never adopted epoch %u", channel, epoch_);
+}
+
+void Env::mid_reset(uint64_t cycles) {
+  bench_.progress("reset for %" PRIu64 " cycles at %.6f s", cycles, air());
+  cover("reset_in_traffic");
+  host_service();
+  scoreboard_.finish(air(), false);
+  hold_reset(cycles);
+  scoreboard_.reset();
+  epoch_ = 0;
+  header_done_.clear();
+  header_written_.clear();
+  header_responded_.clear();
+  filled_.clear();
+  for (HostRing& ring : rings_) {
+    if (ring.current.valid) memory_.poison(ring.current.base, ring.current.bytes());
+    ring.next = ring.current.valid ? ring.current : ring.next;
+    ring.current.valid = false;
+    ring.retired.valid = false;
+    ring.moving = false;
+  }
+  for (bool& enable : active_enable_) enable = false;
+  release_reset(false);
+  configure();
+}
+
+void Env::pulse_pps(bool load, uint64_t value) {
+  if (load) {
+    write(WR_TB_LOAD_LO, static_cast<uint32_t>(value));
+    write(WR_TB_LOAD_HI, static_cast<uint32_t>(value >> 32));
+    write(WR_TB_CTRL, WR_TB_CTRL_ARM);
+  }
+
+  // The edge passes a two-flop synchronizer, so it acts about three cycles later
+  pps_level_ = 1;
+  pps_until_ = cycle_ + 200;
+  const uint64_t edge = cycle_ + 3;
+  const double before = timebase_.value(edge);
+  if (load) timebase_.load(edge, value);
+  idle(260);
+
+  const uint64_t capture = read(WR_PPS_CAPTURE_LO) | (static_cast<uint64_t>(read(WR_PPS_CAPTURE_HI)) << 32);
+  const double slack = 6.0 * timebase_.step();
+  if (std::fabs(static_cast<double>(capture) - before) > slack)
+    fail("PPS_CAPTURE 0x%016" PRIx64 ", expected about %.0f", capture, before);
+  if ((read(WR_IRQ_STATUS) & WR_IRQ_PPS) == 0) fail("PPS bit of IRQ_STATUS not set by the PPS edge");
+  write(WR_IRQ_STATUS, WR_IRQ_PPS);
+  if (load && (read(WR_TB_CTRL) & WR_TB_CTRL_ARM)) fail("TB_CTRL.ARM still set after the loading edge");
+
+  const uint32_t low = read(WR_TB_NOW_LO);
+  const uint64_t read_cycle = cycle_;
+  const uint64_t now = low | (static_cast<uint64_t>(read(WR_TB_NOW_HI)) << 32);
+  const double expected = timebase_.value(read_cycle);
+  if (std::fabs(static_cast<double>(now) - expected) > slack)
+    fail("TB_NOW 0x%016" PRIx64 " after the PPS edge, expected about %.0f", now, expected);
+  cover(load ? "pps_load" : "pps_capture");
+  bench_.progress("PPS edge%s: capture %" PRIu64 " ns, timebase now %" PRIu64 " ns", load ? " with load" : "",
+                  capture, now);
+}
+
+void Env::move_ring(int ring, uint64_t base, int size) {
+  HostRing& host = rings_[ring];
+  host.next = {true, base, size};
+  write(ring_register(ring, WR_RING_BASE_LO), static_cast<uint32_t>(base));
+  write(ring_register(ring, WR_RING_BASE_HI), static_cast<uint32_t>(base >> 32));
+  write(ring_register(ring, WR_RING_SIZE), static_cast<uint32_t>(size));
+  host.moving = true;
+  write(ring_register(ring, WR_RING_APPLY), 1);
+  bench_.progress("ring %d: APPLY to base 0x%" PRIx64 " and %d slots", ring, base, 1 << size);
+}
+
+void Env::complete_move(int ring) {
+  HostRing& host = rings_[ring];
+  const auto last = static_cast<uint16_t>(read(ring_register(ring, WR_RING_LAST_PRODUCER)));
+  drain(ring, host.current, host.consumer, last, cycle_);
+  host.retired = host.current;
+  host.current = host.next;
+  host.consumer = 0;
+  host.moving = false;
+  ++host.moves;
+  if ((read(ring_register(ring, WR_RING_CONSUMER)) & 0xFFFF) != 0)
+    fail("ring %d: CONSUMER not cleared by the switch", ring);
+  cover("ring_switch");
+  bench_.progress("ring %d: switched after producer %u", ring, last);
+}
+
+void Env::axi_error(int ring, bool start, uint8_t response) {
+  HostRing& host = rings_[ring];
+  if (start) {
+    memory_.add_error({host.current.base, host.current.base + host.current.bytes(), response, true});
+    host.drops_unknown = true;
+    scoreboard_.allow_sequence_gaps(ring, 1u << 20);
+    bench_.progress("ring %d: memory answers %s from now", ring, response == 3 ? "DECERR" : "SLVERR");
+    return;
+  }
+  for (auto& range : memory_.errors())
+    if (range.low == host.current.base) range.active = false;
+  const uint32_t status = read(ring_register(ring, WR_RING_STATUS));
+  if ((status & WR_RING_STATUS_HALTED) == 0) {
+    fail("ring %d: not halted after an error response", ring);
+  } else {
+    if (((status & WR_RING_STATUS_RESP_MASK) >> WR_RING_STATUS_RESP_SHIFT) != response)
+      fail("ring %d: STATUS response %u, expected %u", ring,
+                   (status & WR_RING_STATUS_RESP_MASK) >> WR_RING_STATUS_RESP_SHIFT, response);
+    const uint64_t address = read(ring_register(ring, WR_RING_ERROR_ADDR_LO)) |
+                             (static_cast<uint64_t>(read(ring_register(ring, WR_RING_ERROR_ADDR_HI))) << 32);
+    cover("ring_halted_by_error");
+    if (!host.current.contains(address)) fail("ring %d: ERROR_ADDR 0x%" PRIx64 " outside the ring", ring, address);
+    if ((read(WR_IRQ_STATUS) & WR_IRQ_RING_ERROR(ring)) == 0) fail("ring %d: error bit of IRQ_STATUS clear", ring);
+    write(WR_IRQ_STATUS, WR_IRQ_RING_ERROR(ring));
+  }
+  write(ring_register(ring, WR_RING_RESTART), 1);
+  if (read(ring_register(ring, WR_RING_STATUS)) & WR_RING_STATUS_HALTED)
+    fail("ring %d: still halted after RESTART", ring);
+  bench_.progress("ring %d: restarted", ring);
+}
+
+// Register map, access types and the timebase
+
+void Env::register_test() {
+  bench_.progress("register test");
+  const std::vector<wr::RegisterSpec> map = wr::register_map();
+
+  // Reset values
+  int undefined = 0;
+  for (const wr::RegisterSpec& spec : map) {
+    if (spec.access == wr::Access::kLive) continue;
+    const wr::ApbResult result = apb(false, spec.address);
+    if (result.error) fail("%s: read returned PSLVERR", spec.name.c_str());
+    const uint32_t expected = spec.access == wr::Access::kWo ? 0u : spec.reset;
+    if ((result.data & spec.fields) != (expected & spec.fields))
+      fail("%s: reset value 0x%08x, expected 0x%08x", spec.name.c_str(), result.data, expected);
+    if ((result.data & ~spec.fields) != 0 && undefined++ < 5)
+      note(format("%s reads 0x%08x, with bits set outside its fields", spec.name.c_str(), result.data));
+  }
+
+  // Read and write back every plain RW register, then restore it
+  wr::Rng rng(77);
+  for (const wr::RegisterSpec& spec : map) {
+    if (spec.access != wr::Access::kRw) continue;
+    if (spec.address == WR_TB_CTRL || spec.address == WR_TB_STEP_NS || spec.address == WR_TB_STEP_FRAC) continue;
+    for (int pass = 0; pass < 2; ++pass) {
+      const uint32_t pattern = static_cast<uint32_t>(rng.next()) & spec.fields;
+      const uint32_t value = pass == 0 ? pattern : (~pattern & spec.fields);
+      const wr::ApbResult written = apb(true, spec.address, value);
+      const wr::ApbResult back = apb(false, spec.address);
+      if (written.error || back.error || (back.data & spec.fields) != value)
+        fail("%s: wrote 0x%08x, read 0x%08x", spec.name.c_str(), value, back.data);
+    }
+    apb(true, spec.address, spec.reset);
+  }
+
+  // Unmapped addresses
+  const uint16_t holes[] = {0x001C, 0x0034, 0x003C, 0x0064, 0x00FC, 0x0138, 0x013C, 0x0200, 0x0FFC,
+                            0x1010, 0x101C, 0x1400, 0x2014, 0x201C, 0x2400, 0x3000, 0xFFFC};
+  for (uint16_t address : holes) {
+    if (wr::register_mapped(address)) continue;
+    const wr::ApbResult r = apb(false, address);
+    const wr::ApbResult w = apb(true, address, 0xFFFFFFFFu);
+    if (!r.error || r.data != 0 || !w.error)
+      fail("unmapped 0x%04x: read error %d data 0x%08x, write error %d", address, r.error, r.data, w.error);
+  }
+
+  // A partial write is refused, read-only registers ignore writes, write-only ones read 0
+  const wr::ApbResult partial = apb(true, WR_GAIN_TARGET, 0x1234, 0x1);
+  if (!partial.error || read(WR_GAIN_TARGET) != WR_GAIN_TARGET_RESET)
+    fail("write with a clear strobe: error %d, GAIN_TARGET changed", partial.error);
+  for (uint16_t address : {static_cast<uint16_t>(WR_ID), static_cast<uint16_t>(WR_EPOCH),
+                           ring_register(1, WR_RING_PRODUCER), ring_register(2, WR_RING_DROPS),
+                           status_register(4, WR_CHAN_STATE)}) {
+    const uint32_t before = read(address);
+    const wr::ApbResult result = apb(true, address, ~before);
+    if (result.error || read(address) != before)
+      fail("read-only 0x%04x: write error %d or value changed", address, result.error);
+  }
+
+  // Timebase advances by its step every cycle
+  auto now = [this](uint64_t& at) {
+    const uint32_t low = read(WR_TB_NOW_LO);
+    at = cycle_;
+    return low | (static_cast<uint64_t>(read(WR_TB_NOW_HI)) << 32);
+  };
+  uint64_t first_cycle = 0;
+  uint64_t second_cycle = 0;
+  const uint64_t first = now(first_cycle);
+  idle(1000);
+  const uint64_t second = now(second_cycle);
+  const double rate = static_cast<double>(second - first) / static_cast<double>(second_cycle - first_cycle);
+  if (std::fabs(rate - 12.5) > 0.02) fail("timebase advances %.4f ns a cycle, expected 12.5", rate);
+  if (std::fabs(static_cast<double>(first) - timebase_.value(first_cycle)) > 40.0)
+    fail("timebase %" PRIu64 " ns, expected %.0f ns since reset", first, timebase_.value(first_cycle));
+  write(WR_TB_STEP_NS, 25);
+  write(WR_TB_STEP_FRAC, 0);
+  timebase_.set_step(cycle_, 25, 0);
+  const uint64_t third = now(first_cycle);
+  idle(1000);
+  const uint64_t fourth = now(second_cycle);
+  const double faster = static_cast<double>(fourth - third) / static_cast<double>(second_cycle - first_cycle);
+  if (std::fabs(faster - 25.0) > 0.05) fail("timebase advances %.4f ns a cycle at step 25", faster);
+  write(WR_TB_STEP_NS, WR_TB_STEP_NS_RESET);
+  write(WR_TB_STEP_FRAC, WR_TB_STEP_FRAC_RESET);
+  timebase_.set_step(cycle_, WR_TB_STEP_NS_RESET, WR_TB_STEP_FRAC_RESET);
+
+  // PPS capture, interrupt line and an armed load
+  write(WR_IRQ_ENABLE, WR_IRQ_PPS);
+  pulse_pps(false, 0);
+  pps_level_ = 1;
+  pps_until_ = cycle_ + 100;
+  idle(150);
+  if (!top_->irq_events) fail("irq_events low with the PPS bit set and enabled");
+  write(WR_IRQ_STATUS, WR_IRQ_PPS);
+  idle(4);
+  if (top_->irq_events) fail("irq_events high after the PPS bit was cleared");
+  write(WR_IRQ_ENABLE, 0);
+  pulse_pps(true, 0x0000012345678000ULL);
+
+  // An empty commit only counts the epoch
+  const uint32_t epoch = read(WR_EPOCH);
+  write(WR_COMMIT_MASK, 0);
+  write(WR_COMMIT, 0);
+  ++epoch_;
+  if (read(WR_EPOCH) != ((epoch + 1) & 0xFFFF)) fail("empty COMMIT did not increment EPOCH");
+  for (int channel : {0, 13, 31})
+    if (read(status_register(channel, WR_CHAN_STATE)) != 0)
+      fail("channel %d: STATE changed by an empty commit", channel);
+
+  // A record for a ring that was never applied is dropped and counted
+  commit({24}, true, SettingsChange{});
+  idle(2000);
+  if (read(ring_register(3, WR_RING_DROPS)) != 1) fail("ring 3: DROPS is not 1 after a record for an unapplied ring");
+  if ((read(WR_IRQ_STATUS) & WR_IRQ_RING_DROP(3)) == 0) fail("ring 3: drop bit of IRQ_STATUS clear");
+  write(WR_IRQ_STATUS, WR_IRQ_RING_DROP(3));
+
+  // The first APPLY clears CONSUMER and marks the ring applied
+  write(ring_register(3, WR_RING_CONSUMER), 5);
+  rings_[3].next = {true, kRingBase + 3 * kRingSpacing, 4};
+  apply_ring(3);
+  if ((read(ring_register(3, WR_RING_CONSUMER)) & 0xFFFF) != 0) fail("ring 3: CONSUMER not cleared by APPLY");
+
+  // Commit to an off channel, then to the same channel searching, with the shadow lock
+  SettingsChange enable;
+  enable.fields["enable"] = 1;
+  enable.fields["threshold"] = kDefaultThreshold / 256.0;
+  commit_watch({3}, enable);
+  SettingsChange retune;
+  retune.fields["threshold"] = 30.0;
+  retune.fields["tolerance"] = 3;
+  commit_watch({3}, retune);
+  SettingsChange disable;
+  disable.fields["enable"] = 0;
+  commit_watch({3}, disable);
+  bench_.progress("register test done");
+}
+
+// Records
+
+int Env::region_of(uint64_t address, Region* region) const {
+  for (int ring = 0; ring < 4; ++ring) {
+    const HostRing& host = rings_[ring];
+    for (const Region* candidate : {&host.current, &host.next}) {
+      if (candidate == &host.next && !host.moving) continue;
+      if (candidate->contains(address)) {
+        if (region) *region = *candidate;
+        return ring;
+      }
+    }
+  }
+  return -1;
+}
+
+void Env::check_write(const wr::AxiBurst& burst) {
+  Region region;
+  const int ring = region_of(burst.address, &region);
+  if (ring < 0) {
+    bool retired = false;
+    for (const HostRing& host : rings_) retired = retired || host.retired.contains(burst.address);
+    fail("AXI write to 0x%" PRIx64 " outside every ring%s", burst.address,
+                 retired ? " (a ring that was moved away)" : "");
+    return;
+  }
+  const uint64_t slot = burst.address & ~static_cast<uint64_t>(WR_SLOT_BYTES - 1);
+  if (filled_.count(slot))
+    fail("ring %d: write to 0x%" PRIx64 " in a slot whose record was not yet consumed", ring, burst.address);
+
+  if (burst.response != 0) return;
+
+  // The header is complete once its four words are in; the payload must be there by then
+  const uint64_t first_word = (burst.address - slot) / 8;
+  for (uint64_t word = first_word; word < first_word + burst.beats.size() && word < 4; ++word)
+    header_written_[slot] |= static_cast<uint8_t>(1u << word);
+  if (first_word < 4 && header_written_[slot] == 0xF && memory_.written(slot + 16) &&
+      (memory_.read(slot + 16) & WR_REC_FLAG_HAS_PAYLOAD)) {
+    const uint64_t length = memory_.read(slot) >> WR_REC_LENGTH_SHIFT;
+    for (uint64_t word = 0; word < (length + 7) / 8; ++word)
+      if (!memory_.written(slot + WR_PAYLOAD_OFFSET + 8 * word)) {
+        fail("ring %d: header at 0x%" PRIx64 " written before its payload", ring, slot);
+        break;
+      }
+  }
+}
+
+void Env::check_response(const wr::AxiBurst& burst) {
+  if (burst.response != 0) {
+    ++error_responses_;
+    return;
+  }
+  const uint64_t slot = burst.address & ~static_cast<uint64_t>(WR_SLOT_BYTES - 1);
+  const uint64_t first_word = (burst.address - slot) / 8;
+  if (first_word >= 4 || region_of(burst.address, nullptr) < 0) return;
+  for (uint64_t word = first_word; word < first_word + burst.beats.size() && word < 4; ++word)
+    header_responded_[slot] |= static_cast<uint8_t>(1u << word);
+  if (header_responded_[slot] == 0xF) {
+    header_done_[slot] = burst.response_cycle;
+    filled_.insert(slot);
+  }
+}
+
+void Env::drain(int ring, const Region& region, uint16_t from, uint16_t to, uint64_t cycle) {
+  HostRing& host = rings_[ring];
+  const auto count = static_cast<uint16_t>(to - from);
+  if (count > (1u << region.size)) {
+    fail("ring %d: producer %u is %u records past consumer %u in a ring of %u", ring, to, count, from,
+                 1u << region.size);
+    return;
+  }
+  for (uint16_t index = from; index != to; ++index) {
+    const uint64_t slot = region.base + static_cast<uint64_t>(index & ((1u << region.size) - 1)) * WR_SLOT_BYTES;
+    auto done = header_done_.find(slot);
+    if (done == header_done_.end() || done->second > cycle)
+      fail("ring %d: producer passed index %u before its header's write response", ring, index);
+
+    wr::Record record;
+    record.ring = ring;
+    record.index = index;
+    record.read_cycle = cycle_;
+    for (int word = 0; word < 4; ++word) record.words[word] = memory_.read(slot + 8 * static_cast<uint64_t>(word));
+    size_t extent = WR_RECORD_HEADER_BYTES;
+    if (record.has_payload()) {
+      const int length = record.length();
+      if (length < wr::kMinPayload || length > wr::kMaxPayload) {
+        fail("ring %d index %u: payload record with length %d", ring, index, length);
+      } else {
+        const size_t words = (static_cast<size_t>(length) + 7) / 8;
+        extent += 8 * words;
+        for (size_t word = 0; word < words; ++word) {
+          const uint64_t address = slot + WR_PAYLOAD_OFFSET + 8 * word;
+          if (!memory_.written(address)) fail("ring %d index %u: payload word %zu not written", ring, index, word);
+          const uint64_t value = memory_.read(address);
+          for (int byte = 0; byte < 8; ++byte) {
+            const auto data = static_cast<uint8_t>(value >> (8 * byte));
+            if (8 * word + static_cast<size_t>(byte) < static_cast<size_t>(length)) {
+              record.payload.push_back(data);
+            } else if (data != 0) {
+              fail("ring %d index %u: padding byte %zu is 0x%02x", ring, index, 8 * word + byte, data);
+            }
+          }
+        }
+      }
+    }
+    for (uint64_t offset = extent; offset < WR_SLOT_BYTES; offset += 8)
+      if (memory_.written(slot + offset)) {
+        fail("ring %d index %u: slot written past the record at offset %" PRIu64, ring, index, offset);
+        break;
+      }
+    for (int word = 0; word < 4; ++word)
+      if (!memory_.written(slot + 8 * static_cast<uint64_t>(word)))
+        fail("ring %d index %u: header word %d not written", ring, index, word);
+
+    memory_.poison(slot, WR_SLOT_BYTES);
+    header_done_.erase(slot);
+    header_written_.erase(slot);
+    header_responded_.erase(slot);
+    filled_.erase(slot);
+    ++host.records;
+    ++records_;
+    cover(std::string("record_") + wr::status_name(record.status()));
+    if (record.inverted()) cover("record_inverted");
+    if (record.in_progress()) cover("record_in_progress");
+    if (host.moving) cover("record_drained_at_ring_switch");
+    scoreboard_.observe(record, air());
+  }
+}
+
+void Env::host_service() {
+  if (in_host_) return;
+  in_host_ = true;
+  last_host_ = cycle_;
+  next_host_ = cycle_ + host_interval_;
+
+  const bool irq_high = irq_high_run_ >= 4;
+  const uint32_t status = read(WR_IRQ_STATUS);
+  irq_seen_ |= status;
+  if (irq_high && (status & irq_enable_ & WR_IRQ_RECORDS_MASK) == 0)
+    fail("irq_records high while no enabled record bit is set (IRQ_STATUS 0x%08x)", status);
+  if (status & WR_IRQ_RECORDS_MASK) write(WR_IRQ_STATUS, status & WR_IRQ_RECORDS_MASK);
+
+  for (int ring = 0; ring < 4 && bench_.running(); ++ring) {
+    HostRing& host = rings_[ring];
+    if (!host.current.valid) continue;
+    // PRODUCER belongs to the new ring once the switch is done, so the old ring
+    // is drained only up to LAST_PRODUCER
+    if (host.moving) {
+      if (read(ring_register(ring, WR_RING_APPLY)) & 1u) continue;
+      complete_move(ring);
+    }
+    if (air() < host.hold_until) continue;
+    const uint64_t cycle = cycle_;
+    const auto producer = static_cast<uint16_t>(read(ring_register(ring, WR_RING_PRODUCER)));
+    if (producer == host.consumer) continue;
+    drain(ring, host.current, host.consumer, producer, cycle);
+    host.consumer = producer;
+    write(ring_register(ring, WR_RING_CONSUMER), producer);
+  }
+  in_host_ = false;
+}
+
+// Plan
+
+void Env::add_event(double time, const std::string& name, bool disturbance, std::function<void()> action) {
+  events_.push_back({time, static_cast<int>(events_.size()), name, disturbance, std::move(action)});
+}
+
+wr::BurstSpec Env::make_burst(const wr::Directive& directive, int channel, double start) {
+  wr::BurstSpec burst;
+  burst.channel = channel;
+  burst.rate = static_cast<int>(directive.number("rate", initial_[channel].rate, plan_rng_));
+  burst.start = start;
+  burst.sync_word = directive.has("sync") ? static_cast<uint32_t>(directive.number("sync", 0.0))
+                                          : initial_[channel].sync_word;
+  burst.esn0_db = directive.number("esn0", 15.0, plan_rng_);
+  burst.carrier_hz = directive.number("offset", 0.0, plan_rng_);
+  burst.carrier_drift = directive.number("drift", 0.0, plan_rng_);
+  burst.clock_ppm = directive.number("ppm", 0.0, plan_rng_);
+  burst.clock_drift = directive.number("ppm_drift", 0.0, plan_rng_);
+  burst.phase = directive.number("phase", plan_rng_.uniform(0.0, 6.283185307179586), plan_rng_);
+  const int length = static_cast<int>(std::lround(directive.number("length", 16.0, plan_rng_)));
+  burst.frame.node = static_cast<uint8_t>(directive.has("node") ? directive.integer("node", 0) : plan_rng_.range(0, 255));
+  for (int i = 0; i < length; ++i) burst.frame.payload.push_back(static_cast<uint8_t>(plan_rng_.range(0, 255)));
+  return burst;
+}
+
+bool Env::plan() {
+  const wr::Directive* seed = file_.first("seed");
+  const uint64_t case_seed = seed && !seed->words.empty() ? std::stoull(seed->words[0]) : 1;
+  const uint64_t base_seed = case_seed * 1000003ULL + bench_.seed();
+  plan_rng_.reseed(base_seed);
+  generator_.reseed(base_seed ^ 0x5151);
+  source_.reseed(base_seed ^ 0x7272, 8);
+  memory_.reseed(base_seed ^ 0x9393);
+  memory_.on_data = [this](const wr::AxiBurst& burst) { check_write(burst); };
+  memory_.on_response = [this](const wr::AxiBurst& burst) { check_response(burst); };
+  memory_.on_error = [this](const std::string& text) { fail("AXI: %s", text.c_str()); };
+
+  for (int ring = 0; ring < 4; ++ring) rings_[ring].next = {true, kRingBase + kRingSpacing * static_cast<uint64_t>(ring), 6};
+  for (wr::ChannelSettings& settings : initial_) settings.threshold = kDefaultThreshold;
+
+  std::set<int> touched;
+  try {
+    for (const wr::Directive& directive : file_.directives()) {
+      const std::string& name = directive.name;
+      if (name == "title" || name == "seed") continue;
+      if (name == "run") {
+        end_time_ = wr::parse_number(directive.words.at(0), nullptr);
+      } else if (name == "noise") {
+        generator_.set_noise(wr::parse_number(directive.words.at(0), nullptr));
+      } else if (name == "dc") {
+        generator_.set_dc(wr::parse_number(directive.words.at(0), nullptr), wr::parse_number(directive.words.at(1), nullptr));
+      } else if (name == "dc_step") {
+        generator_.add_dc_step({directive.number("at", 0.0), directive.number("i", 0.0), directive.number("q", 0.0)});
+      } else if (name == "jitter") {
+        source_.reseed(base_seed ^ 0x7272, static_cast<int>(wr::parse_number(directive.words.at(0), nullptr)));
+      } else if (name == "stall") {
+        memory_.set_stall(wr::parse_number(directive.words.at(0), nullptr));
+      } else if (name == "host_interval") {
+        host_interval_ = static_cast<uint64_t>(wr::parse_number(directive.words.at(0), nullptr));
+      } else if (name == "registers") {
+        registers_ = true;
+      } else if (name == "isolation") {
+      } else if (name == "expect") {
+        if (directive.has("missed")) missed_allowed_ = directive.text("missed") == "any";
+        if (directive.has("spurious")) scoreboard_.set_spurious_allowed(directive.integer("spurious", 0) != 0);
+        if (directive.has("drops")) {
+          const std::string text = directive.text("drops");
+          const int ring = std::stoi(text.substr(0, text.find(':')));
+          rings_[ring].expected_drops = std::stoull(text.substr(text.find(':') + 1));
+          scoreboard_.allow_sequence_gaps(ring, rings_[ring].expected_drops);
+        }
+      } else if (name == "channels") {
+        for (int channel : directive.channels("list")) {
+          initial_[channel].enable = directive.number("enable", 1.0) != 0.0;
+          SettingsChange::from(directive).apply(initial_[channel]);
+          if (std::find(configured_.begin(), configured_.end(), channel) == configured_.end())
+            configured_.push_back(channel);
+        }
+      } else if (name == "ring") {
+        const int ring = static_cast<int>(wr::parse_number(directive.words.at(0), nullptr));
+        HostRing& host = rings_[ring];
+        host.next.base = directive.integer("base", host.next.base);
+        host.next.size = static_cast<int>(directive.integer("size", static_cast<uint64_t>(host.next.size)));
+        host.coalesce_count = static_cast<int>(directive.integer("count", 1));
+        host.coalesce_timeout = static_cast<uint32_t>(directive.integer("timeout", 0));
+        host.never_apply = directive.integer("apply", 1) == 0;
+      } else if (name == "burst") {
+        const int channel = static_cast<int>(directive.integer("channel", 0));
+        const wr::BurstSpec burst = make_burst(directive, channel, directive.number("at", 0.05, plan_rng_));
+        generator_.add_burst(burst);
+        scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
+      } else if (name == "train") {
+        const double first = directive.number("first", 0.05);
+        const double stagger = directive.number("stagger", 0.0);
+        const int count = static_cast<int>(directive.integer("count", 1));
+        for (int channel : directive.channels("channels")) {
+          double start = first + plan_rng_.uniform(0.0, stagger);
+          for (int n = 0; n < count; ++n) {
+            const wr::BurstSpec burst = make_burst(directive, channel, start);
+            generator_.add_burst(burst);
+            scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
+            start = wr::BurstGenerator::end_time(burst) + directive.number("gap", 0.05, plan_rng_);
+          }
+        }
+      } else if (name == "interferer") {
+        wr::InterfererSpec interferer;
+        interferer.channel = static_cast<int>(directive.integer("channel", 0));
+        interferer.offset_hz = directive.number("offset", 0.0);
+        interferer.rate = static_cast<int>(directive.integer("rate", 0));
+        interferer.modulated = directive.integer("modulated", 1) != 0;
+        interferer.esn0_db = directive.number("esn0", 40.0);
+        interferer.start = directive.number("from", 0.0);
+        interferer.stop = directive.number("to", 1.0e9);
+        generator_.add_interferer(interferer);
+      } else if (name == "commit" || name == "abort") {
+        const std::vector<int> channels = directive.channels("channels");
+        const bool abort = name == "abort" || directive.integer("abort", 0) != 0;
+        const SettingsChange change = SettingsChange::from(directive);
+        const double at = directive.number("at", 0.1);
+        for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
+        add_event(at, name, true, [this, channels, abort, change] { commit(channels, abort, change); });
+      } else if (name == "commit_idle") {
+        const std::vector<int> channels = directive.channels("channels");
+        const SettingsChange change = SettingsChange::from(directive);
+        const double at = directive.number("at", 0.1);
+        for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
+        add_event(at, name, true, [this, channels, change] { commit_watch(channels, change); });
+      } else if (name == "random_commits") {
+        const std::vector<int> channels = directive.channels("channels");
+        const int count = static_cast<int>(directive.integer("count", 10));
+        const int aborts = static_cast<int>(directive.integer("aborts", 0));
+        const double from = directive.number("from", 0.1);
+        const double to = directive.number("to", end_time_);
+        const double disable = directive.number("disable", 0.0);
+        std::vector<double> times;
+        for (int n = 0; n < count + aborts; ++n) times.push_back(plan_rng_.uniform(from, to));
+        std::sort(times.begin(), times.end());
+        std::vector<bool> is_abort(times.size(), false);
+        for (int n = 0; n < aborts; ++n) {
+          size_t pick;
+          do pick = static_cast<size_t>(plan_rng_.range(0, static_cast<int64_t>(times.size()) - 1));
+          while (is_abort[pick]);
+          is_abort[pick] = true;
+        }
+        for (size_t n = 0; n < times.size(); ++n) {
+          std::vector<int> picked;
+          const int width = static_cast<int>(plan_rng_.range(1, 3));
+          for (int k = 0; k < width; ++k) {
+            const int channel = channels[static_cast<size_t>(plan_rng_.range(0, static_cast<int64_t>(channels.size()) - 1))];
+            if (std::find(picked.begin(), picked.end(), channel) == picked.end()) picked.push_back(channel);
+          }
+          SettingsChange change;
+          change.fields["threshold"] = plan_rng_.uniform(16.0, 40.0);
+          change.fields["tolerance"] = static_cast<double>(plan_rng_.range(1, 3));
+          change.fields["enable"] = plan_rng_.chance(disable) ? 0.0 : 1.0;
+          for (int channel : picked) touched.insert(channel), scoreboard_.plan_disturbance(channel, times[n]);
+          const bool abort = is_abort[n];
+          add_event(times[n], abort ? "abort" : "commit", true,
+                    [this, picked, abort, change] { commit(picked, abort, change); });
+        }
+      } else if (name == "reset") {
+        const double at = directive.number("at", 0.1);
+        const uint64_t cycles = directive.integer("cycles", kResetCycles);
+        scoreboard_.plan_reset(at);
+        add_event(at, name, false, [this, cycles] { mid_reset(cycles); });
+      } else if (name == "pps") {
+        const bool load = directive.has("load");
+        const uint64_t value = directive.integer("load", 0);
+        add_event(directive.number("at", 0.1), name, false, [this, load, value] { pulse_pps(load, value); });
+      } else if (name == "hold_consumer") {
+        rings_[directive.integer("ring", 0)].hold_until = directive.number("until", 0.0);
+      } else if (name == "ring_move") {
+        const int ring = static_cast<int>(directive.integer("ring", 0));
+        const uint64_t base = directive.integer("base", kRingBase + kRingSpacing * (4 + static_cast<uint64_t>(ring)));
+        const int size = static_cast<int>(directive.integer("size", 6));
+        add_event(directive.number("at", 0.1), name, false, [this, ring, base, size] { move_ring(ring, base, size); });
+      } else if (name == "axi_error") {
+        const int ring = static_cast<int>(directive.integer("ring", 0));
+        const auto response = static_cast<uint8_t>(directive.integer("resp", 2));
+        add_event(directive.number("from", 0.1), name, false, [this, ring, response] { axi_error(ring, true, response); });
+        add_event(directive.number("to", 0.2), name, false, [this, ring, response] { axi_error(ring, false, response); });
+      } else {
+        fail("%s line %d: unknown directive %s", file_.path().c_str(), directive.line, name.c_str());
+        return false;
+      }
+    }
+  } catch (const std::exception& exception) {
+    fail("%s: bad case file (%s)", file_.path().c_str(), exception.what());
+    return false;
+  }
+
+  // The reference run of an isolation test leaves every channel alone
+  if (reference_) {
+    events_.erase(std::remove_if(events_.begin(), events_.end(), [](const Event& event) { return event.disturbance; }),
+                  events_.end());
+  }
+  std::stable_sort(events_.begin(), events_.end(), [](const Event& a, const Event& b) {
+    return a.time < b.time || (a.time == b.time && a.order < b.order);
+  });
+  for (int channel : configured_)
+    if (!touched.count(channel) && initial_[channel].enable) quiet_.push_back(channel);
+  for (const wr::BurstSpec& burst : generator_.bursts())
+    if (wr::BurstGenerator::end_time(burst) > end_time_ - 0.06) {
+      fail("%s: burst on channel %d ends at %.3f s, too close to the end of the run at %.3f s",
+                   file_.path().c_str(), burst.channel, wr::BurstGenerator::end_time(burst), end_time_);
+      return false;
+    }
+
+  // A burst near a disturbance has no exact expectation
+  scoreboard_.settle(0.12, 0.03);
+  scoreboard_.stamp_of = [this](uint64_t sample) { return timebase_.value(source_.accept_cycle(sample)); };
+  source_.set_drop_in_reset(true);
+  bench_.progress("%s: %zu bursts, %zu host events, %.3f s of air", file_.path().c_str(), generator_.bursts().size(),
+                  events_.size(), end_time_);
+  return true;
+}
+
+// Run
+
+void Env::run() {
+  const auto wall_start = std::chrono::steady_clock::now();
+
+  // Power-up reset from a random state, then the first-cycle checks
+  drive();
+  for (int i = 0; i < 4; ++i) tick();
+  hold_reset(kResetCycles);
+  release_reset(true);
+  if (registers_) register_test();
+  configure();
+
+  double next_progress = 0.0;
+  uint64_t progress_cycle = cycle_;
+  auto progress_wall = std::chrono::steady_clock::now();
+  while (bench_.running()) {
+    const double now = air();
+    while (next_event_ < events_.size() && events_[next_event_].time <= now && bench_.running()) {
+      Event& event = events_[next_event_++];
+      event.action();
+    }
+    if (now >= end_time_) break;
+    if (now >= next_progress ||
+        ((cycle_ & 0xFFFF) == 0 && std::chrono::steady_clock::now() - progress_wall > std::chrono::seconds(20))) {
+      const auto wall = std::chrono::steady_clock::now();
+      const double seconds = std::chrono::duration<double>(wall - progress_wall).count();
+      bench_.progress("air %.3f s: %" PRIu64 " samples, %" PRIu64 " records, %d decoded, %.2f Mcycles/s", now,
+                      source_.accepted(), records_, scoreboard_.decoded(),
+                      seconds > 0 ? static_cast<double>(cycle_ - progress_cycle) / seconds / 1e6 : 0.0);
+      progress_cycle = cycle_;
+      progress_wall = wall;
+      if (now >= next_progress) next_progress += 0.05;
+    }
+    tick();
+    service();
+  }
+  host_service();
+  wall_ = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+}
+
+void Env::final_checks() {
+  if (!bench_.running()) return;
+  const uint32_t overflows = read(WR_OVERFLOWS);
+  if (overflows != 0) fail("OVERFLOWS is %u: input samples were dropped", overflows);
+  const uint32_t missed = read(WR_MISSED_WINDOWS);
+  if (missed != 0 && !missed_allowed_) fail("MISSED_WINDOWS is %u", missed);
+  const uint32_t late = read(WR_LATE_RESULTS);
+  if (late != 0) fail("LATE_RESULTS is %u: a shared engine missed its fixed frame count", late);
+  for (int ring = 0; ring < 4; ++ring) {
+    const uint32_t drops = read(ring_register(ring, WR_RING_DROPS));
+    if (drops) cover("ring_drops", drops);
+    if (!rings_[ring].drops_unknown && drops != rings_[ring].expected_drops)
+      fail("ring %d: DROPS is %u, expected %" PRIu64, ring, drops, rings_[ring].expected_drops);
+    if (read(ring_register(ring, WR_RING_STATUS)) & WR_RING_STATUS_HALTED) fail("ring %d halted at the end", ring);
+  }
+  scoreboard_.finish(air(), true);
+
+  // The AGC holds POWER within 0.37 dB of GAIN_TARGET x 2^16; the median of five
+  // power blocks is taken because one block of noise alone varies by about 0.13 dB
+  if (air() >= 0.2 && !(read(WR_CTRL) & WR_CTRL_AGC_FREEZE)) {
+    const double target = static_cast<double>(read(WR_GAIN_TARGET) & 0xFFFF) * 65536.0;
+    const uint32_t ctrl = read(WR_CTRL);
+    const double block = std::ldexp(1.0, static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT));
+    std::vector<double> levels;
+    for (int reading = 0; reading < 5 && bench_.running(); ++reading) {
+      levels.push_back(10.0 * std::log10(std::max(1.0, static_cast<double>(read(WR_POWER))) / target));
+      idle(static_cast<uint64_t>(block * wr::StreamSource::kCyclesPerSample) + 100);
+    }
+    std::sort(levels.begin(), levels.end());
+    if (levels.size() == 5) {
+      bench_.progress("AGC: POWER %.2f dB from its target (median of five blocks), GAIN %u", levels[2],
+                      read(WR_GAIN) & 0x7F);
+      if (std::fabs(levels[2]) > 0.37) fail("POWER is %.2f dB from GAIN_TARGET x 2^16, more than 0.37 dB", levels[2]);
+    }
+  }
+
+  uint64_t bursts = 0;
+  for (int channel = 0; channel < wr::kChannels; ++channel) bursts += scoreboard_.bursts(channel).size();
+  bench_.progress("summary: %" PRIu64 " bursts, %" PRIu64 " records (%d decoded, %d aborted, %d header-only), %d missed",
+                  bursts, records_, scoreboard_.decoded(), scoreboard_.aborted(), scoreboard_.spurious(),
+                  scoreboard_.missed());
+  bench_.progress("summary: %" PRIu64 " samples in, %" PRIu64 " AXI bursts, %" PRIu64 " error responses, "
+                  "at most %d writes outstanding, AW or W stalled on %.0f%% of busy cycles",
+                  source_.accepted(), memory_.bursts(), error_responses_, memory_.max_outstanding(),
+                  memory_.busy_cycles() ? 100.0 * static_cast<double>(memory_.stall_cycles()) /
+                                              static_cast<double>(memory_.busy_cycles())
+                                        : 0.0);
+  const wr::Accuracy& accuracy = scoreboard_.accuracy();
+  if (accuracy.count > 0)
+    bench_.progress("accuracy of %d decoded records: frequency outside the carrier range %.2f Hz RMS, %.2f Hz worst; "
+                    "stamp %.4f symbol RMS, %.4f worst",
+                    accuracy.count, std::sqrt(accuracy.frequency_square / accuracy.count), accuracy.frequency_worst,
+                    std::sqrt(accuracy.stamp_square / accuracy.count), accuracy.stamp_worst);
+  if (accuracy.esn0_count > 0)
+    bench_.progress("accuracy of %d Es/N0 estimates: %+.2f dB mean, %.2f dB RMS, %.2f dB worst", accuracy.esn0_count,
+                    accuracy.esn0_sum / accuracy.esn0_count, std::sqrt(accuracy.esn0_square / accuracy.esn0_count),
+                    accuracy.esn0_worst);
+  cover("axi_writes_outstanding_max", static_cast<uint64_t>(memory_.max_outstanding()));
+  cover("axi_error_responses", error_responses_);
+  for (const auto& [name, count] : covers_) bench_.progress("cover %s %" PRIu64, name.c_str(), count);
+  if (!adoption_latency_.empty()) {
+    const double worst = *std::max_element(adoption_latency_.begin(), adoption_latency_.end());
+    bench_.progress("summary: %zu adoptions, the slowest %.3f ms after its COMMIT", adoption_latency_.size(), worst * 1e3);
+  }
+  bench_.progress("summary: %.3f s of air in %" PRIu64 " cycles, %.1f s wall, %.2f Mcycles/s", air(), cycle_, wall_,
+                  wall_ > 0 ? static_cast<double>(cycle_) / wall_ / 1e6 : 0.0);
+}
+
+void Env::write_records(const std::string& path) const {
+  std::ofstream file(path);
+  for (int channel = 0; channel < wr::kChannels; ++channel)
+    for (const wr::Record& record : scoreboard_.records(channel)) file << channel << ' ' << record.serialise() << '\n';
+}
+
+// One simulation from a case file; the verdict is the exit status
+int simulate(int argc, char** argv, const wr::CaseFile& file, const std::string& name, bool reference,
+             std::vector<int>* quiet = nullptr, const std::string& records = "") {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  // Watchdog from the air time, which the stream source ties to the clock
+  double air = 0.1;
+  if (const wr::Directive* run = file.first("run"))
+    air = run->words.empty() ? air : wr::parse_number(run->words[0], nullptr);
+  const auto watchdog = static_cast<uint64_t>((air * 1.2 + 0.05) * wr::kClockHz) + 2000000ULL;
+  tb::Bench bench(context.get(), name.c_str(), watchdog);
+  Env env(context.get(), bench, file, reference);
+  if (env.plan()) {
+    env.run();
+    env.final_checks();
+  }
+  if (quiet) *quiet = env.quiet_channels();
+  if (!records.empty()) env.write_records(records);
+  return bench.finish();
+}
+
+std::map<int, std::vector<std::string>> load_records(const std::string& path) {
+  std::map<int, std::vector<std::string>> records;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    const size_t space = line.find(' ');
+    if (space == std::string::npos) continue;
+    records[std::stoi(line.substr(0, space))].push_back(line.substr(space + 1));
+  }
+  return records;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string path;
+  for (int i = 1; i < argc; ++i)
+    if (std::string(argv[i]).rfind("+case=", 0) == 0) path = argv[i] + 6;
+  wr::CaseFile file;
+  std::string problem;
+  if (path.empty() || !file.load(path, problem)) {
+    std::printf("%s\nFAIL (no case file)\n", path.empty() ? "no +case= given" : problem.c_str());
+    return 1;
+  }
+  std::string name = path.substr(path.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+
+  if (!file.first("isolation")) return simulate(argc, argv, file, name, false);
+
+  // Isolation: the same stimulus without the commits and aborts runs beside it
+  std::printf("%s: reference run without commits and aborts in reference.log\n", name.c_str());
+  std::fflush(stdout);
+  const pid_t child = fork();
+  if (child == 0) {
+    if (!std::freopen("reference.log", "w", stdout)) _exit(1);
+    _exit(simulate(argc, argv, file, name + "_reference", true, nullptr, "reference.records"));
+  }
+  std::vector<int> quiet;
+  int status = simulate(argc, argv, file, name + "_main", false, &quiet, "main.records");
+  int child_status = 1;
+  if (child > 0) {
+    int raw = 0;
+    waitpid(child, &raw, 0);
+    child_status = WIFEXITED(raw) ? WEXITSTATUS(raw) : 1;
+  }
+  std::printf("reference run %s\n", child_status == 0 ? "passed" : "failed (see reference.log)");
+
+  // Records of every quiet channel must be the same bit for bit
+  const auto main_records = load_records("main.records");
+  const auto reference_records = load_records("reference.records");
+  int differences = 0;
+  size_t compared = 0;
+  for (int channel : quiet) {
+    const auto empty = std::vector<std::string>{};
+    const auto& a = main_records.count(channel) ? main_records.at(channel) : empty;
+    const auto& b = reference_records.count(channel) ? reference_records.at(channel) : empty;
+    compared += a.size();
+    if (a == b) continue;
+    ++differences;
+    std::printf("ERROR channel %d: %zu records with commits and aborts, %zu without\n", channel, a.size(), b.size());
+    for (size_t i = 0; i < std::max(a.size(), b.size()); ++i) {
+      const std::string left = i < a.size() ? a[i] : "(none)";
+      const std::string right = i < b.size() ? b[i] : "(none)";
+      if (left != right) {
+        std::printf("  record %zu\n    with:    %s\n    without: %s\n", i, left.c_str(), right.c_str());
+        break;
+      }
+    }
+  }
+  std::printf("isolation: %zu quiet channels, %zu records compared, %d channels differ\n", quiet.size(), compared,
+              differences);
+  if (compared == 0) std::printf("ERROR no records on the quiet channels to compare\n");
+  const bool passed = status == 0 && child_status == 0 && differences == 0 && compared > 0;
+  std::printf("%s %s\n", passed ? "PASS" : "FAIL", name.c_str());
+  return passed ? 0 : 1;
+}

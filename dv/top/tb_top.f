@@ -1,0 +1,2 @@
+-F ../../rtl/wr_top_sim.f
+tb_top.sv
