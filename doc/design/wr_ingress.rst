@@ -95,22 +95,31 @@ AGC
 ``global_cfg.gain_target`` is the wanted ``power_level`` divided by 2^16.
 A target T asks for a mean \|x\|^2 of T x 65,536 at the output, so T = 2,048 puts the RMS of the complex output at 11,585, 9.0 dB below full scale.
 
-At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the new ``power_level`` P with a dead band:
+At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the new ``power_level`` P with a dead band and a wider fast band:
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
      - Action
-   * - P > 71,424 T (+0.37 dB)
+   * - P > 82,432 T (+1.0 dB)
      - One step down, unless g = 0.
-   * - P < 60,160 T (-0.37 dB)
+   * - P < 52,224 T (-1.0 dB)
+     - One step up, unless g = 127.
+   * - P > 71,424 T (+0.37 dB) in this block and the seven before it
+     - One step down, unless g = 0.
+   * - P < 60,160 T (-0.37 dB) in this block and the seven before it
      - One step up, unless g = 127.
    * - Otherwise
      - No change.
 
-The dead band is 0.74 dB wide, wider than a step, so a steady input does not make the gain dither.
-A change of target moves the gain one step per block until the power is inside the new dead band, so a large change never reaches the channels as a jump.
+A run counter keeps the number of blocks in a row on one side of the dead band.
+A block inside the dead band, a block on the other side, a step and a frozen block restart it, and reset clears it.
+
+The dead band is 0.74 dB wide, wider than a step, and the run of eight blocks keeps the meter's own noise from moving the gain.
+Over noise-like input the block power of the default 1,024 samples varies by about 0.14 dB RMS, while the gain nearest the target can leave the power only 0.12 dB inside the dead band, so a rule of one block would step the gain back and forth every few blocks.
+With the run of eight, even that case moves the gain about once in ten minutes.
+A change of target moves the gain one step per block while the power is more than 1 dB off, and then one step per eight blocks until it is inside the new dead band, so a large change never reaches the channels as a jump.
 ``gain_level`` shows g in bits 6:0.
 Freezing holds g, and the power meter keeps running.
 
@@ -155,6 +164,6 @@ Tests
    * - Test
      - What it checks
    * - ``ingress_model``
-     - 12,300 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
+     - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
    * - ``ingress_flow``
      - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Check the ingress outputs, drops, power meter and AGC against a bit-exact model.
 
-Usage: check_ingress.py RUN_DIR
+Usage: check_ingress.py RUN_DIR [--band-edges]
+
+With --band-edges the run must hold blocks whose power lies exactly on each edge of the dead band,
+where the gain holds.
 """
 
 import math
@@ -39,12 +42,17 @@ def gain_entry(step):
 GAIN_TABLE = [gain_entry(step) for step in range(GAIN_STEPS)]
 
 
+CONFIRM_BLOCKS = 8
+
+
 def thresholds(target):
-    """Dead band of the AGC around target x 2^16."""
+    """Dead band (about +/-0.37 dB) and fast band (about +/-1 dB) of the AGC around target x 2^16."""
     scaled = target << 16
     high = scaled + (scaled >> 4) + (scaled >> 5) - (scaled >> 8)
     low = scaled - (scaled >> 4) - (scaled >> 6) - (scaled >> 8)
-    return high, low
+    fast_high = scaled + (scaled >> 2) + (scaled >> 7)
+    fast_low = scaled - (scaled >> 3) - (scaled >> 4) - (scaled >> 6)
+    return high, low, fast_high, fast_low
 
 
 class Model:
@@ -57,6 +65,9 @@ class Model:
         self.sum = 0
         self.count = 0
         self.history = []
+        self.edges = {"upper": 0, "lower": 0}
+        self.run = 0
+        self.run_high = False
 
     def remove_dc(self, rail, sample, shift):
         if shift == 0:
@@ -85,16 +96,37 @@ class Model:
             self.count = 0
             self.power = total >> power_log2
             self.history.append(self.power)
-            if not freeze:
-                high, low = thresholds(target)
-                if self.power > high:
-                    self.step = max(self.step - 1, 0)
-                elif self.power < low:
-                    self.step = min(self.step + 1, GAIN_STEPS - 1)
+            high, low = thresholds(target)[:2]
+            if not freeze and self.power in (high, low):
+                self.edges["upper" if self.power == high else "lower"] += 1
+            if freeze:
+                self.run = 0
+            else:
+                self.agc(target)
         else:
             self.sum += energy
             self.count += 1
         return out_i, out_q, block_end
+
+
+    def agc(self, target):
+        """A step beyond the fast band at once, inside it after eight blocks in a row on one side."""
+        high, low, fast_high, fast_low = thresholds(target)
+        above = self.power > high
+        below = self.power < low
+        same_side = self.run > 0 and self.run_high == above
+        confirmed = same_side and self.run == CONFIRM_BLOCKS - 1
+        if self.power > fast_high or (above and confirmed):
+            self.run = 0
+            self.step = max(self.step - 1, 0)
+        elif self.power < fast_low or (below and confirmed):
+            self.run = 0
+            self.step = min(self.step + 1, GAIN_STEPS - 1)
+        elif above or below:
+            self.run = self.run + 1 if same_side else 1
+            self.run_high = above
+        else:
+            self.run = 0
 
 
 def read_rows(path):
@@ -124,7 +156,7 @@ class Checker:
             self.fail(message)
 
 
-def check_segment(check, segment, inputs, outputs, drops, reset_cycle):
+def check_segment(check, segment, inputs, outputs, drops, reset_cycle, edges):
     model = Model()
     expected = []
     previous_cycle = None
@@ -160,6 +192,8 @@ def check_segment(check, segment, inputs, outputs, drops, reset_cycle):
         previous_cycle = cycle
     check_settled(check, segment, inputs, phase_start, len(inputs), model)
     check_dc(check, segment, inputs, phase_start, len(inputs), referred)
+    for edge, count in model.edges.items():
+        edges[edge] += count
 
     # Queue model: push PUSH_DELAY cycles after acceptance, pops as observed
     pops = {row[1]: row for row in outputs}
@@ -244,9 +278,13 @@ def check_settled(check, segment, inputs, start, end, model):
 
 
 def main():
-    if len(sys.argv) != 2:
+    arguments = sys.argv[1:]
+    band_edges = "--band-edges" in arguments
+    if band_edges:
+        arguments.remove("--band-edges")
+    if len(arguments) != 1:
         sys.exit(__doc__)
-    run_dir = sys.argv[1]
+    run_dir = arguments[0]
     print(f"check_ingress in {run_dir}")
     check = Checker()
 
@@ -262,14 +300,19 @@ def main():
     resets = {row[0]: row[1] for row in read_rows(os.path.join(run_dir, "resets.txt"))}
     segments = sorted({row[0] for row in inputs} | {row[0] for row in outputs})
     check.expect(len(inputs) > 0, f"{len(inputs)} samples accepted")
+    edges = {"upper": 0, "lower": 0}
     for segment in segments:
         seg_inputs = [row for row in inputs if row[0] == segment]
         seg_outputs = [row for row in outputs if row[0] == segment]
         seg_drops = [row for row in drops if row[0] == segment]
         balanced = check_segment(check, segment, seg_inputs, seg_outputs, seg_drops,
-                                 resets.get(segment, math.inf))
+                                 resets.get(segment, math.inf), edges)
         if not balanced:
             check.fail(f"segment {segment}: samples in and out do not balance")
+    print(f"blocks exactly on the dead band's edges: {edges['upper']} upper, {edges['lower']} lower")
+    if band_edges:
+        for edge, count in edges.items():
+            check.expect(count > 0, f"{count} blocks exactly on the {edge} edge")
     if check.failures:
         print(f"FAIL check_ingress: {check.failures} failed")
         sys.exit(1)

@@ -1,12 +1,12 @@
 # Ingress tests
 
-# DC removal, gain, power meter, AGC steps, freeze and target changes against the model
+# DC removal, gain, power meter, AGC steps, freeze, target changes and the dead band edges against the model
 TESTS += ingress_model
 ingress_model_TOP     := tb_ingress
 ingress_model_F       := dv/ingress/tb_ingress.f
 ingress_model_CPP     := dv/ingress/test_ingress.cpp
 ingress_model_ARGS    := +seed=1 +mode=model
-ingress_model_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR)
+ingress_model_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR) --band-edges
 ingress_model_TIMEOUT := 600
 
 # Queue overflow with the channelizer held off, backpressure bursts and resets in mid-traffic

@@ -117,6 +117,16 @@ class IngressTest {
     }
   }
 
+  // Send one fixed sample count times, gap cycles apart
+  void send_fixed(int i, int q, int count, uint64_t gap) {
+    const uint32_t data =
+        (static_cast<uint32_t>(static_cast<uint16_t>(q)) << 16) | static_cast<uint16_t>(i);
+    for (int n = 0; n < count && bench_->running(); ++n) {
+      idle(gap);
+      send_one(data);
+    }
+  }
+
   void idle(uint64_t cycles) {
     dut_->s_axis_tvalid = 0;
     for (uint64_t n = 0; n < cycles && bench_->running(); ++n) {
@@ -236,7 +246,7 @@ void run_model(IngressTest& test, tb::Bench& bench) {
   bench.progress("target 256");
   config.gain_target = 256;
   test.reconfigure(config);
-  test.send(1500, 16, 140);
+  test.send(3000, 16, 140);
 
   bench.progress("frozen, target 4096");
   config.freeze = true;
@@ -274,6 +284,22 @@ void run_model(IngressTest& test, tb::Bench& bench) {
   config.power_log2 = 0;
   test.reconfigure(config);
   test.send(200, 16, 40);
+  test.idle(kQuietCycles);
+
+  // At the reset gain step, input 845 leaves the gain stage as 13392, and 1376 and 1803 as 21808
+  // and 28576. Their energies lie exactly on the upper edge of target 2511 (2511 x 71424) and on
+  // the lower edge of target 21479 (21479 x 60160), where the gain must hold.
+  bench.progress("single samples exactly on the upper and lower band edges");
+  test.reset(false);
+  config = Config();
+  config.dc_shift = 0;
+  config.power_log2 = 0;
+  config.gain_target = 2511;
+  test.reconfigure(config);
+  test.send_fixed(0, 845, 12, 16);
+  config.gain_target = 21479;
+  test.reconfigure(config);
+  test.send_fixed(1376, 1803, 12, 16);
   test.idle(kQuietCycles);
 
   if (test.drops() != 0) {

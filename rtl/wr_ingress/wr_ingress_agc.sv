@@ -40,6 +40,10 @@ module wr_ingress_agc
   localparam int unsigned BLOCK_COUNT_W = 15;
   localparam int unsigned THRESHOLD_W = 34;
 
+  // Blocks in a row beyond the dead band before a step inside the fast band
+  localparam int unsigned CONFIRM_BLOCKS = 8;
+  localparam int unsigned RUN_W = $clog2(CONFIRM_BLOCKS);
+
   localparam logic signed [SCALED_W-1:0] SAMPLE_MAX = SCALED_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SAMPLE_MIN = -SCALED_W'(1 << (SAMPLE_W - 1));
 
@@ -74,6 +78,13 @@ module wr_ingress_agc
   logic [THRESHOLD_W-1:0] target_scaled;
   logic [THRESHOLD_W-1:0] target_high;
   logic [THRESHOLD_W-1:0] target_low;
+  logic [THRESHOLD_W-1:0] target_fast_high;
+  logic [THRESHOLD_W-1:0] target_fast_low;
+  logic far_above;
+  logic far_below;
+  logic run_confirmed;
+  logic [RUN_W-1:0] run_count;
+  logic run_high;
 
   // Gain multiply
   wr_mult #(
@@ -215,35 +226,65 @@ module wr_ingress_agc
     end
   end
 
-  // Place the dead band at about +/-0.37 dB around the target
+  // Place the dead band at about +/-0.37 dB and the fast band at about +/-1 dB around the target
   assign target_scaled = THRESHOLD_W'(gain_target) << 16;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      target_high <= '0;
-      target_low  <= '0;
+      target_high      <= '0;
+      target_low       <= '0;
+      target_fast_high <= '0;
+      target_fast_low  <= '0;
     end else begin
       target_high <= target_scaled + (target_scaled >> 4) + (target_scaled >> 5)
           - (target_scaled >> 8);
       target_low <= target_scaled - (target_scaled >> 4) - (target_scaled >> 6)
           - (target_scaled >> 8);
+      target_fast_high <= target_scaled + (target_scaled >> 2) + (target_scaled >> 7);
+      target_fast_low <= target_scaled - (target_scaled >> 3) - (target_scaled >> 4)
+          - (target_scaled >> 6);
     end
   end
+
+  // A block power just outside the dead band is mostly the meter's own noise, so a step inside the
+  // fast band waits for a run of blocks on one side. Outside the fast band one block decides, which
+  // keeps the pull-in after reset or a target change fast.
+  assign far_above = THRESHOLD_W'(power_level) > target_fast_high;
+  assign far_below = THRESHOLD_W'(power_level) < target_fast_low;
+  assign run_confirmed = (run_count == RUN_W'(CONFIRM_BLOCKS - 1));
 
   // Step the gain once per block at most
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_step <= GAIN_STEP_RESET;
+      run_count <= '0;
+      run_high  <= 1'b0;
     end else if (level_update && !agc_freeze) begin
       if (THRESHOLD_W'(power_level) > target_high) begin
-        if (gain_step != '0) begin
-          gain_step <= gain_step - 1'b1;
+        if (far_above || (run_high && run_confirmed)) begin
+          run_count <= '0;
+          if (gain_step != '0) begin
+            gain_step <= gain_step - 1'b1;
+          end
+        end else begin
+          run_count <= run_high ? run_count + 1'b1 : RUN_W'(1);
+          run_high  <= 1'b1;
         end
       end else if (THRESHOLD_W'(power_level) < target_low) begin
-        if (gain_step != GAIN_STEP_MAX) begin
-          gain_step <= gain_step + 1'b1;
+        if (far_below || (!run_high && run_confirmed)) begin
+          run_count <= '0;
+          if (gain_step != GAIN_STEP_MAX) begin
+            gain_step <= gain_step + 1'b1;
+          end
+        end else begin
+          run_count <= run_high ? RUN_W'(1) : run_count + 1'b1;
+          run_high  <= 1'b0;
         end
+      end else begin
+        run_count <= '0;
       end
+    end else if (level_update) begin
+      run_count <= '0;
     end
   end
 
