@@ -586,6 +586,9 @@ class DmaTest {
     for (int ring : {0, 3}) {
       bench_.expect(drops(ring), 0, "other rings unaffected");
     }
+
+    // Count the halted ring's losses before forgetting them
+    check_accounting("while halted");
     memory_.error_low = 1;
     memory_.error_high = 0;
     hosts_[2].expected.clear();
@@ -597,6 +600,23 @@ class DmaTest {
     drain(300000);
     bench_.expect((dut_->ring_halted >> 2) & 1u, 0, "ring 2 restarted");
     check_accounting("after restart");
+
+    // Fill ring 2 and its staging, then fail the next write so that the staged records are flushed
+    hosts_[2].consume = false;
+    queue_random(30, false, {16, 18, 22});
+    run_cycles(30000);
+    unsigned full = producer(2);
+    bench_.progress("ring 2 held full at producer %u, %u accepted, %u drops", full, accepted_[2],
+                    drops(2));
+    memory_.error_low = ring2;
+    memory_.error_high = ring2 + 8 * kSlotBytes - 1;
+    hosts_[2].consume = true;
+    hosts_[2].consumer = hosts_[2].producer_seen;
+    run_cycles(20000);
+    bench_.expect((dut_->ring_halted >> 2) & 1u, 1, "ring 2 halted with records staged");
+    bench_.expect(producer(2), full, "no record written after the failure");
+    bench_.progress("ring 2 halted again, %u drops", drops(2));
+    check_accounting("after flushing the staged records");
   }
 
   void coalesce() {
