@@ -1,0 +1,3 @@
+// Layout build of wr_ctx
+-F ../../rtl/common.f
+-F ../../rtl/wr_ctx/wr_ctx.f

@@ -1,0 +1,3 @@
+// Layout build of wr_fft
+-F ../../rtl/common.f
+-F ../../rtl/wr_fft/wr_fft.f

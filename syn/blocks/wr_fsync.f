@@ -1,0 +1,3 @@
+// Layout build of wr_fsync
+-F ../../rtl/common.f
+-F ../../rtl/wr_fsync/wr_fsync.f
