@@ -28,7 +28,7 @@ Commands
      - Proves the routed netlist of the unit equal to its RTL. Only exit status 0 passes.
    * - ``DESIGN=wr_fft sta -no_init -exit syn/report_corners.tcl``
      - Reports the worst setup and hold slack of a routed unit at each corner, and its ten latest endpoints at the slow corner, with OpenSTA on the routed netlist and its parasitics. Run it from the top of the repository.
-   * - ``make run-top_axi_error top_axi_error_F=syn/gls/wr_top_gls.f top_axi_error_SIM=poppy SIM_ROOT=build/gls/sim RUN_ROOT=build/gls/run top_axi_error_TIMEOUT=3600``
+   * - ``make run-top_axi_error top_axi_error_F=syn/gls/wr_top_gls.f top_axi_error_SIM= SIM_ROOT=build/gls/sim RUN_ROOT=build/gls/run top_axi_error_TIMEOUT=3600``
      - Runs the top-level case ``axi_error`` on the netlist of ``make synth``, with the kit's cell models and the SRAM models of ``dv/common/cell_models``, in the default simulator.
 
 The file lists in ``syn/blocks`` name ``rtl/common.f`` and the unit's own files, one list per unit.

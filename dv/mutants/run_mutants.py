@@ -281,7 +281,7 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
     parser.add_argument("--units", nargs="+", help="run only the rows of these units (dma or wr_dma)")
     parser.add_argument("--ids", nargs="+", help="run only these rows")
-    parser.add_argument("--sim", default=os.environ.get("SIM", "poppy"))
+    parser.add_argument("--sim", required=True, help="the simulator, passed on to make as SIM")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--time-limit", type=int, default=0,
                         help="wall-clock limit of each test run in seconds (default: twice the test's own)")
