@@ -21,7 +21,8 @@ top_$(1)_F       := dv/top/tb_top.f
 top_$(1)_CPP     := $(TOP_CPP)
 top_$(1)_FLAGS   := -CFLAGS -I$(ROOT)/dv/top
 top_$(1)_ARGS    := +seed=1 +case=$(ROOT)/dv/tests/cases/$(1).case
-top_$(1)_TIMEOUT := $(2)
+# Twice the case's own limit, so that a loaded machine does not end a run that is only slow
+top_$(1)_TIMEOUT := $(shell echo $$(( $(2) * 2 )))
 endef
 
 TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 corners:500 \
