@@ -57,8 +57,21 @@ Each figure names the make target that measured it.
 | Decode of a 128-byte frame | at most 8,000 cycles | 5,572 cycles | `make run-vit_control` |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
-The top-level tests run the whole block at 1,000 symbols/s.
+The top-level tests run the whole block at 1,000 symbols/s from the C++ burst generator and check every record against the reference model.
+In the last `make ci` these passed: one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, disable and abort while engines are busy, commit to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, AXI error responses, the reduced capacity run with the AXI manager stalled on half the cycles, and the reduced isolation run.
+`top_reset_random` fails and is listed below.
+Synthesis of the whole block (`make synth`) gives 375,875 cells with a setup slack estimate of +0.48 ns at the slow corner, so layout runs unit by unit from one configuration and constraint file (`doc/implementation.rst`).
 
 ## Known issues
 
-`dv/known_issues.txt` lists every failing test and missed target with its reason, and the runner reports them without failing CI.
+`dv/known_issues.txt` lists every failing test, weakness and unrun check with its reason, and the runner reports them without failing CI.
+At the time of writing it holds these:
+
+- `top_reset_random` fails: the case starts a second burst on a channel while the rest of the first, cut by the reset, is still on the air, and one lane per channel cannot receive both.
+- Strong bursts (30 dB) get a first search estimate up to 4.6 bins off, and the tracker's pull-in has not been measured against it.
+- At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
+- The frequency error at +/-1.5 kHz leaves little margin (0.243 bin RMS at worst against 0.25).
+- The full-size isolation (200 commits, 20 aborts) and capacity runs are outside CI and have not been run.
+- `make coverage` is not part of CI, and its last figures are from earlier RTL.
+- Layout has run unit by unit only for the units listed in `doc/implementation.rst`.
+- The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
