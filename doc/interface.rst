@@ -376,7 +376,7 @@ Global registers:
      - GAIN_TARGET
      - RW
      - 0x00000800
-     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it.
+     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it. It steps the gain at once while POWER is more than 1 dB off, and otherwise only after eight power blocks in a row on the same side of +/-0.37 dB.
    * - 0x00C
      - POWER
      - RO

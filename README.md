@@ -58,8 +58,8 @@ Each figure names the make target that measured it.
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block at 1,000 symbols/s from the C++ burst generator and check every record against the reference model.
-In the last `make ci` these passed: one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, disable and abort while engines are busy, commit to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, AXI error responses, the reduced capacity run with the AXI manager stalled on half the cycles, and the reduced isolation run.
-`top_reset_random` fails and is listed below.
+In the last `make ci` these passed: one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, disable and abort while engines are busy, commit to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, AXI error responses, and the reduced capacity run with the AXI manager stalled on half the cycles.
+The reduced isolation run shows every record of the 20 untouched channels identical to a run without commits and aborts, but fails on one Es/N0 estimate, and `top_reset_random` fails. Both are listed below.
 Synthesis of the whole block (`make synth`) gives 375,875 cells with a setup slack estimate of +0.48 ns at the slow corner, so layout runs unit by unit from one configuration and constraint file (`doc/implementation.rst`).
 
 ## Known issues
@@ -67,6 +67,7 @@ Synthesis of the whole block (`make synth`) gives 375,875 cells with a setup sla
 `dv/known_issues.txt` lists every failing test, weakness and unrun check with its reason, and the runner reports them without failing CI.
 At the time of writing it holds these:
 
+- `top_isolation` fails on one Es/N0 estimate 1.64 dB low. The tracker's Es/N0 estimate is biased low by 0.4 to 0.6 dB at 12 to 15 dB and spreads by about 0.4 dB.
 - `top_reset_random` fails: the case starts a second burst on a channel while the rest of the first, cut by the reset, is still on the air, and one lane per channel cannot receive both.
 - Strong bursts (30 dB) get a first search estimate up to 4.6 bins off, and the tracker's pull-in has not been measured against it.
 - At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
