@@ -60,7 +60,10 @@ The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, 
 The top-level tests run the whole block at 1,000 symbols/s from the C++ burst generator and check every record against the reference model.
 In the last `make ci` these passed: one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, disable and abort while engines are busy, commit to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, AXI error responses, and the reduced capacity run with the AXI manager stalled on half the cycles.
 The reduced isolation run shows every record of the 20 untouched channels identical to a run without commits and aborts, but fails on one Es/N0 estimate, and `top_reset_random` fails. Both are listed below.
-Synthesis of the whole block (`make synth`) gives 375,875 cells with a setup slack estimate of +0.48 ns at the slow corner, so layout runs unit by unit from one configuration and constraint file (`doc/implementation.rst`).
+Synthesis of the whole block (`make synth`) gives about 376,000 cells, past the 40,000 at which a block is laid out whole, so the release layout runs unit by unit from one configuration and constraint file.
+All twelve units routed at full size with no DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), each routed netlist was proved equal to its RTL (`make equiv`), and `make pnr` on the whole block also passed the layout check.
+The synthesized netlist passed `top_axi_error` and leaves reset with every control output known.
+`doc/implementation.rst` has the figures.
 
 ## Known issues
 
@@ -74,5 +77,5 @@ At the time of writing it holds these:
 - The frequency error at +/-1.5 kHz leaves little margin (0.243 bin RMS on one of four seeds against 0.25).
 - The full-size isolation (200 commits, 20 aborts) and capacity runs are outside CI and have not been run.
 - `make coverage` is not part of CI, and its last figures are from earlier RTL.
-- Layout has run unit by unit only for the units listed in `doc/implementation.rst`.
+- KLayout DRC and LVS of the merged GDS and gate-level runs of the routed netlists have not been run.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
