@@ -7,3 +7,8 @@ MUTANT_UNITS ?=
 mutants:
 	@python3 dv/mutants/run_mutants.py --sim $(SIM) --jobs $(NPROC) \
 		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+
+# Proofs that surviving mutants are equivalent to the design, one folder each in dv/mutants/equiv
+.PHONY: mutants-equiv
+mutants-equiv:
+	@python3 dv/mutants/equiv/prove.py --jobs $(NPROC)

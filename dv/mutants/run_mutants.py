@@ -20,6 +20,7 @@ COPIED = ["rtl", "dv", "sw", "tools", "Makefile"]
 BUILD_LIMIT = 1800
 RUN_MARGIN = 120
 MAX_WAIVERS = 2
+PROOFS = ROOT / "dv/mutants/equiv"
 
 # Variables of an outer make must not reach the copies
 MAKE_ENVIRONMENT = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES", "MAKE_TERMOUT", "MAKE_TERMERR")
@@ -251,7 +252,25 @@ def judge(row, tests, baseline, options):
         details = [detail for outcome, detail in outcomes if outcome == verdict]
         if details:
             return done(verdict, "; ".join(details))
+    if (PROOFS / name).is_dir() and not stopping.is_set():
+        if prove_equivalent(name, options):
+            return done("equivalent", f"passed {', '.join(names)}, proved equivalent in "
+                        f"{(PROOFS / name).relative_to(ROOT)}")
+        return done("survived", f"passed {', '.join(names)}, and its proof in "
+                    f"{(PROOFS / name).relative_to(ROOT)} did not pass")
     return done("survived", f"passed {', '.join(names)}")
+
+
+def prove_equivalent(name, options):
+    """Run the survivor's equivalence proof, reusing a passing one whose inputs are unchanged."""
+    with open(options.work / f"{name}.log", "a", encoding="utf-8") as log:
+        command = [sys.executable, str(PROOFS / "prove.py"), "--reuse",
+                   "--jobs", str(options.build_jobs), name]
+        log.write(f"$ {' '.join(command)}\n")
+        log.flush()
+        status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, env=clean_environment()).returncode
+    return status == 0
 
 
 def run_baseline(names, tests, options):
@@ -352,13 +371,16 @@ def main():
     counts = {}
     for result in results:
         counts[result["shown"]] = counts.get(result["shown"], 0) + 1
-    order = ["killed", "survived", "waived", "build error", "line gone", "time-out", "error"]
-    say("summary: " + ", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in order))
+    order = ["killed", "survived", "waived", "equivalent", "build error", "line gone", "time-out",
+             "error"]
+    labels = {"equivalent": "equivalent (proved)"}
+    say("summary: " + ", ".join(f"{counts.get(verdict, 0)} {labels.get(verdict, verdict)}"
+                                for verdict in order))
     judged = sum(counts.get(verdict, 0) for verdict in ("killed", "survived", "waived", "time-out", "error"))
     if judged:
         say(f"score: {counts.get('killed', 0)} of {judged} mutants killed "
-            f"({100.0 * counts.get('killed', 0) / judged:.1f}%), not counting rows whose line is gone "
-            f"or that do not build")
+            f"({100.0 * counts.get('killed', 0) / judged:.1f}%), not counting rows whose line is gone, "
+            f"that do not build or that are proved equivalent")
 
     for name in waivers:
         if name not in {result["row"]["id"] for result in results if result["shown"] == "waived"}:

@@ -1,0 +1,38 @@
+# M20: out_held of wr_ctx_record leaves reset set instead of clear
+#
+# out_held is read only together with out_valid, which leaves reset clear, and the first load that
+# sets out_valid writes out_held as well. The flag is kept out of the match points, and the port
+# registers and held flags that read it form one partition, which PDR proves from reset. Every other
+# partition is identical logic between match points.
+
+[gold]
+read_slang --top wr_ctx_record rtl/common/wr_pkg.sv rtl/common/wr_fifo.sv rtl/wr_ctx/wr_ctx_pkg.sv rtl/wr_ctx/wr_ctx_record.sv
+prep -top wr_ctx_record
+memory_map
+
+[gate]
+read_slang --top wr_ctx_record rtl/common/wr_pkg.sv rtl/common/wr_fifo.sv rtl/wr_ctx/wr_ctx_pkg.sv build/mutants_equiv/M20/wr_ctx_record.sv
+prep -top wr_ctx_record
+memory_map
+
+[match wr_ctx_record]
+gold-nomatch out_held
+gate-nomatch out_held
+
+[collect wr_ctx_record]
+join *
+
+[partition wr_ctx_record]
+merge out_valid,held_valid,held_waiting,held_any,held_pick,handshake
+name control out_valid
+
+[strategy control]
+apply wr_ctx_record.control
+use sby
+engine abc pdr
+
+[strategy identical]
+noapply wr_ctx_record.control
+apply *
+use sat
+depth 2
