@@ -3,7 +3,7 @@ Implementation
 
 Wallowa-RX is synthesized and laid out on IHP SG13G2 at 80 MHz (12.5 ns).
 The whole design is synthesized and timed at the slow corner.
-Because ``wr_top`` synthesizes to 375,875 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
+Because ``wr_top`` synthesizes to 376,060 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
 No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 Every routed netlist is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs a top-level test and a reset check from unknown state.
@@ -90,15 +90,15 @@ Synthesis
    * - Figure
      - Value
    * - Cells
-     - 375,875
+     - 376,060
    * - Registers
-     - 72,119
+     - 72,172
    * - SRAM macros
      - 44
    * - Area
-     - 15.22 mm^2 (macros 8.87 mm^2, standard cells 6.35 mm^2)
+     - 15.21 mm^2 (macros 8.87 mm^2, standard cells 6.33 mm^2)
    * - Worst setup slack, by the synthesis estimate of the layout
-     - +0.48 ns
+     - +0.21 ns
    * - Latches
      - None. The only latch-based cells are the three integrated clock gates (``sg13g2_lgcp_1``) of the ``wr_clkgate`` instances in ``wr_ddc``, ``wr_fft`` and ``wr_vit``.
 
@@ -113,45 +113,45 @@ It lists the latest paths of each kind, four of each.
      - End
      - Slack (ns)
      - Logic
-   * - ``u_trk.u_rotator.u_mult_is.product[0]``
+   * - ``u_trk.u_rotator.u_mult_ic.product[8]``
      - ``u_trk.s5_amp_use[18]``
-     - 0.48
+     - 0.21
      - Rotator sum, prompt sum, absolute values, compare and magnitude add
-   * - ``u_trk.u_rotator.u_mult_is.product[0]``
-     - ``u_trk.s5_amp_use[20]``
-     - 0.52
+   * - ``u_ctx.s2_channel[4]``
+     - ``u_ctx.u_core.words[1267]``
+     - 0.29
+     - Control word read by channel (32 to 1), its update and the write back
+   * - ``u_ctx.s2_channel[4]``
+     - ``u_ctx.u_core.words[2125]``
+     - 0.29
      - The same
-   * - ``u_trk.u_rotator.u_mult_is.product[0]``
-     - ``u_trk.s5_amp_use[11]``
-     - 0.53
+   * - ``u_ctx.s2_channel[4]``
+     - ``u_ctx.u_core.words[2268]``
+     - 0.29
      - The same
-   * - ``u_trk.u_rotator.u_mult_is.product[0]``
-     - ``u_trk.s5_amp_use[21]``
-     - 0.54
-     - The same
-   * - ``paddr[6]``
-     - ``prdata[1]``
-     - 0.60
-     - APB read decode and data select
-   * - ``paddr[6]``
-     - ``prdata[2]``
-     - 0.60
-     - The same
-   * - ``paddr[6]``
+   * - ``paddr[2]``
      - ``prdata[3]``
-     - 0.60
+     - 0.32
+     - APB read decode and data select
+   * - ``paddr[2]``
+     - ``prdata[1]``
+     - 0.49
      - The same
    * - ``paddr[7]``
-     - ``prdata[6]``
-     - 0.63
+     - ``prdata[2]``
+     - 0.50
      - The same
    * - ``paddr[6]``
-     - ``u_regs.ring_coalesce_timeout[2][14]``
-     - 1.24
+     - ``prdata[17]``
+     - 0.51
+     - The same
+   * - ``paddr[3]``
+     - ``u_regs.ring_coalesce_timeout[2][22]``
+     - 1.42
      - APB write decode
    * - ``u_dma.u_writer.u_w_fifo.read_ptr[0]``
-     - ``m_axi_wdata[18]``
-     - 3.66
+     - ``m_axi_wdata[38]``
+     - 5.52
      - Write data FIFO read
 
 Memories
@@ -305,15 +305,15 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - DRC, antenna, unrouted
      - Run time (s)
    * - ``wr_ingress``
-     - 12,388
-     - 1,631
+     - 12,861
+     - 1,677
      - 0
-     - 0.50
-     - 0.43
-     - 2.51
-     - 0.196
+     - 0.52
+     - 0.42
+     - 2.76
+     - 0.191
      - 0, 0, 0
-     - 96
+     - 160
    * - ``wr_acqbuf``
      - 15,260
      - 3,213
@@ -425,10 +425,10 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 0, 0, 0
      - 234
 
-The units sum to 383,633 cells, about 7,800 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+The units sum to 384,106 cells, about 8,000 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
 
 ``syn/report_corners.tcl`` splits the slack by corner.
-The open timer reads the routed netlist with the layout's parasitics. Its setup figures are up to 0.43 ns below those of ``make pnr``, so it is the more cautious of the two.
+The open timer reads the routed netlist with the layout's parasitics. Its setup figures are up to 0.52 ns below those of ``make pnr``, so it is the more cautious of the two.
 
 .. list-table:: Slack by corner (``syn/report_corners.tcl``), in ns
    :header-rows: 1
@@ -440,9 +440,9 @@ The open timer reads the routed netlist with the layout's parasitics. Its setup 
      - Fast setup
      - Fast hold
    * - ``wr_ingress``
-     - 2.23
-     - 0.40
-     - 5.62
+     - 2.24
+     - 0.41
+     - 5.59
      - 0.17
    * - ``wr_acqbuf``
      - 2.25
@@ -541,7 +541,7 @@ The SRAM macros are compared at their pins.
      - Design
      - Result
    * - ``wr_ingress``
-     - Equal, 10 s
+     - Equal, 31 s
      - ``wr_chan``
      - Equal, 26 s
    * - ``wr_acqbuf``
@@ -577,7 +577,7 @@ The netlist of ``make synth`` was run in the default simulator with the kit's st
    * - Run
      - Result
    * - ``top_axi_error`` (command above)
-     - PASS, 7,999,987 cycles in 919 s (about 9,000 cycles/s). The transcript equals that of the RTL under Verilator line for line, apart from the speed figures.
+     - PASS, 7,999,990 cycles in 920 to 1,640 s by machine load (5,000 to 9,000 cycles/s). The transcript equals that of the RTL under Verilator line for line, apart from the speed figures.
    * - ``top_registers``, the same way
      - The transcript equals that of the RTL line for line. Both report FAIL on one check, because the test still expects address 0x034 to be unmapped, where the register map now has LATE_RESULTS.
    * - Reset check, ``syn/gls/reset_check.f`` with top ``tb_reset_check``
@@ -585,10 +585,10 @@ The netlist of ``make synth`` was run in the default simulator with the kit's st
 
 The reset check has no make target yet.
 
-Not run
--------
+Not run or not finished
+------------------------
 
-* Longer top-level cases on the netlist. At about 9,000 cycles/s, ``top_one_burst`` (38 million cycles) would take over an hour.
+* Longer top-level cases on the netlist. At 5,000 to 9,000 cycles/s, ``top_one_burst`` (38 million cycles) would take one to two hours.
 * Gate-level simulation of the routed netlists.
 * KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
-* Equivalence of the routed ``wr_top`` as a whole. The twelve unit proofs cover the same logic.
+* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. The twelve unit proofs cover the same logic.
