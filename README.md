@@ -78,4 +78,5 @@ At the time of writing it holds these:
 - The full-size isolation (200 commits, 20 aborts) and capacity runs are outside CI and have not been run.
 - `make coverage` is not part of CI, and its last figures are from earlier RTL.
 - KLayout DRC and LVS of the merged GDS and gate-level runs of the routed netlists have not been run.
+- The equivalence check of the routed whole block ended undecided at its time budget, which counts as a failure. The twelve unit netlists are proved.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
