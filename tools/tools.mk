@@ -230,3 +230,11 @@ equiv:
 	@cd $(EQUIV_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 		grep 'Verdict:' eqcheck.log || tail -n 5 eqcheck.log; \
 		exit $$status
+
+# Reset check of the synthesized netlist from unknown state
+.PHONY: gls-reset
+gls-reset:
+	@test -f $(SYNTH_NETLIST) || { echo "error: no netlist $(SYNTH_NETLIST); run make synth first"; exit 1; }
+	@mkdir -p build/gls
+	@cd build/gls && poppy sim -nospecify --top tb_reset_check -F $(ROOT)/syn/gls/reset_check.f \
+		> reset_check.log 2>&1; status=$$?; tail -n 3 reset_check.log; exit $$status
