@@ -505,7 +505,7 @@ The ten latest endpoints over all routed units, at the slow corner, are eight bi
 Whole block
 ~~~~~~~~~~~
 
-``make pnr`` on ``wr_top`` whole passed every item of the layout check in 21 minutes on eight cores, synthesis included.
+``make pnr`` on ``wr_top`` whole passed every item of the layout check in 22 minutes on eight cores, synthesis included.
 
 .. list-table:: Layout of ``wr_top`` (``make pnr``)
    :header-rows: 1
@@ -514,15 +514,15 @@ Whole block
    * - Figure
      - Value
    * - Die
-     - 38.49 mm^2, utilization 0.41
+     - 38.46 mm^2, utilization 0.41
    * - Worst setup slack
-     - +1.01 ns, from ``paddr[1]`` to a shadow register of ``wr_regs``
+     - +0.80 ns, from ``rst_n`` to ``prdata[2]`` (the reset term of the APB access in ``wr_regs``, behind the hold buffers of ``rst_n``)
    * - Worst register-to-register setup slack
-     - +1.05 ns, from an FFT bank macro to the butterfly
+     - +1.20 ns, from an FFT bank macro to the butterfly
    * - Worst hold slack
      - +0.08 ns, into a macro of ``wr_tsrch`` at the slow corner
    * - Slack by corner (``syn/report_corners.tcl``)
-     - Setup 0.75 ns slow and 4.09 ns fast, hold 0.05 ns slow and 0.08 ns fast
+     - Setup 0.68 ns slow and 3.98 ns fast, hold 0.06 ns slow and 0.07 ns fast
    * - Router DRC errors, antenna violations, unrouted nets
      - 0, 0, 0
 
@@ -577,18 +577,18 @@ The netlist of ``make synth`` was run in the default simulator with the kit's st
    * - Run
      - Result
    * - ``top_axi_error`` (command above)
-     - PASS, 7,999,990 cycles in 920 to 1,640 s by machine load (5,000 to 9,000 cycles/s). The transcript equals that of the RTL under Verilator line for line, apart from the speed figures.
+     - PASS, 7,999,990 cycles in 660 to 1,640 s by machine load (5,000 to 12,000 cycles/s). The transcript equals that of the RTL under Verilator line for line, apart from the speed figures.
    * - ``top_registers``, the same way
-     - The transcript equals that of the RTL line for line. Both report FAIL on one check, because the test still expects address 0x034 to be unmapped, where the register map now has LATE_RESULTS.
+     - PASS, 4,799,991 cycles in 1,008 s. The transcript equals that of the RTL line for line, apart from the speed figures.
    * - Reset check, ``syn/gls/reset_check.f`` with top ``tb_reset_check``
      - PASS. Started from unknown state in four-state mode with timing checks off, 16 cycles of reset leave every handshake and interrupt output (``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``, ``pslverr``, ``irq_records``, ``irq_events``) known for the 4,000 idle cycles that follow, and a read of EPOCH returns a known value. ``m_axi_wdata`` and ``m_axi_wlast`` stay unknown while ``m_axi_wvalid`` is low. Without the reset the check fails.
 
-The reset check has no make target yet.
+``make gls-reset`` runs the reset check after ``make synth``.
 
 Not run or not finished
 ------------------------
 
-* Longer top-level cases on the netlist. At 5,000 to 9,000 cycles/s, ``top_one_burst`` (38 million cycles) would take one to two hours.
+* Longer top-level cases on the netlist. At 5,000 to 12,000 cycles/s, ``top_one_burst`` (38 million cycles) would take one to two hours.
 * Gate-level simulation of the routed netlists.
 * KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
-* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. The twelve unit proofs cover the same logic.
+* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. It ran on the layout made before the last change to ``wr_ingress``. The twelve unit proofs cover the same logic.
