@@ -75,7 +75,7 @@ At the time of writing it holds these:
 - Strong bursts (30 dB) get a first search estimate up to 4.6 bins off, and the tracker's pull-in has not been measured against it.
 - At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
 - The frequency error at +/-1.5 kHz leaves little margin (0.243 bin RMS on one of four seeds against 0.25).
-- The full-size isolation (200 commits, 20 aborts) and capacity runs are outside CI and have not been run.
+- The full-size runs are outside CI. They ran once, partly outside the make target: capacity (128 of 128 bursts with AXI stalled on 52 % of busy cycles) and all payload lengths passed, and isolation with 200 commits and 20 aborts kept every record of the untouched channels identical but failed on the same Es/N0 bias.
 - `make coverage` is not part of CI, and its last figures are from earlier RTL.
 - KLayout DRC and LVS of the merged GDS and gate-level runs of the routed netlists have not been run.
 - The equivalence check of the routed whole block ended undecided at its time budget, which counts as a failure. The twelve unit netlists are proved.
