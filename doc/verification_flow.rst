@@ -17,6 +17,8 @@ Two make targets judge the tests themselves.
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
      - Only the rows whose file lies in ``rtl/wr_dma/`` or ``rtl/wr_regs/``.
+   * - ``make mutants-equiv``
+     - Every equivalence proof in ``dv/mutants/equiv/``. Fails on a proof that fails or is undecided.
    * - ``python3 dv/coverage/coverage.py --no-run``
      - The report again from the data of the last run, for example after editing the exclusions.
 
@@ -162,6 +164,9 @@ Verdicts
    * - waived
      - A survivor listed in ``dv/mutants/waivers.txt``.
      - Counts against the score only.
+   * - equivalent
+     - A survivor whose proof in ``dv/mutants/equiv/<id>/`` passes. The runner runs the proof, or reuses a passing one whose inputs are unchanged.
+     - Counts neither for nor against the score.
    * - build error
      - The mutated copy does not build.
      - Reported, and the row leaves the table.
@@ -177,6 +182,7 @@ Verdicts
 
 The score is the share of killed mutants among the rows that build and whose line is still there.
 A survivor gets a new test, or a proof that it is equivalent to the design (eqy or mcy), and at most two survivors may be waived.
+Each proof folder holds ``<id>.eqy`` and ``mutate.sh``, which writes the mutated copy of the row into ``build/mutants_equiv/<id>/``.
 ``dv/mutants/waivers.txt`` holds one waiver a line, the mutant's id and the reason.
 
 A unit's rows join CI once its own tests pass, through ``MUTANT_UNITS``.

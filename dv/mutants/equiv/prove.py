@@ -43,7 +43,8 @@ def digest(name, versions):
     hasher = hashlib.sha256()
     for version in versions:
         hasher.update(version.encode())
-    files = sorted((PROOFS / name).iterdir()) + [TABLE]
+    files = sorted((PROOFS / name).iterdir())
+    files += [TABLE, PROOFS / "mutate.py", pathlib.Path(__file__)]
     eqy = (PROOFS / name / f"{name}.eqy").read_text()
     for word in sorted(set(re.findall(r"[\w./-]+\.sv\b", eqy))):
         path = ROOT / word

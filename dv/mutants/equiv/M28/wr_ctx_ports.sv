@@ -20,15 +20,15 @@ module wr_ctx_ports
     output token_t token,
 
     // Detections and events: vit, fsync, trk, tsrch
-    input  logic       detection_valid,
-    output logic       detection_ready,
-    input  detection_t detection,
-    input  logic [3:0] event_valid,
-    output logic [3:0] event_ready,
-    input  event_t     vit_event,
-    input  event_t     fsync_event,
-    input  event_t     trk_event,
-    input  event_t     tsrch_event,
+    input  logic             detection_valid,
+    output logic             detection_ready,
+    input  detection_t       detection,
+    input  logic       [3:0] event_valid,
+    output logic       [3:0] event_ready,
+    input  event_t           vit_event,
+    input  event_t           fsync_event,
+    input  event_t           trk_event,
+    input  event_t           tsrch_event,
 
     // Records
     output logic        record_valid,
@@ -65,10 +65,20 @@ module wr_ctx_ports
   wr_record_if records ();
   wr_host_if #(.CHANNELS(CHANNELS)) host ();
 
-  assign frames.done = frame_done;
-  assign frames.bank = frame_bank;
+  assign frames.done  = frame_done;
+  assign frames.bank  = frame_bank;
   assign frames.frame = frame_number;
   assign frames.stamp = frame_stamp;
+
+  // Tie off the channelizer's side of the frame interface, which the scheduler does not use
+  logic unused_frames;
+  assign frames.rd_en = 1'b0;
+  assign frames.rd_bank = 1'b0;
+  assign frames.rd_channel = '0;
+  assign frames.rd_i = '0;
+  assign frames.rd_q = '0;
+  assign unused_frames = ^{frames.rd_en, frames.rd_bank, frames.rd_channel, frames.rd_i, frames.rd_q};
+
 
   assign token_valid = tokens.valid;
   assign tokens.ready = token_ready;
