@@ -52,7 +52,7 @@ $(addprefix build-,$(TESTS)): build-%:
 	$(if $($*_F),,$(error test $* declares no $*_F))
 	@mkdir -p $(SIM_ROOT)/$*/$(call test_variant,$*)
 	@echo "build $* ($(call test_variant,$*))"
-	@$(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) \
+	@$(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
 		--top-module $($*_TOP) --Mdir $(SIM_ROOT)/$*/$(call test_variant,$*) \
 		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
 		> $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log 2>&1 \
