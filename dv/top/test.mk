@@ -19,7 +19,7 @@ top_$(1)_SIM     := verilator
 top_$(1)_TOP     := tb_top
 top_$(1)_F       := dv/top/tb_top.f
 top_$(1)_CPP     := $(TOP_CPP)
-top_$(1)_FLAGS   := -CFLAGS -I$(ROOT)/dv/top
+top_$(1)_CFLAGS  := -I$(ROOT)/dv/top
 top_$(1)_ARGS    := +seed=1 +case=$(ROOT)/dv/tests/cases/$(1).case
 # Twice the case's own limit, so that a loaded machine does not end a run that is only slow
 top_$(1)_TIMEOUT := $(shell echo $$(( $(2) * 2 )))
