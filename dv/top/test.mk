@@ -39,4 +39,5 @@ endif
 .PHONY: test-top-full
 test-top-full:
 	@FULL=1 python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) --known-issues dv/known_issues.txt \
-		$(foreach item,$(TOP_FULL_CASES),top_$(word 1,$(subst :, ,$(item))):$(word 2,$(subst :, ,$(item))))
+		--run-root $(RUN_ROOT) $(foreach item,$(TOP_FULL_CASES),top_$(word 1,$(subst :, ,$(item))):$(shell \
+		echo $$(( $(word 2,$(subst :, ,$(item))) * 2 * $(TIMEOUT_SCALE) ))))
