@@ -28,6 +28,8 @@ constexpr long kBerSymbols = 50000;
 constexpr double kR1Esn0Db = 3.0;
 constexpr double kR1Target = 0.95;
 constexpr int kEarlySymbols = 4;
+constexpr double kEsn0Tolerance = 1.5;
+constexpr double kSpreadFactor = 3.0;
 
 // Recommended channel settings
 constexpr int kLoopKp = 5;
@@ -377,14 +379,17 @@ class LaneTest {
 
   // -------------------------------------------------------------------------
   // Es/N0 within 1.5 dB between 3 and 20 dB, frequency within 2 Hz plus 1 % of
-  // the symbol rate, both as the record reports them at the end of the frame
+  // the symbol rate, both as the record reports them at the end of the frame.
+  // The mean error plus three standard deviations must also stay inside the
+  // tolerance, so that a bias or a wide spread fails before single bursts do.
   // -------------------------------------------------------------------------
   void run_estimates() {
-    const int bursts_per_point = int(plusarg(context_, "bursts", 8));
-    const double points[4] = {3.0, 7.8, 12.0, 20.0};
+    const int bursts_per_point = int(plusarg(context_, "bursts", 32));
+    constexpr int kPoints = 5;
+    const double points[kPoints] = {3.0, 7.8, 12.0, 15.0, 20.0};
     std::vector<Job> jobs;
     for (int rate : {1, 5}) {
-      for (int point = 0; point < 4; ++point) {
+      for (int point = 0; point < kPoints; ++point) {
         for (int i = 0; i < bursts_per_point; ++i) {
           Job job;
           job.rate = rate;
@@ -392,7 +397,7 @@ class LaneTest {
           job.window_end = random_.uniform(16.0, 64.0);
           job.esn0_db = points[point];
           job.payload = random_.range(8, 64);
-          job.cell = (rate == 1 ? 0 : 4) + point;
+          job.cell = (rate == 1 ? 0 : kPoints) + point;
           jobs.push_back(job);
         }
       }
@@ -401,12 +406,13 @@ class LaneTest {
       int bursts = 0;
       int decoded = 0;
       double sum_db = 0.0;
+      double square_db = 0.0;
       double worst_db = 0.0;
       double worst_hz = 0.0;
       int esn0_misses = 0;
       int freq_misses = 0;
     };
-    Spread spread[8];
+    Spread spread[2 * kPoints];
     size_t next = 0;
     run_jobs(
         [&]() -> bool {
@@ -425,31 +431,41 @@ class LaneTest {
           const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
           const double limit_hz = 2.0 + 0.01 * symbol_rate(ch.job.rate);
           t.sum_db += error_db;
+          t.square_db += error_db * error_db;
           if (std::fabs(error_db) > std::fabs(t.worst_db)) {
             t.worst_db = error_db;
           }
           if (std::fabs(ch.last_word_hz) > std::fabs(t.worst_hz)) {
             t.worst_hz = ch.last_word_hz;
           }
-          if (std::fabs(error_db) > 1.5) {
+          if (std::fabs(error_db) > kEsn0Tolerance) {
             ++t.esn0_misses;
           }
           if (std::fabs(ch.last_word_hz) > limit_hz) {
             ++t.freq_misses;
           }
         });
-    for (int cell = 0; cell < 8; ++cell) {
+    for (int cell = 0; cell < 2 * kPoints; ++cell) {
       const Spread& t = spread[cell];
-      const int rate = cell < 4 ? 1 : 5;
+      const int rate = cell < kPoints ? 1 : 5;
+      const double point_db = points[cell % kPoints];
+      const int count = std::max(1, t.decoded);
+      const double mean_db = t.sum_db / count;
+      const double deviation_db = std::sqrt(std::max(0.0, t.square_db / count - mean_db * mean_db));
+      const double reach_db = std::fabs(mean_db) + kSpreadFactor * deviation_db;
       bench_.progress("%.1f symbols/s at %.1f dB: %d of %d decoded, Es/N0 error mean %+.2f dB, "
-                      "worst %+.2f dB, frequency error worst %+.3f Hz",
-                      symbol_rate(rate), points[cell % 4], t.decoded, t.bursts,
-                      t.sum_db / std::max(1, t.decoded), t.worst_db, t.worst_hz);
+                      "standard deviation %.2f dB, worst %+.2f dB, frequency error worst %+.3f Hz",
+                      symbol_rate(rate), point_db, t.decoded, t.bursts, mean_db, deviation_db,
+                      t.worst_db, t.worst_hz);
       bench_.check(t.decoded > 0 && t.esn0_misses == 0 && t.freq_misses == 0,
-                   "%.1f symbols/s at %.1f dB: every Es/N0 within 1.5 dB and every frequency "
+                   "%.1f symbols/s at %.1f dB: every Es/N0 within %.1f dB and every frequency "
                    "within %.2f Hz (%d and %d outside)",
-                   symbol_rate(rate), points[cell % 4], 2.0 + 0.01 * symbol_rate(rate),
+                   symbol_rate(rate), point_db, kEsn0Tolerance, 2.0 + 0.01 * symbol_rate(rate),
                    t.esn0_misses, t.freq_misses);
+      bench_.check(t.decoded >= 8 && reach_db <= kEsn0Tolerance,
+                   "%.1f symbols/s at %.1f dB: Es/N0 error |mean| + %.0f x deviation %.2f dB <= "
+                   "%.1f dB over %d bursts",
+                   symbol_rate(rate), point_db, kSpreadFactor, reach_db, kEsn0Tolerance, t.decoded);
     }
   }
 

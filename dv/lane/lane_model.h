@@ -223,8 +223,11 @@ constexpr int kTentativeOffset = 15;
 constexpr int kNormBits = 8;          // a symbol at the mean amplitude reads 256
 constexpr int kNormW = 12;            // normalised values saturate to 12 bits
 constexpr int kAmplitudeShift = 4;    // amplitude average, 16 symbols
-constexpr int kMomentShiftMax = 8;    // Es/N0 moments: running mean, then 256 symbols
-constexpr int kMomentCountMax = 255;
+constexpr int kMomentShiftMax = 10;   // Es/N0 moments: running mean, then 1,024 symbols
+constexpr int kMomentCountMax = 1023;
+constexpr int kMuFraction = 18;       // fraction bits of the first moment
+constexpr int kM2Fraction = 12;       // and of the second
+constexpr int kRootFraction = 8;      // of the first moment as it is squared
 constexpr int kMomentHoldoff = 48;     // symbols before the moments start
 constexpr int kLockWindow = 32;       // symbols per lock window
 constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
@@ -299,6 +302,9 @@ class TrkModel {
     }
     sample(ch.ctx, tap, retime, symbols, events);
   }
+
+  // Symbols whose moments took the longest average's weight
+  uint64_t longest_average_symbols() const { return longest_average_symbols_; }
 
   // Derotate a sample by the loop phase
   void rotate(uint32_t phase, int xi, int xq, int64_t& ri, int64_t& rq) const {
@@ -418,14 +424,15 @@ class TrkModel {
       // Es/N0 from the moments so far: mean |Re|^2 over twice the variance of |Re|
       uint32_t esn0 = 0;
       if (c.moments_valid) {
-        const int64_t mu2 = c.mu >> 2;
-        const int64_t square = mu2 * mu2;
-        const int64_t variance = (c.m2 << 4) - square;
+        const int64_t root = c.mu >> (kMuFraction - kRootFraction);
+        const int64_t square = root * root;
+        const int64_t variance = (c.m2 << (2 * kRootFraction - kM2Fraction)) - square;
         if (variance <= 0) {
           esn0 = 0xffff;
         } else {
+          // The squared mean is scaled by 33/32 for the noise of the amplitude average
           const Recip r2 = reciprocal(uint64_t(variance));
-          const int64_t value = (square * r2.mantissa) >> (r2.exponent + 8);
+          const int64_t value = ((square + (square >> 5)) * r2.mantissa) >> (r2.exponent + 8);
           esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
         }
       }
@@ -465,18 +472,21 @@ class TrkModel {
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
       if (c.moments_valid) {
-        // Weigh the new symbol by about 1 / (count + 1), at least 1/256
+        if (c.moment_count == kMomentCountMax) {
+          ++longest_average_symbols_;
+        }
+        // Weigh the new symbol by about 1 / (count + 1), at least 1/1,024
         const int shift = std::min(leading_one(uint64_t(c.moment_count) + 1), kMomentShiftMax);
         const int64_t half = int64_t(1) << (shift - 1);
-        c.mu += floor_shift((abs_re << 8) - c.mu + half, shift);
-        c.m2 += floor_shift(((re_n * re_n) << 8) - c.m2 + half, shift);
+        c.mu += floor_shift((abs_re << kMuFraction) - c.mu + half, shift);
+        c.m2 += floor_shift(((re_n * re_n) << kM2Fraction) - c.m2 + half, shift);
         c.moment_count = std::min(c.moment_count + 1, kMomentCountMax);
       } else if (c.moment_count < kMomentHoldoff) {
         // Wait for the amplitude average to settle, so its transient stays out of the moments
         c.moment_count += 1;
       } else {
-        c.mu = abs_re << 8;
-        c.m2 = (re_n * re_n) << 8;
+        c.mu = abs_re << kMuFraction;
+        c.m2 = (re_n * re_n) << kM2Fraction;
         c.moments_valid = true;
         c.moment_count = 1;
       }
@@ -542,6 +552,7 @@ class TrkModel {
   }
 
   TrkParams params_;
+  uint64_t longest_average_symbols_ = 0;
   std::array<int, 257> cosine_{};
   std::array<Channel, kChannels> channels_{};
 };

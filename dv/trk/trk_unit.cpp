@@ -25,6 +25,7 @@ struct Channel {
   int slot_count = 0;
   int offset = 0;
   int restart_at = -1;
+  bool long_frame = false;
   int abort_at = -1;
   int timing_samples = 0;
   uint64_t timing_start = 0;
@@ -40,6 +41,7 @@ class TrkTest {
 
   int run() {
     rounds_ = int(plusarg(context_, "rounds", 12000));
+    long_share_ = int(plusarg(context_, "long_bursts", 0));
     for (int c = 0; c < kChannels; ++c) {
       channels_[c].remaining = random_.range(1, 40);
     }
@@ -61,7 +63,9 @@ class TrkTest {
       if (round % 1000 == 500) {
         stall_until_ = bench_.cycles() + 6 * kRoundCycles;
       }
-      const bool reset_round = (round % 2500) == 1700;
+      // Reset less often with long frames, which a reset would cut
+      const int reset_period = long_share_ > 0 ? 25000 : 2500;
+      const bool reset_round = (round % reset_period) == reset_period - 800;
       const int reset_after = reset_round ? random_.range(0, kChannels - 1) : -1;
       int used = 0;
       for (int c = 0; c < kChannels && bench_.running(); ++c) {
@@ -107,6 +111,11 @@ class TrkTest {
                     (unsigned long long)bursts_, (unsigned long long)restarts_,
                     (unsigned long long)aborts_, (unsigned long long)resets_,
                     (unsigned long long)saturated_);
+    bench_.progress("%llu symbols weighed by the longest Es/N0 average",
+                    (unsigned long long)model_.longest_average_symbols());
+    if (long_share_ > 0 && model_.longest_average_symbols() == 0) {
+      bench_.error("no burst reached the longest Es/N0 average");
+    }
     const bool covered = symbols_checked_ > 10000 && events_checked_ > 10 && restarts_ > 10 &&
                          aborts_ > 10 && resets_ > 0 && locked_symbols_ > 1000 && saturated_ > 0;
     if (!covered) {
@@ -244,11 +253,19 @@ class TrkTest {
     pick_settings(ch.settings);
     const double spread = random_.uniform();
     ch.decimation = spread < 0.7 ? 1 : (spread < 0.9 ? 2 : 4);
+    ch.long_frame = long_share_ > 0 && random_.range(0, 99) < long_share_;
+    if (ch.long_frame) {
+      ch.decimation = 1;
+    }
     ch.remaining = random_.range(1, 700);
     ch.timing_samples = 0;
     const double pick = random_.uniform();
     ch.restart_at = pick < 0.15 ? random_.range(0, 1500) : -1;
     ch.abort_at = (pick >= 0.15 && pick < 0.3) ? random_.range(0, 1500) : -1;
+    if (ch.long_frame) {
+      ch.restart_at = -1;
+      ch.abort_at = -1;
+    }
 
     Link link;
     link.esn0_db = random_.uniform(-3.0, 30.0);
@@ -257,7 +274,7 @@ class TrkTest {
     link.phase = random_.uniform();
     link.clock_ppm = random_.uniform(-200.0, 200.0);
     link.timing_phase = random_.uniform(0.0, 80.0) * kSamplesPerSymbol;
-    link.fade_enable = random_.uniform() < 0.3;
+    link.fade_enable = random_.uniform() < 0.3 && !ch.long_frame;
     link.fade_symbol = random_.uniform(60.0, 400.0);
     std::vector<uint8_t> coded(coded_symbols(random_.range(8, 40)));
     for (auto& bit : coded) {
@@ -301,7 +318,8 @@ class TrkTest {
         break;
       case kTrack:
         ch.state = kFrame;
-        ch.remaining = random_.range(1, 8000);
+        // A long frame runs the Es/N0 moments into their longest average
+        ch.remaining = ch.long_frame ? random_.range(18000, 22000) : random_.range(1, 8000);
         ch.first = true;
         break;
       case kFrame:
@@ -387,6 +405,7 @@ class TrkTest {
   std::deque<Symbol> expected_symbols_;
   std::deque<Event> expected_events_;
   int rounds_ = 0;
+  int long_share_ = 0;
   uint64_t stall_until_ = 0;
   uint64_t symbols_checked_ = 0;
   uint64_t events_checked_ = 0;
@@ -404,7 +423,9 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   auto top = std::make_unique<Vtb_trk>(context.get());
-  Bench bench(context.get(), "trk_unit", 200000000ull);
+  const char* long_arg = context->commandArgsPlusMatch("long_bursts=");
+  const bool long_frames = long_arg != nullptr && std::strncmp(long_arg, "+long_bursts=", 13) == 0;
+  Bench bench(context.get(), long_frames ? "trk_long" : "trk_unit", 200000000ull);
   TrkTest test(context.get(), top.get(), bench);
   const int status = test.run();
   top->final();

@@ -21,8 +21,8 @@ module wr_trk
 
   // Averages, lock window and slip threshold
   localparam int unsigned AMP_SHIFT = 4;
-  localparam int unsigned MOMENT_SHIFT_MAX = 8;
-  localparam int unsigned MOMENT_COUNT_W = 8;
+  localparam int unsigned MOMENT_SHIFT_MAX = 10;
+  localparam int unsigned MOMENT_COUNT_W = 10;
   localparam int unsigned LOCK_WINDOW = 32;
   localparam int unsigned TIMING_SHIFT = 4;
 
@@ -35,11 +35,18 @@ module wr_trk
   localparam int unsigned ERROR_W = NORM_W + 1;
   localparam int unsigned TIMING_ACC_W = 22;
   localparam int unsigned LOCK_W = 18;
-  localparam int unsigned MU_W = 20;
-  localparam int unsigned M2_W = 31;
-  localparam int unsigned MU_ROOT_W = MU_W - 2;
+  // The rounding of an averaging step depends on the moment's own low bits, so it does not
+  // average out. Keep 8 more fraction bits in the first moment than its longest step.
+  localparam int unsigned MU_FRACTION = 18;
+  localparam int unsigned M2_FRACTION = 12;
+  localparam int unsigned ROOT_FRACTION = 8;
+  localparam int unsigned MU_W = NORM_W + MU_FRACTION;
+  localparam int unsigned M2_W = 2 * NORM_W - 1 + M2_FRACTION;
+  localparam int unsigned MU_ROOT_SHIFT = MU_FRACTION - ROOT_FRACTION;
+  localparam int unsigned M2_ALIGN = 2 * ROOT_FRACTION - M2_FRACTION;
+  localparam int unsigned MU_ROOT_W = MU_W - MU_ROOT_SHIFT;
   localparam int unsigned MU_SQUARE_W = 2 * (MU_ROOT_W + 1);
-  localparam int unsigned VARIANCE_W = M2_W + 5;
+  localparam int unsigned VARIANCE_W = M2_W + M2_ALIGN + 1;
   localparam int unsigned VARIANCE_EXP_W = 6;
   localparam int unsigned ESN0_PRODUCT_W = MU_SQUARE_W + 17;
   localparam int unsigned MOMENT_HOLDOFF = 48;
@@ -622,7 +629,9 @@ module wr_trk
     s8_ctx                 <= s7_ctx;
     s8_moments             <= s7_moments;
     s8_work                <= s7_work;
-    s8_mu_square           <= mu_square;
+    // Scale the squared mean by 33/32, which undoes the noise of the amplitude average. That
+    // noise adds 1/31 of the symbol noise to the variance of every normalised value.
+    s8_mu_square           <= mu_square + (mu_square >>> 5);
     s8_no_variance         <= (s7_variance <= 0);
     s9_tag                 <= s8_tag;
     s9_oscillator          <= s8_oscillator;
@@ -647,18 +656,18 @@ module wr_trk
       .exponent(amp_exponent)
   );
 
-  // Stages 5 to 7: variance of |Re| from the moments, (m2 << 4) - (mu >> 2)^2
+  // Stages 5 to 7: variance of |Re| from the moments, both with 16 fraction bits
   wr_mult #(
       .A_W(MU_ROOT_W + 1),
       .B_W(MU_ROOT_W + 1)
   ) u_mu_square (
       .clk    (clk),
-      .a      ($signed({1'b0, s5_moments.mu[MU_W-1:2]})),
-      .b      ($signed({1'b0, s5_moments.mu[MU_W-1:2]})),
+      .a      ($signed({1'b0, s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]})),
+      .b      ($signed({1'b0, s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]})),
       .product(mu_square)
   );
 
-  assign s7_variance = (VARIANCE_W'(s7_moments.m2) << 4) - VARIANCE_W'(mu_square);
+  assign s7_variance = (VARIANCE_W'(s7_moments.m2) << M2_ALIGN) - VARIANCE_W'(mu_square);
 
   wr_trk_recip #(
       .VALUE_W   (VARIANCE_W - 1),
@@ -748,7 +757,7 @@ module wr_trk
 
   assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
 
-  // Weigh a symbol's moments by about 1 / (count + 1), and by no less than 1/256
+  // Weigh a symbol's moments by about 1 / (count + 1), and by no less than 1/1,024
   always_comb begin
     logic [MOMENT_COUNT_W:0] count_plus;
     count_plus = {1'b0, s9_moments.count} + 1'b1;
@@ -812,15 +821,15 @@ module wr_trk
       if (s9_moments.valid) begin
         s9_moment_action = MOMENT_UPDATE;
         s9_mu_next = s9_moments.mu +
-            MU_W'(($signed({1'b0, MU_W'(abs_norm_i) << 8}) - $signed({1'b0, s9_moments.mu}) +
-                   moment_half) >>> s9_moment_shift);
+            MU_W'(($signed({1'b0, MU_W'(abs_norm_i) << MU_FRACTION}) -
+                   $signed({1'b0, s9_moments.mu}) + moment_half) >>> s9_moment_shift);
         s9_count_next = (s9_moments.count == '1) ? s9_moments.count : s9_moments.count + 1'b1;
       end else if (s9_moments.count < MOMENT_COUNT_W'(MOMENT_HOLDOFF)) begin
         s9_moment_action = MOMENT_HOLD;
         s9_count_next    = s9_moments.count + 1'b1;
       end else begin
         s9_moment_action = MOMENT_START;
-        s9_mu_next       = MU_W'(abs_norm_i) << 8;
+        s9_mu_next       = MU_W'(abs_norm_i) << MU_FRACTION;
         s9_count_next    = MOMENT_COUNT_W'(1);
       end
 
@@ -959,7 +968,7 @@ module wr_trk
       .product(re_square)
   );
 
-  assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << 8;
+  assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << M2_FRACTION;
   assign moment_half_late = (M2_W + 10)'(1) << (s11_moment_shift - 1'b1);
 
   always_comb begin
