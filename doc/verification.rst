@@ -173,6 +173,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Carrier at half a bin and at +/-1.5 kHz, +/-20 ppm with drift, carrier drift, 6 and 20 dB, preambles at four phases of the search hop.
      - 0.54
      - CI
+   * - ``top_strong_bursts``
+     - Sixteen 8-byte bursts at 25 to 30 dB on the even channels, with the odd channels idle between them: carriers at half a bin and at +/-1.5 kHz, +/-20 ppm with drift, preambles at every millisecond of one search hop.
+     - 0.52
+     - CI
    * - ``top_adjacent``
      - Wanted burst at 12 dB on channel 10 between carriers on channels 9 and 11, each 40 dB stronger.
      - 0.50
@@ -246,6 +250,9 @@ Requirements and findings
      - ``record_DECODED``
    * - Offsets to +/-1.5 kHz and +/-20 ppm, carrier at half a bin
      - ``top_corners``, ``top_all_channels``
+     -
+   * - Strong bursts, whose first search hit holds only the start of the carrier and is off by up to 4.6 bins
+     - ``top_strong_bursts``
      -
    * - Preamble starting mid-window
      - ``top_corners``, the stagger of every train
