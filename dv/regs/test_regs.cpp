@@ -101,6 +101,7 @@ class RegsTest {
     dut_->power_level = 0;
     dut_->gain_level = 0;
     dut_->missed_window = 0;
+    dut_->late_result = 0;
   }
 
   void reset(int cycles) {
