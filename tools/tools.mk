@@ -43,21 +43,27 @@ test_sim     = $(if $(filter 1,$(COVERAGE)),verilator,$(or $($(1)_SIM),$(SIM)))
 test_tool    = $(if $(filter verilator,$(call test_sim,$(1))),verilator,poppy verilate)
 test_variant = $(if $(filter 1,$(COVERAGE)),verilator-coverage,$(call test_sim,$(1)))
 
-sim_binary = $(SIM_ROOT)/$(1)/$(call test_variant,$(1))/V$($(1)_TOP)
+# Tests that name the same NAME_BUILD share one build folder
+test_build = $(or $($(1)_BUILD),$(1))
+sim_dir    = $(SIM_ROOT)/$(call test_build,$(1))/$(call test_variant,$(1))
+sim_binary = $(call sim_dir,$(1))/V$($(1)_TOP)
 
 # Build a test
+# Builds of a shared folder take turns under its lock, and a later one finds the folder up to date.
 .PHONY: $(addprefix build-,$(TESTS))
 $(addprefix build-,$(TESTS)): build-%:
 	$(if $($*_TOP),,$(error test $* declares no $*_TOP))
 	$(if $($*_F),,$(error test $* declares no $*_F))
-	@mkdir -p $(SIM_ROOT)/$*/$(call test_variant,$*)
-	@echo "build $* ($(call test_variant,$*))"
-	@$(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
-		--top-module $($*_TOP) --Mdir $(SIM_ROOT)/$*/$(call test_variant,$*) \
+	@mkdir -p $(call sim_dir,$*)
+	@echo "build $* ($(call test_variant,$*)$(if $($*_BUILD), in $(call sim_dir,$*)))"
+	@{ flock 9 || { echo "error: no lock on $(call sim_dir,$*)"; exit 1; }; \
+	   $(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
+		--top-module $($*_TOP) --Mdir $(call sim_dir,$*) \
 		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
-		> $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log 2>&1 \
-		|| { tail -n 40 $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log; \
-		     echo "error: $* did not build (log in $(SIM_ROOT)/$*/$(call test_variant,$*)/build.log)"; exit 1; }
+		> $(call sim_dir,$*)/build.log 2>&1 \
+		|| { tail -n 40 $(call sim_dir,$*)/build.log; \
+		     echo "error: $* did not build (log in $(call sim_dir,$*)/build.log)"; exit 1; }; \
+	 } 9> $(call sim_dir,$*).lock
 	@test -x $(call sim_binary,$*) || { echo "error: $* built no $(call sim_binary,$*)"; exit 1; }
 
 # Run a test in its own folder, then its check
