@@ -35,7 +35,7 @@ include dv/mutants/mutants.mk
 
 help:
 	@echo "make lint         Verilator -Wall and slang on the shipped and simulation builds, and the testbenches"
-	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator)"
+	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator, TEST_FILTER=\"top_%\" for some)"
 	@echo "make elab         elaboration checks of the shipped build"
 	@echo "make ci           lint, elab, formal and test"
 	@echo "make build-NAME   build one test"
@@ -69,10 +69,16 @@ LINT_TESTS    := $(foreach list,$(sort $(foreach test,$(TESTS),$($(test)_F))),$(
 
 lint-tests: $(addprefix lint-test-,$(LINT_TESTS))
 
+# Tests that make test runs, such as TEST_FILTER="top_% regs_map"
+TEST_FILTER ?= %
+TEST_NAMES   = $(filter $(TEST_FILTER),$(TESTS))
+
+# Each test goes to the runner as NAME:TIME_LIMIT, with :BUILD for a shared build
 test:
+	@test -n "$(TEST_NAMES)" || { echo "error: no test matches $(TEST_FILTER)"; exit 1; }
 	@python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) \
 		--known-issues dv/known_issues.txt --run-root $(RUN_ROOT) \
-		$(foreach test,$(TESTS),$(test):$(call test_timeout,$(test)))
+		$(foreach test,$(TEST_NAMES),$(test):$(call test_timeout,$(test))$(if $($(test)_BUILD),:$($(test)_BUILD)))
 
 list-tests:
 	@$(foreach test,$(TESTS),echo "$(test) $($(test)_TOP) $($(test)_F) $(call test_timeout,$(test))";)

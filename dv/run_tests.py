@@ -9,7 +9,6 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 
 BUILD_TIMEOUT = 1800
 CHECK_MARGIN = 120
@@ -107,10 +106,32 @@ def tail(path, lines):
     return text[-lines:]
 
 
-def run_test(name, limit, options):
+def run_build(build, name, options):
+    """Build a shared folder once, with every core, through the build of its first test."""
+    log_path = os.path.join(options.run_root, f"build-{build}.log")
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.cores}", f"RUN_ROOT={options.run_root}"]
+    say(f"start build {build} (through {name})")
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        status, timed_out = run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+    seconds = time.monotonic() - start
+    if timed_out:
+        reason = f"build {build} stopped after {seconds:.0f} s"
+    elif status != 0:
+        reason = last_error(log_path) or f"build {build} failed with status {status}"
+    else:
+        reason = ""
+    return {"build": build, "passed": not reason, "reason": reason, "seconds": seconds, "log": log_path}
+
+
+def run_test(name, limit, build, options):
     log_path = os.path.join(options.run_root, f"{name}.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
-    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.build_jobs}", f"RUN_ROOT={options.run_root}"]
+
+    # Keep the job count of a shared build, because Verilator rebuilds a folder whose command line changed
+    jobs = options.cores if build else options.build_jobs
+    extra = [f"SIM={options.sim}", f"BUILD_JOBS={jobs}", f"RUN_ROOT={options.run_root}"]
     say(f"start {name}")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -153,9 +174,86 @@ def report(result, known):
     say("\n".join(lines))
 
 
+def report_build(result):
+    if result["passed"]:
+        say(f"built {result['build']:<27} {result['seconds']:7.1f} s")
+        return
+    lines = [f"FAIL  build {result['build']:<22} {result['seconds']:7.1f} s  {result['reason']}"]
+    lines += [f"      | {line}" for line in tail(result["log"], 12)]
+    say("\n".join(lines))
+
+
+def schedule(tests, jobs, options, known):
+    """Run the shared builds first and then the tests, longest time limit first, on jobs workers."""
+    builds = {}
+    for name, _, build in tests:
+        if build:
+            builds.setdefault(build, name)
+    pending = [("build", build, name) for build, name in builds.items()]
+    pending += [("test", name, limit, build) for name, limit, build in
+                sorted(tests, key=lambda test: -test[1])]
+    built = {}
+    results = []
+    ready = threading.Condition()
+
+    def runnable(task):
+        return task[0] == "build" or not task[3] or task[3] in built
+
+    def next_task():
+        with ready:
+            while pending:
+                for index, task in enumerate(pending):
+                    if runnable(task):
+                        return pending.pop(index)
+                ready.wait()
+            return None
+
+    def work():
+        while (task := next_task()) is not None:
+            if task[0] == "build":
+                _, build, name = task
+                result = {"build": build, "passed": False, "reason": "the runner failed",
+                          "seconds": 0.0, "log": None}
+                try:
+                    result = run_build(build, name, options)
+                except Exception as error:
+                    result["reason"] = f"the runner failed: {error}"
+                finally:
+                    with ready:
+                        built[build] = result
+                        ready.notify_all()
+                if result["log"]:
+                    report_build(result)
+                else:
+                    say(f"FAIL  build {build}: {result['reason']}")
+                continue
+
+            _, name, limit, build = task
+            if build and not built[build]["passed"]:
+                result = {"name": name, "passed": False, "reason": f"the shared build {build} failed",
+                          "seconds": 0.0, "cycles": None, "log": None}
+            else:
+                try:
+                    result = run_test(name, limit, build, options)
+                except Exception as error:
+                    result = {"name": name, "passed": False, "reason": f"the runner failed: {error}",
+                              "seconds": 0.0, "cycles": None, "log": None}
+            report(result, known)
+            with ready:
+                results.append(result)
+
+    workers = [threading.Thread(target=work) for _ in range(jobs)]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run tests in parallel and summarize them.")
-    parser.add_argument("tests", nargs="*", help="NAME:TIMEOUT_SECONDS")
+    parser.add_argument("tests", nargs="*",
+                        help="NAME:TIME_LIMIT_SECONDS, with :BUILD added for a shared build")
     parser.add_argument("--sim", required=True, help="the simulator, passed on to make as SIM")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
@@ -166,27 +264,20 @@ def main():
 
     tests = []
     for word in options.tests:
-        name, _, limit = word.partition(":")
-        tests.append((name, int(limit or 300)))
+        name, _, rest = word.partition(":")
+        limit, _, build = rest.partition(":")
+        tests.append((name, int(limit or 300), build))
     known = read_known_issues(options.known_issues)
 
     # Share the cores between parallel builds
-    cores = len(os.sched_getaffinity(0))
+    options.cores = len(os.sched_getaffinity(0))
     jobs = max(1, min(options.jobs, len(tests)))
-    options.build_jobs = max(1, cores // jobs)
-    say(f"running {len(tests)} tests, {jobs} at a time, simulator {options.sim}")
+    options.build_jobs = max(1, options.cores // jobs)
+    shared = sorted({build for _, _, build in tests if build})
+    say(f"running {len(tests)} tests, {jobs} at a time, longest time limit first, simulator {options.sim}"
+        + (f", shared builds {' '.join(shared)}" if shared else ""))
 
-    results = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_test, name, limit, options): name for name, limit in tests}
-        for future in as_completed(futures):
-            try:
-                result = future.result()
-            except OSError as error:
-                result = {"name": futures[future], "passed": False, "reason": str(error),
-                          "seconds": 0.0, "cycles": None, "log": None}
-            report(result, known)
-            results.append(result)
+    results = schedule(tests, jobs, options, known)
 
     # Summarize
     passed = failed = 0

@@ -17,6 +17,7 @@ define top_test
 TESTS += top_$(1)
 top_$(1)_SIM     := verilator
 top_$(1)_TOP     := tb_top
+top_$(1)_BUILD   := tb_top
 top_$(1)_F       := dv/top/tb_top.f
 top_$(1)_CPP     := $(TOP_CPP)
 top_$(1)_CFLAGS  := -I$(ROOT)/dv/top
@@ -38,6 +39,5 @@ endif
 
 .PHONY: test-top-full
 test-top-full:
-	@FULL=1 python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) --known-issues dv/known_issues.txt \
-		--run-root $(RUN_ROOT) $(foreach item,$(TOP_FULL_CASES),top_$(word 1,$(subst :, ,$(item))):$(shell \
-		echo $$(( $(word 2,$(subst :, ,$(item))) * 2 * $(TIMEOUT_SCALE) ))))
+	@$(MAKE) --no-print-directory test FULL=1 \
+		TEST_FILTER="$(foreach item,$(TOP_FULL_CASES),top_$(word 1,$(subst :, ,$(item))))"
