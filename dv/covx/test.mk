@@ -1,0 +1,20 @@
+# Directed tests for coverage closure
+
+# Refused shadow writes, a ring move with records left to drain and a reset in traffic, in 0.07 s of air
+TESTS += top_host_actions
+top_host_actions_SIM     := verilator
+top_host_actions_TOP     := tb_top
+top_host_actions_BUILD   := tb_top
+top_host_actions_F       := dv/top/tb_top.f
+top_host_actions_CPP      = $(TOP_CPP)
+top_host_actions_CFLAGS  := -I$(ROOT)/dv/top
+top_host_actions_ARGS    := +seed=1 +case=$(ROOT)/dv/covx/host_actions.case
+top_host_actions_TIMEOUT := 600
+
+# AGC gain step driven to its top and bottom limits and held there
+TESTS += ingress_agc_limits
+ingress_agc_limits_TOP     := tb_ingress
+ingress_agc_limits_F       := dv/ingress/tb_ingress.f
+ingress_agc_limits_CPP     := dv/covx/agc_limits.cpp
+ingress_agc_limits_ARGS    := +seed=1
+ingress_agc_limits_TIMEOUT := 120
