@@ -12,30 +12,96 @@ Two make targets judge the tests themselves.
    * - Command
      - Effect
    * - ``make coverage``
-     - Every test under Verilator with coverage, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - Every unit test and the chosen top-level cases under Verilator with coverage, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
      - Only the rows whose file lies in ``rtl/wr_dma/`` or ``rtl/wr_regs/``.
    * - ``make mutants-equiv``
      - Every equivalence proof in ``dv/mutants/equiv/``. Fails on a proof that fails or is undecided.
-   * - ``python3 dv/coverage/coverage.py --no-run``
+   * - ``make coverage-report``
      - The report again from the data of the last run, for example after editing the exclusions.
 
 Coverage
 --------
 
-``make coverage`` runs every declared test through ``dv/run_tests.py`` with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the build.
-Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, up to one test per core.
-Every harness must write ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set), and a test that writes none fails the target.
-Instrumented builds run at about half the speed of plain Verilator builds, so every time limit is multiplied by ``COVERAGE_TIME_SCALE`` (3).
-Beside the tests, the target builds ``wr_top`` from the simulation file list as a coverage model and writes its points before the first cycle, so every point of the design is present with a count of zero.
-Code that no test reaches therefore counts as missed instead of disappearing from the totals.
-``verilator_coverage`` merges the model and the test files into ``build/coverage/merged.dat``.
+``make coverage`` runs ``dv/coverage/coverage.py``.
+It builds every unit test and a few top-level cases with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user``, runs them and merges their data into one report.
+Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
+Tests with the same testbench, sources and flags share one build, so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make variable
+     - Effect
+   * - ``COVERAGE_TOP_CASES``
+     - The top-level cases of the run, ``top_registers top_axi_error top_one_burst top_host_actions`` by default.
+   * - ``COVERAGE_JOBS``
+     - Builds and runs at once, one per core by default.
+   * - ``COVERAGE_TIME_SCALE``
+     - Factor on every test's time limit (3), because instrumented builds run at about half the speed and the tests run side by side.
+   * - ``COVERAGE_MIN``
+     - Least line and branch coverage in percent (90).
+   * - ``COVERAGE_DIR``
+     - Output folder, ``build/coverage`` by default. Pass your own folder when other runs share the machine.
+
+The build of ``tb_top`` starts first with half the cores, because every top-level run waits for it.
+After it, the longest runs start first.
+A test fails the target when its build fails, when it prints FAIL or no verdict, exits with an error, runs past its scaled time limit, fails its check, or writes no ``coverage.dat``.
+Each such failure is printed with the test's name and the reason.
+Every harness writes ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set).
+
+The coverage file of a top-level run holds every point of the design, reached or not, because ``tb_top`` compiles the whole simulation file list.
+Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target refuses to run without a top-level case.
+``verilator_coverage`` merges the files of the chosen tests into ``build/coverage/merged.dat``.
 
 The figures cover the design files of the shipped file list ``rtl/wr_top.f`` that lie in ``rtl/common/`` or ``rtl/wr_*/``.
 Checkers, binds, testbenches and generated constant tables (files whose first lines say they are generated) are left out.
 Points are merged over instances and tests by file, line, column and kind, so a line reached in any instance in any test counts as reached.
+
+Top-level cases
+~~~~~~~~~~~~~~~
+
+The unit tests alone reach 98.7 % of the lines and 96.3 % of the branches.
+The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
+The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Air (s)
+     - Adds to the unit tests
+   * - ``top_registers``
+     - 0.06
+     - 15 lines and 16 branches, the register, PPS, adoption and commit cover points.
+   * - ``top_axi_error``
+     - 0.10
+     - 12 lines and 12 branches, and the error response cover points.
+   * - ``top_one_burst``
+     - 0.48
+     - 18 lines and 15 branches, 6 lines and 3 branches that no other chosen case reaches, and a decoded record.
+   * - ``top_host_actions``
+     - 0.07
+     - Refused shadow writes, a ring move with records left to drain, and a reset in traffic.
+
+``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out.
+
+Directed tests for code that the other tests miss are declared in ``dv/covx/test.mk`` and run in ``make test`` like every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``top_host_actions``
+     - Case ``dv/covx/host_actions.case`` on ``tb_top``. A second commit to two searching channels while the first is pending, whose shadow writes must be refused, eight aborts into ring 1 with its consumer held, a move of ring 1 that leaves those records to drain, and a reset in traffic.
+   * - ``ingress_agc_limits``
+     - ``tb_ingress`` with its own harness ``dv/covx/agc_limits.cpp``. A silent input raises the AGC's gain step to 127 and a full-scale input with GAIN_TARGET 1 lowers it to 0. The step must never move away from the limit it approaches, and must hold each limit for the last 10 power blocks or more.
 
 Lines
 ~~~~~
@@ -43,6 +109,10 @@ Lines
 Every line coverage point of Verilator lists the source lines of its block.
 A line is measured when some point lists it, and covered when at least one of those points was hit.
 Continuous assignments carry no line point, so they count only through the branches of a conditional operator.
+
+Verilator 5.052 counts no hit for a ``return`` inside an ``if`` arm of a function, because the function leaves before the arm's count.
+Such arms count as missed even when they are taken.
+The rounding arm of ``load_word`` in ``wr_chan_fft.sv`` and the saturating arm of ``negate_soft`` in ``wr_fsync.sv`` are taken, as the counts of the lines around them show, but they are left in the figures as missed.
 
 Branches
 ~~~~~~~~
@@ -60,9 +130,17 @@ A ``case`` without ``default`` has no arm for a value that matches no item, beca
 Cover points
 ~~~~~~~~~~~~
 
-Every ``cover property`` and every covergroup bin in a file under ``rtl/`` or ``dv/`` that the model or a test compiles is listed with its hit count, merged over instances.
-A cover point that was never hit fails the target.
-The checkers of units that no test runs yet are in the model, so their cover points are listed as never hit.
+The cover points of the test plan are the names in the last column of its table of requirements and findings.
+The top-level harness counts them with ``cover("name")`` and prints each count at the end of a run (``cover ring_switch 1``), not into the Verilator data.
+The target adds up these lines over its top-level runs, and a plan point with a count of zero fails it.
+
+Some points need a burst to be decoded, aborted or cut by a reset, which takes far more air than the coverage run can afford.
+The plan names them in a paragraph that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
+The report marks such a point ``other`` and does not fail on it.
+Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
+A name in that paragraph that is not a cover point of the plan fails the target.
+
+Every ``cover property`` and every covergroup bin of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
 
 Exclusions
 ~~~~~~~~~~
@@ -82,7 +160,8 @@ If excluded code was reached after all, the report notes it.
 Results
 ~~~~~~~
 
-The target prints the figures per unit and in total, the exclusions and the cover points.
+The target prints the figures per unit and in total, the exclusions, the cover points and a last summary line such as ``summary: lines 99.4%, branches 97.8%, cover points of the test plan 20 of 24 hit``.
+It fails below ``COVERAGE_MIN`` percent of lines or of branches.
 
 .. list-table::
    :header-rows: 1
@@ -95,18 +174,20 @@ The target prints the figures per unit and in total, the exclusions and the cove
    * - ``annotated/``
      - The measured files with the count of each line, from ``verilator_coverage --annotate``. A ``%`` marks a line that was never reached.
    * - ``merged.dat``
-     - Every point of the model and the tests.
+     - Every point of the chosen tests.
    * - ``shipped.dat``, ``shipped.info``
      - The points of the measured files, merged over instances, as Verilator data and as lcov data.
-   * - ``model.log``, ``model/``
-     - Build of the coverage model.
+   * - ``logs/``
+     - The build logs.
+   * - ``run/<test>/``
+     - Each test's run folder, with ``sim.log`` and ``coverage.dat``.
 
 Run time
 ~~~~~~~~
 
-With coverage, the top-level testbench simulates at about 0.1 million cycles a second, against 0.18 million without it, and ``top_one_burst`` alone takes 6 minutes to run after a build of 2 to 3 minutes.
-On 8 cores shared with other work, the unit tests took about 10 minutes of a coverage run and the coverage model 3 minutes.
-The top-level tests need the scaled time limits, because 14 of the 15 ran out of time with their own.
+With coverage, ``tb_top`` simulates at about 0.08 to 0.1 million cycles a second on a loaded machine.
+The longest path of the run is the build of ``tb_top`` (2 to 3 minutes) followed by ``top_one_burst`` (8 minutes), and the unit tests and the other top-level cases run beside them.
+On 8 cores shared with other work and limited to 3 jobs, a run took 12 minutes.
 
 Mutants
 -------
