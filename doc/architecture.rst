@@ -7,7 +7,7 @@ Every unit after the channelizer is one engine time-shared over the 32 channels,
 A channel either searches or demodulates one burst, never both.
 
 A channel's behaviour depends only on its own samples and settings.
-Every state change that follows a shared engine's result takes effect at a fixed count of the channel's own frames after the data it used: a search hit 512 frames after its window's end, a decoded header 32 frames after its request, and the end of DRAIN 256 frames after the frame was complete.
+Every state change that follows a shared engine's result takes effect at a fixed count of the channel's own frames after the data it used: a search hit 512 frames after the end of the window whose result reports it, a decoded header 32 frames after its request, and the end of DRAIN 256 frames after the frame was complete.
 The engines' worst cases are inside those counts, so one channel's records do not depend on the traffic, commits or aborts of the others.
 
 Data path

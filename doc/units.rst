@@ -163,6 +163,13 @@ The window is a hit when peak x C x 256 > threshold x S, the threshold being an 
 A value v stands for v x 2^(2 exponent - 14) in tap LSBs squared.
 ``window_frame`` and ``window_stamp`` are copied from the request.
 
+A hit whose peak is spread is sent as no hit and kept for its channel.
+With m_p the peak magnitude and m_s and m_l the smaller and larger neighbour magnitudes, the peak is spread when 2 m_s (m_p + 2 m_l) > 3 m_p m_l, which a tone that fills the window never meets.
+The channel's next result, if its window ends at most N frames after the kept one, is sent as a hit with ``nco_word``, ``peak``, ``floor_level`` and ``exponent`` of the stronger window (peak x 4^exponent, the newer window on a tie and only if it is a hit).
+If that newer window is the stronger and spread itself, it takes the kept hit's place once and is sent as no hit.
+A restart of the channel drops its kept hit.
+A hit is therefore sent at most two windows after the first window over the threshold, and always with the ``window_frame`` of the window that the result answers.
+
 ``wr_ctx`` applies a result exactly ``HIT_APPLY_FRAMES`` frames after ``window_frame``, counted in the channel's own tokens.
 A result that arrives later is counted as an error and flagged by an assertion.
 

@@ -40,6 +40,10 @@ A step of one halves or doubles the level, so the band between the two limits is
 The scale resets to 2 and is kept across restarts, so a channel that searches again starts at the level it last saw.
 At the search-tap noise of 20 to 100 LSBs per rail that the DDC budget gives, the scale settles at 0 to 3.
 
+A strong burst is clipped at ±7 until the scale has caught up with it, one step a hop.
+Because I and Q are limited apart, clipping bends a tone towards a square but leaves its frequency in place.
+Hits on windows wholly inside the carrier at Es/N0 = 20 to 30 dB, many of them clipped or with a scale step between the halves, are within 0.036 bin RMS of the true frequency (``make run-search_strong``).
+
 Restart and settling
 --------------------
 

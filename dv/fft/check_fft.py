@@ -32,10 +32,11 @@ def read_blocks(path, tag):
 def load(run_dir):
     windows = {}
     for header, rows in read_blocks(os.path.join(run_dir, "fft_windows.txt"), "W"):
-        ident, channel, log2_points, scale_first, scale_second, search_range, threshold = header
+        ident, channel, log2_points, scale_first, scale_second, search_range, threshold, \
+            end_frame = header
         windows[ident] = dict(channel=channel, log2=log2_points, scale_first=scale_first,
                               scale_second=scale_second, range=search_range,
-                              threshold=threshold, samples=rows)
+                              threshold=threshold, frame=end_frame, samples=rows)
     outputs = {}
     for header, rows in read_blocks(os.path.join(run_dir, "fft_outputs.txt"), "R"):
         ident, channel, hit, nco, peak, floor, exponent, _ = header
@@ -122,37 +123,106 @@ def model_detection(window):
         fraction = -root_left / (root_peak + root_left)
     signed_peak = peak if peak < points // 2 else peak - points
     runner_up = np.sort(masked)[-2] if in_range.sum() > 1 else 0.0
+    larger, smaller = max(root_left, root_right), min(root_left, root_right)
+    spread = 2.0 * smaller * (root_peak + 2.0 * larger) / (3.0 * root_peak * larger) \
+        if root_peak * larger > 0 else 0.0
     return dict(hit=ratio > 1.0, ratio=ratio, frequency=signed_peak + fraction,
                 peak=power[peak], floor=floor_sum / floor_count if floor_count else 0.0,
-                tie=runner_up >= 0.98 * power[peak], low=low)
+                tie=runner_up >= 0.98 * power[peak], low=low, spread=spread,
+                log2=window["log2"])
+
+
+def expected_results(windows):
+    """Model every window, then apply the kept-hit rule per channel in window order.
+
+    A hit whose peak is spread is reported as no hit and kept. The channel's next window, if it
+    ends at most N frames later, reports a hit with the stronger peak of the two, unless it is
+    itself a stronger spread hit and the kept hit has not been passed on yet; it is then kept in
+    its place. A decision within 2% of a limit makes the window, and the window that may take
+    its kept hit, uncertain.
+    """
+    expected = {}
+    kept = {}
+    cases = dict(kept=0, passed=0, taken=0, stale=0)
+    for ident, window in sorted(windows.items()):
+        model = model_detection(window)
+        channel = window["channel"]
+        entry = dict(model=model, hit=model["hit"], source=model, hit_sure=True, source_sure=True)
+        near_threshold = abs(model["ratio"] - 1.0) < 0.02
+        near_spread = abs(model["spread"] - 1.0) < 0.02
+        spread = model["spread"] > 1.0
+        previous = kept.pop(channel, None)
+        distance = (window["frame"] - previous["frame"]) % (1 << 16) if previous else 0
+        if previous is not None and 0 < distance <= 1 << window["log2"]:
+            level = model["peak"] * 4.0 ** model["low"]
+            kept_level = previous["model"]["peak"] * 4.0 ** previous["model"]["low"]
+            near_level = abs(level - kept_level) <= 0.02 * max(level, kept_level)
+            own = model["hit"] and level >= kept_level
+            passes = own and spread and not previous["passed"]
+            entry["hit"] = not passes
+            entry["source"] = model if own else previous["model"]
+            sure = previous["sure"] and not near_threshold and not near_level and \
+                not (own and near_spread and not previous["passed"])
+            entry["hit_sure"] = entry["source_sure"] = sure
+            if sure:
+                cases["passed" if passes else "taken"] += 1
+            if passes or not sure:
+                kept[channel] = dict(frame=window["frame"], model=model, sure=sure and passes,
+                                     passed=True)
+        else:
+            if previous is not None and previous["sure"]:
+                cases["stale"] += 1
+            keep = model["hit"] and spread
+            if keep and entry_sure_keep(model, near_threshold, near_spread):
+                cases["kept"] += 1
+            entry["hit"] = model["hit"] and not keep
+            entry["hit_sure"] = not near_threshold and not (model["hit"] and near_spread)
+            if (model["hit"] or near_threshold) and (spread or near_spread):
+                kept[channel] = dict(frame=window["frame"], model=model,
+                                     sure=entry["hit_sure"], passed=False)
+        expected[ident] = entry
+    return expected, cases
+
+
+def entry_sure_keep(model, near_threshold, near_spread):
+    return model["hit"] and not near_threshold and not near_spread
 
 
 def check_detect(windows, outputs):
     failures = 0
     compared = dict(hit=0, frequency=0, level=0)
-    skipped = dict(hit=0, frequency=0)
+    skipped = dict(hit=0, frequency=0, source=0)
+    kept_hits = 0
     worst = dict(frequency=0.0, peak=0.0, floor=0.0)
+    expected, cases = expected_results(windows)
     for ident, window in sorted(windows.items()):
         output = outputs.get(ident)
         if output is None:
             print(f"FAIL: window {ident} has no output")
             failures += 1
             continue
-        model = model_detection(window)
-        log2_points = window["log2"]
+        entry = expected[ident]
+        model = entry["source"]
+        log2_points = model["log2"]
         nco = output["nco"] - (1 << 32) if output["nco"] >= 1 << 31 else output["nco"]
         frequency = nco / 2.0 ** (28 - log2_points)
         unit = 2.0 ** (2 * (output["exponent"] - model["low"] - LOAD_SHIFT))
+        if model is not entry["model"]:
+            kept_hits += 1
 
-        # Hit decision, unless the model sits within 2% of the threshold
-        if abs(model["ratio"] - 1.0) < 0.02:
+        # Hit decision, unless the model sits within 2% of the threshold or the spread limit
+        if not entry["hit_sure"]:
             skipped["hit"] += 1
         else:
             compared["hit"] += 1
-            if bool(output["hit"]) != model["hit"]:
-                print(f"FAIL: window {ident}: hit {output['hit']}, model {int(model['hit'])} "
-                      f"(ratio {model['ratio']:.3f})")
+            if bool(output["hit"]) != entry["hit"]:
+                print(f"FAIL: window {ident}: hit {output['hit']}, model {int(entry['hit'])} "
+                      f"(ratio {entry['model']['ratio']:.3f}, spread "
+                      f"{entry['model']['spread']:.3f})")
                 failures += 1
+        if not entry["source_sure"]:
+            skipped["source"] += 1
+            continue
 
         # Interpolated frequency, unless two bins tie for the peak
         if model["tie"]:
@@ -184,9 +254,17 @@ def check_detect(windows, outputs):
             print(f"FAIL: window {ident}: floor {output['floor']} with no floor bins")
             failures += 1
         print(f"window {ident:3d}: {1 << log2_points:5d} points, hit {output['hit']} "
-              f"(model ratio {model['ratio']:8.3f}), frequency {frequency:9.3f} bins "
-              f"(model {model['frequency']:9.3f})")
-    print(f"hit decisions compared {compared['hit']}, skipped near the threshold {skipped['hit']}")
+              f"(model ratio {model['ratio']:8.3f}, spread {model['spread']:.3f}), frequency "
+              f"{frequency:9.3f} bins (model {model['frequency']:9.3f})")
+    print(f"hit decisions compared {compared['hit']}, skipped near the threshold or the spread "
+          f"limit {skipped['hit']}")
+    print(f"kept hits reported with the next window {kept_hits}, windows whose reported peak was "
+          f"uncertain {skipped['source']}")
+    print(f"kept-hit cases: kept {cases['kept']}, passed on {cases['passed']}, taken "
+          f"{cases['taken']}, stale {cases['stale']}")
+    if min(cases.values()) == 0 or kept_hits == 0:
+        print("FAIL: the windows did not exercise every kept-hit case")
+        failures += 1
     print(f"frequencies compared {compared['frequency']}, skipped for tied peaks "
           f"{skipped['frequency']}, worst error {worst['frequency']:.4f} bin (limit 0.02)")
     print(f"levels compared {compared['level']}, worst peak error {100 * worst['peak']:.3f}%, "

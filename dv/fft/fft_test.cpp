@@ -36,6 +36,7 @@ struct Request {
   int search_range = 768;
   int threshold = 0;
   uint64_t posted = 0;
+  int frame_gap = 0;  // frames skipped before this window in a recorded run
 };
 
 struct Result {
@@ -305,9 +306,9 @@ class Record {
   bool ok() const { return windows_ && outputs_; }
 
   void window(int id, const Request& request, const Window& window) {
-    std::fprintf(windows_, "W %d %d %d %d %d %d %d\n", id, request.channel, window.log2_points,
-                 window.scale_first, window.scale_second, request.search_range,
-                 request.threshold);
+    std::fprintf(windows_, "W %d %d %d %d %d %d %d %d\n", id, request.channel,
+                 window.log2_points, window.scale_first, window.scale_second,
+                 request.search_range, request.threshold, request.end_frame);
     for (int k = 0; k < window.points(); ++k) {
       std::fprintf(windows_, "%d %d\n", window.qi[k], window.qq[k]);
     }
@@ -330,9 +331,11 @@ class Record {
 // Run windows one at a time and record inputs, bins and results for NumPy
 bool run_recorded(Harness& harness, Record& record, std::vector<std::pair<Request, Window>>& jobs) {
   int id = 0;
+  int frame = 0;
   for (auto& job : jobs) {
     Request& request = job.first;
-    request.end_frame = id;
+    frame += request.frame_gap;
+    request.end_frame = frame++ & 0xFFFF;
     request.scale_first = job.second.scale_first;
     request.scale_second = job.second.scale_second;
     harness.store(request.channel, request.end_word, job.second);
@@ -454,7 +457,44 @@ int test_detect(Harness& harness) {
     window.quantize_from(i, q);
     jobs.emplace_back(request, window);
   }
-  harness.bench().progress("running %zu windows with random range and threshold", jobs.size());
+
+  // Kept hits: a strong tone that fills only the end of a window, then later windows of the
+  // same channel. A is kept, passed on once and reported by a full window; B is reported by a
+  // noise-only window; C goes stale; D is reported by a weaker full window.
+  auto partial = [&](int channel, double fill, double amplitude, double bins, int gap) {
+    const int points = 1 << 11;
+    const double unit = std::ldexp(1.0, 2 + kShiftBase);
+    const double noise = 2.0 * unit;
+    std::vector<double> i, q, tone_i, tone_q;
+    make_signal(rng, points, 0.0, 0.0, noise, i, q);
+    make_signal(rng, points, amplitude * noise, bins, 0.0, tone_i, tone_q);
+    const int first = points - static_cast<int>(fill * points);
+    for (int k = std::max(0, first); k < points; ++k) {
+      i[k] += tone_i[k];
+      q[k] += tone_q[k];
+    }
+    Request request;
+    request.channel = channel;
+    request.log2_points = 11;
+    request.end_word = static_cast<int>(rng.range(0, kRingWords - 1));
+    request.search_range = 1023;
+    request.threshold = 6144;
+    request.frame_gap = gap;
+    Window window;
+    window.quantize_from(i, q);
+    jobs.emplace_back(request, window);
+  };
+  partial(0, 0.06, 3.0, 100.05, 4096);
+  partial(0, 0.5, 3.0, 100.05, 0);
+  partial(0, 1.0, 3.0, 100.05, 0);
+  partial(1, 0.06, 3.0, -250.2, 0);
+  partial(1, 0.0, 3.0, -250.2, 0);
+  partial(2, 0.06, 3.0, 37.4, 0);
+  partial(2, 1.0, 3.0, 37.4, 4096);
+  partial(3, 0.3, 3.0, -12.1, 0);
+  partial(3, 1.0, 0.6, -12.1, 0);
+  harness.bench().progress("running %zu windows with random range and threshold, the last 9 "
+                           "with tones that fill part of the window", jobs.size());
   run_recorded(harness, record, jobs);
   harness.bench().progress("recorded %zu windows for the NumPy check", harness.results().size());
   return harness.bench().finish();
@@ -486,7 +526,9 @@ int test_interp(Harness& harness) {
     request.end_word = static_cast<int>(rng.range(0, kRingWords - 1));
     request.scale_first = scale_first;
     request.scale_second = scale_second;
-    request.end_frame = frame++;
+    // Space a channel's windows more than a window apart, so that no result takes the kept hit
+    // of an unrelated tone
+    request.end_frame = (frame++ * 128) & 0xFFFF;
     request.search_range = 1023;
     request.threshold = 0;
     harness.store(request.channel, request.end_word, window);

@@ -366,6 +366,9 @@ struct Outcome {
   double stepped_error_sum = 0.0;  // the same hits on windows whose halves had different scales
   double stepped_worst = 0.0;
   int stepped_hits = 0;
+  // First hits by window start s after the preamble's start: before the half-overlapping window,
+  // half-overlapping, s in [0, N/2), s in [N/2, N), later
+  int position[5] = {0, 0, 0, 0, 0};
 };
 
 // Bursts at a given Es/N0 on channels searching at one rate
@@ -484,6 +487,10 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
         break;
       }
       const double error = result_bins(*result, log2_points) - truth;
+      const double start = static_cast<double>(result->window_end + 1 - points) - trial.burst_start;
+      const double half = static_cast<double>(points / 2);
+      ++outcome.position[start < -half ? 0 : start < 0.0 ? 1 : start < half ? 2
+                                                          : start < 2.0 * half ? 3 : 4];
       ++outcome.detected;
       if (trial.middle) ++outcome.middle_detected;
       outcome.error_sum += error * error;
@@ -523,6 +530,10 @@ void report(tb::Bench& bench, const Outcome& outcome) {
                  outcome.inside_hits, outcome.inside_windows,
                  outcome.inside_hits ? std::sqrt(outcome.inside_error_sum / outcome.inside_hits)
                                      : 0.0);
+  bench.progress("first hits by window start after the preamble's: before the half-overlapping "
+                 "window %d, half-overlapping %d, first inside %d, second inside %d, later %d",
+                 outcome.position[0], outcome.position[1], outcome.position[2],
+                 outcome.position[3], outcome.position[4]);
   if (outcome.stepped_hits) {
     bench.progress("of those, %d had a scale step between the halves: frequency error %.3f bin "
                    "rms, worst %.3f bin",
@@ -567,6 +578,35 @@ int test_agc(Lane& lane) {
       bench.error("frequency error %.3f bin rms on windows with a scale step, limit 0.05", rms);
     }
   }
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Frequency error of the first hit of strong bursts, whose preamble crosses the threshold early
+int test_strong(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 3));
+  const double levels[3] = {20.0, 25.0, 30.0};
+  double sum = 0.0;
+  int detected = 0;
+  for (double esn0_db : levels) {
+    const Outcome outcome = run_trials(lane, 1, esn0_db, per_channel, 0.25);
+    report(bench, outcome);
+    const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
+    if (outcome.detected != outcome.trials) {
+      bench.error("%.0f dB: %d of %d bursts detected", esn0_db, outcome.detected, outcome.trials);
+    }
+    if (rms > 0.25) {
+      bench.error("%.0f dB: frequency error %.3f bin rms, target at most 0.25", esn0_db, rms);
+    }
+    sum += outcome.error_sum;
+    detected += outcome.detected;
+  }
+  const double rms = detected ? std::sqrt(sum / detected) : 1.0;
+  bench.progress("strong: frequency error of the first hit %.3f bin rms over %d bursts at 20, 25 "
+                 "and 30 dB (target at most 0.25)", rms, detected);
+  if (detected < 200) bench.error("strong: only %d bursts detected, at least 200 needed", detected);
+  if (rms > 0.25) bench.error("strong: frequency error %.3f bin rms, target at most 0.25", rms);
   bench.expect(lane.missed(), 0, "missed windows");
   return bench.finish();
 }
@@ -635,6 +675,7 @@ int main(int argc, char** argv) {
   if (test == "false") return test_false(lane);
   if (test == "detect") return test_detect(lane);
   if (test == "agc") return test_agc(lane);
+  if (test == "strong") return test_strong(lane);
   if (test == "rates") return test_rates(lane);
   lane.bench().error("unknown test '%s'", test.c_str());
   return lane.bench().finish();

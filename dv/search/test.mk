@@ -2,7 +2,7 @@
 
 SEARCH_CPP := dv/search/search_test.cpp dv/search/search_source.cpp dv/common/wr_air.cpp
 
-TESTS += search_false search_detect search_agc search_rates
+TESTS += search_false search_detect search_agc search_rates search_strong
 
 search_false_TOP     := tb_search
 search_false_F       := dv/search/tb_search.f
@@ -27,3 +27,9 @@ search_rates_F       := dv/search/tb_search.f
 search_rates_CPP     := $(SEARCH_CPP)
 search_rates_ARGS    := +seed=1 +test=rates
 search_rates_TIMEOUT := 600
+
+search_strong_TOP     := tb_search
+search_strong_F       := dv/search/tb_search.f
+search_strong_CPP     := $(SEARCH_CPP)
+search_strong_ARGS    := +seed=1 +test=strong +trials=3
+search_strong_TIMEOUT := 900

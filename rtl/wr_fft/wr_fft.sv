@@ -77,6 +77,8 @@ module wr_fft
       .summary_valid(summary_valid),
       .summary_ready(summary_ready),
       .summary      (summary),
+      .clear_valid  (windows.clear_valid),
+      .clear_channel(windows.clear_channel),
       .detections   (detections),
       .busy         (finish_busy)
   );

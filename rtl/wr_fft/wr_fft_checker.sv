@@ -3,33 +3,36 @@
 module wr_fft_checker
   import wr_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         gate_enable,
-    input logic                         table_busy,
-    input logic                         engine_busy,
-    input logic                         finish_busy,
-    input logic                         req_valid,
-    input logic                         req_ready,
-    input logic        [ CHANNEL_W-1:0] req_channel,
-    input logic        [           2:0] req_scale_first,
-    input logic        [           2:0] req_scale_second,
-    input logic                         clear_valid,
-    input logic        [ CHANNEL_W-1:0] clear_channel,
-    input logic                         job_valid,
-    input logic        [ CHANNEL_W-1:0] job_channel,
-    input logic        [FFT_LOG2_W-1:0] job_log2_points,
-    input logic                         summary_valid,
-    input logic                         summary_ready,
-    input logic                         detect_valid,
-    input logic                         detect_ready,
-    input logic        [ CHANNEL_W-1:0] detect_channel,
-    input logic                         butterfly_valid,
-    input logic        [           1:0] butterfly_shift,
-    input logic signed [          16:0] butterfly_sum_re,
-    input logic signed [          16:0] butterfly_sum_im,
-    input logic signed [          33:0] butterfly_rotated_re,
-    input logic signed [          33:0] butterfly_rotated_im
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           gate_enable,
+    input logic                           table_busy,
+    input logic                           engine_busy,
+    input logic                           finish_busy,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input logic        [   CHANNEL_W-1:0] req_channel,
+    input logic        [             2:0] req_scale_first,
+    input logic        [             2:0] req_scale_second,
+    input logic                           clear_valid,
+    input logic        [   CHANNEL_W-1:0] clear_channel,
+    input logic                           job_valid,
+    input logic        [   CHANNEL_W-1:0] job_channel,
+    input logic        [  FFT_LOG2_W-1:0] job_log2_points,
+    input logic                           summary_valid,
+    input logic                           summary_ready,
+    input logic                           detect_valid,
+    input logic                           detect_ready,
+    input logic        [   CHANNEL_W-1:0] detect_channel,
+    input logic                           detect_hit,
+    input logic                           kept_taken,
+    input logic        [NUM_CHANNELS-1:0] kept_valid,
+    input logic                           butterfly_valid,
+    input logic        [             1:0] butterfly_shift,
+    input logic signed [            16:0] butterfly_sum_re,
+    input logic signed [            16:0] butterfly_sum_im,
+    input logic signed [            33:0] butterfly_rotated_re,
+    input logic signed [            33:0] butterfly_rotated_im
 );
 
   // A result lands within 8 ms of its request
@@ -114,6 +117,17 @@ module wr_fft_checker
         detect_channel,
         cycle - running_since[detect_channel]
     );
+
+  // Report a kept hit with the channel's next result, and drop it on a restart
+  a_kept_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_taken |=> detect_valid && detect_hit)
+  else $error("%m: kept hit not reported");
+
+  a_kept_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |=> !kept_valid[$past(
+      clear_channel
+  )])
+  else $error("%m: kept hit left after a restart");
 
   // Block floating point never overflows: every butterfly result fits 16 bits before rounding
   function automatic logic fits(input logic signed [33:0] value, input logic [5:0] shift);

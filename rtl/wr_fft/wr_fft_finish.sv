@@ -4,13 +4,15 @@ module wr_fft_finish
   import wr_pkg::*;
   import wr_fft_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               summary_valid,
-    output logic               summary_ready,
-    input  fft_summary_t       summary,
-           wr_detect_if.source detections,
-    output logic               busy
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               summary_valid,
+    output logic                               summary_ready,
+    input  fft_summary_t                       summary,
+    input  logic                               clear_valid,
+    input  logic               [CHANNEL_W-1:0] clear_channel,
+           wr_detect_if.source                 detections,
+    output logic                               busy
 );
 
   localparam int unsigned ROOT_W = POWER_W / 2;
@@ -19,6 +21,18 @@ module wr_fft_finish
   localparam int unsigned RIGHT_W = 16 + SUM_W;
   localparam int unsigned COMPARE_W = RIGHT_W + 1;
   localparam int unsigned MULTIPLY_CYCLES = 3;
+  localparam int unsigned SPREAD_W = 2 * ROOT_W + 3;
+  localparam int unsigned LEVEL_W = 2 * POWER_W;
+
+  // A hit kept for the next window of its channel, passed on once at most
+  typedef struct packed {
+    logic               passed;
+    logic [FRAME_W-1:0] end_frame;
+    logic [NCO_W-1:0]   nco_word;
+    logic [PEAK_W-1:0]  peak;
+    logic [PEAK_W-1:0]  floor_level;
+    logic [EXP_W-1:0]   exponent;
+  } kept_hit_t;
 
   typedef enum logic [2:0] {
     FS_IDLE,
@@ -36,6 +50,10 @@ module wr_fft_finish
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [  SUM_W-1:0] floor_sum;
   logic          [COUNT_W-1:0] floor_count;
+  logic          [        1:0] multiply_count;
+  logic                        floor_ready;
+  logic          [        2:0] roots_ready;
+  logic                        measured;
 
   assign summary_ready = (state == FS_IDLE);
   assign busy          = (state != FS_IDLE);
@@ -154,12 +172,139 @@ module wr_fft_finish
                         -32'(fraction_quotient[FRACTION_W:0]);
   assign bin_fraction = (signed_bin <<< FRACTION_W) + fraction;
 
-  // Sequencing
-  logic [1:0] multiply_count;
-  logic       floor_ready;
-  logic [2:0] roots_ready;
-  logic       measured;
+  // Own result of this window
+  logic [ NCO_W-1:0] own_nco_word;
+  logic [PEAK_W-1:0] own_floor_level;
 
+  assign own_nco_word = 32'(bin_fraction <<< (4'd12 - held.log2_points));
+  assign own_floor_level = (floor_count == '0) ? '0 :
+                           (floor_quotient > SUM_W'(32'hFFFF_FFFF)) ?
+                           32'hFFFF_FFFF : floor_quotient[PEAK_W-1:0];
+
+  // Spread test over two multiplier stages: the smaller neighbour x (peak + 2 x larger) against
+  // 1.5 x peak x larger. For a tone that fills the window the left side equals peak x larger,
+  // so only the wider peak of a window that holds the carrier in part passes.
+  logic [  ROOT_W-1:0] smaller;
+  logic [  ROOT_W-1:0] spread_smaller;
+  logic [  ROOT_W-1:0] spread_peak;
+  logic [  ROOT_W-1:0] spread_larger;
+  logic [  ROOT_W+1:0] spread_sum;
+  logic [SPREAD_W-1:0] spread_left    [2];
+  logic [SPREAD_W-1:0] spread_right   [2];
+  logic                spread;
+
+  assign smaller = toward_right ? root_left : root_right;
+
+  // Register the operands, since the neighbour choice and the sum come first
+  always_ff @(posedge clk) begin
+    spread_smaller  <= smaller;
+    spread_peak     <= root_peak;
+    spread_larger   <= neighbour;
+    spread_sum      <= (ROOT_W + 2)'(root_peak) + ((ROOT_W + 2)'(neighbour) << 1);
+    spread_left[0]  <= SPREAD_W'(spread_smaller) * SPREAD_W'(spread_sum);
+    spread_right[0] <= SPREAD_W'(spread_peak) * SPREAD_W'(spread_larger);
+    spread_left[1]  <= spread_left[0];
+    spread_right[1] <= spread_right[0];
+  end
+
+  assign spread = (spread_left[1] << 1) > (spread_right[1] << 1) + spread_right[1];
+
+  // Kept hits, one per channel
+  logic      [NUM_CHANNELS-1:0] kept_valid;
+  kept_hit_t                    kept_read;
+  kept_hit_t                    kept_write;
+  logic                         kept_store;
+  logic      [     FRAME_W-1:0] kept_distance;
+  logic                         kept_here;
+  logic                         restarted;
+  logic                         keep_now;
+  logic                         pass_now;
+  logic                         own_stronger;
+  logic                         result_ready;
+
+  // Port A only writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  kept_hit_t                    unused_kept_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign kept_write.passed      = kept_here;
+  assign kept_write.end_frame   = held.end_frame;
+  assign kept_write.nco_word    = own_nco_word;
+  assign kept_write.peak        = held.peak;
+  assign kept_write.floor_level = own_floor_level;
+  assign kept_write.exponent    = held.exponent;
+
+  wr_ram_2p #(
+      .WIDTH($bits(kept_hit_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_kept (
+      .clk    (clk),
+      .a_en   (kept_store),
+      .a_we   (1'b1),
+      .a_addr (held.channel),
+      .a_wdata(kept_write),
+      .a_wmask('1),
+      .a_rdata(unused_kept_a),
+      .b_en   (state == FS_FLOOR),
+      .b_we   (1'b0),
+      .b_addr (held.channel),
+      .b_wdata('0),
+      .b_wmask('0),
+      .b_rdata(kept_read)
+  );
+
+  // Take a kept hit only from the next window of the same search, or the one after a missed one
+  assign kept_distance = held.end_frame - kept_read.end_frame;
+  assign kept_here     = kept_valid[held.channel] && !restarted && (kept_distance != '0) &&
+                         (kept_distance <= FRAME_W'(12'd1 << held.log2_points));
+  assign keep_now = measured && spread && !restarted && !kept_here;
+  assign pass_now = kept_here && measured && spread && own_stronger && !kept_read.passed;
+  assign result_ready = (state == FS_WAIT) && (floor_ready || floor_done);
+  assign kept_store = result_ready && (keep_now || pass_now);
+
+  // Compare the two peaks in tap units: P x 4^exponent
+  function automatic logic stronger_or_equal(
+      input logic [POWER_W-1:0] power, input logic [EXP_W-1:0] exponent,
+      input logic [POWER_W-1:0] other_power, input logic [EXP_W-1:0] other_exponent);
+    logic [EXP_W-1:0] step;
+    if (exponent >= other_exponent) begin
+      step = exponent - other_exponent;
+      stronger_or_equal = (step >= EXP_W'(POWER_W / 2)) ? (power != '0) :
+                          ((LEVEL_W'(power) << (2 * step)) >= LEVEL_W'(other_power));
+    end else begin
+      step = other_exponent - exponent;
+      stronger_or_equal = (step >= EXP_W'(POWER_W / 2)) ? (other_power == '0) :
+                          (LEVEL_W'(power) >= (LEVEL_W'(other_power) << (2 * step)));
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    own_stronger <= stronger_or_equal(held.peak, held.exponent, kept_read.peak, kept_read.exponent);
+  end
+
+  // Track restarts of the channel in hand and the kept hits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+      restarted  <= 1'b0;
+    end else begin
+      if (state == FS_IDLE) begin
+        restarted <= summary_valid && clear_valid && (clear_channel == summary.channel);
+      end else if (clear_valid && (clear_channel == held.channel)) begin
+        restarted <= 1'b1;
+      end
+
+      // A kept hit leaves with the channel's next result, whether it is taken or stale
+      if (result_ready) begin
+        kept_valid[held.channel] <= keep_now || pass_now;
+      end
+      if (clear_valid) begin
+        kept_valid[clear_channel] <= 1'b0;
+      end
+    end
+  end
+
+  // Sequencing
   assign roots_start    = (state == FS_FLOOR);
   assign floor_start    = (state == FS_FLOOR);
   assign fraction_start = (state == FS_MEASURE) && (roots_ready | roots_done) == 3'b111;
@@ -222,18 +367,27 @@ module wr_fft_finish
         end
 
         FS_WAIT: begin
-          if (floor_ready || floor_done) begin
+          if (result_ready) begin
             state <= FS_OUTPUT;
             detections.valid <= 1'b1;
             detections.result.channel <= held.channel;
             detections.result.epoch <= held.epoch;
-            detections.result.hit <= measured;
-            detections.result.nco_word <= 32'(bin_fraction <<< (4'd12 - held.log2_points));
+            detections.result.hit <= measured && !keep_now;
+            detections.result.nco_word <= own_nco_word;
             detections.result.peak <= held.peak;
-            detections.result.floor_level  <= (floor_count == '0) ? '0 :
-                                              (floor_quotient > SUM_W'(32'hFFFF_FFFF)) ?
-                                              32'hFFFF_FFFF : floor_quotient[PEAK_W-1:0];
+            detections.result.floor_level <= own_floor_level;
             detections.result.exponent <= held.exponent;
+            // Report a kept hit now with the stronger of the two peaks, or keep this window
+            // instead when it is stronger but still spread
+            if (kept_here) begin
+              detections.result.hit <= !pass_now;
+              if (!(measured && own_stronger)) begin
+                detections.result.nco_word    <= kept_read.nco_word;
+                detections.result.peak        <= kept_read.peak;
+                detections.result.floor_level <= kept_read.floor_level;
+                detections.result.exponent    <= kept_read.exponent;
+              end
+            end
             detections.result.window_frame <= held.end_frame;
             detections.result.window_stamp <= held.end_stamp;
           end
