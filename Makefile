@@ -37,7 +37,7 @@ help:
 	@echo "make lint         Verilator -Wall and slang on the shipped and simulation builds, and the testbenches"
 	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator, TEST_FILTER=\"top_%\" for some)"
 	@echo "make elab         elaboration checks of the shipped build"
-	@echo "make ci           lint, elab, formal and test"
+	@echo "make ci           lint, elab, formal, mutants and test"
 	@echo "make build-NAME   build one test"
 	@echo "make run-NAME     build and run one test in $(RUN_ROOT)/NAME"
 	@echo "make list-tests   the declared tests"
@@ -50,12 +50,21 @@ help:
 	@echo "Tests: $(TESTS)"
 
 # Continuous integration
-# Run every step even after a failure, so that the test summary always comes last.
+# Every step runs even after a failure, and the tests run last, so that their summary is the last line.
+# Add coverage to CI_STEPS after mutants once its run fits the time of CI.
+CI_STEPS := elab formal mutants
+
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory formal || status=1; \
+	for step in lint $(CI_STEPS); do \
+		start=$$(date +%s); \
+		if [ $$step = lint ]; then \
+			$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target lint || status=1; \
+		else \
+			$(MAKE) --no-print-directory $$step || status=1; \
+		fi; \
+		echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
+	done; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 

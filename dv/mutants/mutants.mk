@@ -2,10 +2,11 @@
 
 # Units whose rows run, all when empty (MUTANT_UNITS="dma regs")
 MUTANT_UNITS ?=
+MUTANT_ROOT  ?= build/mutants
 
 .PHONY: mutants
 mutants:
-	@python3 dv/mutants/run_mutants.py --sim $(SIM) --jobs $(NPROC) \
+	@python3 dv/mutants/run_mutants.py --sim $(SIM) --jobs $(NPROC) --work $(MUTANT_ROOT) \
 		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
 
 # Proofs that surviving mutants are equivalent to the design, one folder each in dv/mutants/equiv

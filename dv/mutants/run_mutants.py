@@ -265,7 +265,7 @@ def prove_equivalent(name, options):
     """Run the survivor's equivalence proof, reusing a passing one whose inputs are unchanged."""
     with open(options.work / f"{name}.log", "a", encoding="utf-8") as log:
         command = [sys.executable, str(PROOFS / "prove.py"), "--reuse",
-                   "--jobs", str(options.build_jobs), name]
+                   "--jobs", str(options.proof_jobs), name]
         log.write(f"$ {' '.join(command)}\n")
         log.flush()
         status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -325,6 +325,9 @@ def main():
     cores = len(os.sched_getaffinity(0))
     options.jobs = max(1, min(options.jobs, len(rows)))
     options.build_jobs = max(1, cores // options.jobs)
+
+    # Give each proof every core, because only a few rows reach a proof and the last one ends the run
+    options.proof_jobs = cores
     say(f"mutants: {len(rows)} rows of {options.table}, {options.jobs} at a time, simulator {options.sim}")
 
     # Check that every named test passes without a mutant
@@ -343,9 +346,11 @@ def main():
         say(f"{row['id']:<5} {verdict:<12} {row['file']}:{row['line']:<5} {result['detail']}  "
             f"({result['seconds']:.0f} s)")
 
+    # Start the rows with a proof first, because each runs all its tests and then a proof of minutes
+    started = sorted(rows, key=lambda row: not (PROOFS / row["id"]).is_dir())
     pool = ThreadPoolExecutor(max_workers=options.jobs)
     try:
-        futures = [pool.submit(judge, row, tests, baseline, options) for row in rows]
+        futures = [pool.submit(judge, row, tests, baseline, options) for row in started]
         for future in as_completed(futures):
             result = future.result()
             report(result)

@@ -31,7 +31,10 @@ def proof_ids():
 def tool_versions():
     versions = []
     for command in (["yosys", "-V"], ["eqy", "--version"]):
-        result = subprocess.run(command, capture_output=True, text=True)
+        try:
+            result = subprocess.run(command, capture_output=True, text=True)
+        except OSError as error:
+            raise SystemExit(f"error: {command[0]} does not run: {error}")
         if result.returncode != 0:
             raise SystemExit(f"error: {command[0]} does not run")
         versions.append(result.stdout.strip())
