@@ -96,6 +96,7 @@ While ``rst_n`` is low, ``s_axis_tready`` and ``pready`` are low, ``m_axi_awvali
 Reset returns every register to the value in the register map, every channel to OFF, every ring to unapplied, and the timebase to zero.
 A record or AXI write in progress when reset is asserted is lost.
 There is one reset domain, so nothing in the block keeps state across a reset.
+The rest of a burst that is still on the air after the reset is received like any other signal, so it can give a decoded record, if enough of its preamble is left, or a header-only record.
 In the first cycle after ``rst_n`` rises the block accepts a stream transfer and an APB access.
 
 IQ stream and channels
@@ -123,6 +124,9 @@ It contains, in order:
 
 Bit 0 is sent at phase 0 and bit 1 at 180 degrees.
 The receiver also accepts a burst received with inverted phase, which it recognises by the inverted sync word.
+
+A channel demodulates one burst at a time.
+A burst that starts while an earlier burst on the same channel is still on the air, including the rest of a burst cut short by a reset or an abort, can be missed.
 
 The coded block carries these info bits, most significant bit first: node ID (8 bits), payload length L (8 bits, 8 to 128), L payload bytes, the CRC-32 and six zero tail bits.
 The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) over the two header bytes and the payload, sent as a 32-bit value most significant bit first.
@@ -175,7 +179,7 @@ Record header, as four little-endian 64-bit words:
      - Sync stamp in ns of the timebase, 0 if no sync word was found.
    * - 2
      - 31:0
-     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). It is the tracked frequency once the frame was complete, and the search estimate before that.
+     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). Once the frame is complete it is the tracked frequency at the end of the frame's last coded symbol, so a drifting carrier is reported at the end of the burst. A record written before that carries the search estimate.
    * - 2
      - 47:32
      - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete.
@@ -184,7 +188,7 @@ Record header, as four little-endian 64-bit words:
      - Inverted: the sync word was received inverted.
    * - 2
      - 57
-     - In progress: an aborted record whose channel was inside a burst.
+     - In progress: the abort discarded a burst whose own record had not been written, so that burst gets no other record.
    * - 2
      - 58
      - Has payload.
@@ -236,7 +240,7 @@ Record status:
 
 The checks on a record are these.
 Payload, node, length, status, channel, epoch and sequence number must match exactly.
-The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset.
+The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
 The sync stamp must be within 1/8 symbol of the time at which the last sample of the sync word's last symbol entered ``s_axis_tdata``, as stamped by the timebase.
 
@@ -303,7 +307,8 @@ The channel status then shows the new epoch and settings.
 Every record carries the epoch under which its whole burst was received.
 
 With the abort bit set, the change takes effect at once in every state.
-The channel's burst is ended, any record or decode of the old epoch is discarded, and an ABORTED record with the old epoch is written (flag In progress set if a burst was in progress).
+The channel's burst is ended, any record or decode of the old epoch is discarded, and an ABORTED record with the old epoch is written.
+Its In progress flag is set if the abort discarded a burst whose record had not been written, and clear otherwise, for example in DRAIN after the decoded record went out.
 No other channel's state, records or timing are affected by a commit or an abort.
 
 When requests meet on one channel:
@@ -324,6 +329,8 @@ When requests meet on one channel:
      - The decode is discarded and the ABORTED record carries the old epoch with In progress set.
    * - A burst's result and an abort in the same cycle.
      - The abort wins, and the burst gets the ABORTED record only.
+   * - An abort in DRAIN after the frame's decoded record was written.
+     - The decoded record stands, and the ABORTED record follows it with In progress clear.
    * - A shadow write to a locked channel.
      - PSLVERR, nothing changes.
    * - COMMIT with an empty mask.
@@ -349,6 +356,7 @@ All registers are 32 bits wide and respond without wait states, except the chann
 An address not in the map returns PSLVERR, and reads as 0.
 Read-only registers ignore writes without an error.
 W1C bits are cleared by writing 1.
+Bits outside a register's fields read as 0, and writes to them are ignored.
 The C header ``sw/wr_regs.h`` gives the same map.
 
 Global registers:
@@ -588,7 +596,8 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
      - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off.
 
 The shadow words of a pending channel are locked.
-Channel status, at 0x2000 + 0x20 x c for channel c, read-only:
+Channel status, at 0x2000 + 0x20 x c for channel c, read-only.
+After reset STATE reads 0, and each active word holds the reset value of its shadow word (ACTIVE_CFG reads 0x0080021A).
 
 .. list-table::
    :header-rows: 1

@@ -87,8 +87,10 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - A carrier or BPSK interferer.
    * - ``commit``, ``abort``, ``commit_idle``, ``random_commits``
      - Host commits with new settings. ``commit_idle`` also times the adoption through the channel status. ``random_commits`` draws commits and aborts on 1 to 3 channels at a time.
-   * - ``reset at= cycles=``, ``pps at= load=``, ``hold_consumer``, ``ring_move``, ``axi_error``
-     - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring.
+   * - ``reset at= cycles= busy= abort=``, ``pps at= load=``, ``hold_consumer``, ``ring_move``, ``axi_error``
+     - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring. With ``busy=1`` the reset first aborts the ``abort`` channels, then waits up to 2 ms for a record write on the bus, and fails unless a commit is pending, a channel is inside a burst and a write is in flight.
+   * - ``abort_drain at= channel=``
+     - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
 
@@ -104,9 +106,11 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Area
      - Check
    * - Reset
-     - TREADY, PREADY, both interrupts, AWVALID, WVALID and BREADY low from the second reset cycle on. A stream transfer and an APB access in the first cycle after reset. TREADY high whenever the block is out of reset.
+     - TREADY, PREADY, both interrupts, AWVALID, WVALID and BREADY low from the second reset cycle on. A stream transfer and an APB access in the first cycle after reset. TREADY high whenever the block is out of reset. After a reset in traffic, every register of the map except TB_NOW at its reset value, the channel status block included.
    * - APB
-     - No wait states outside the channel status block, at most six inside it. PSLVERR on a write to a locked shadow word, and never on an unlocked one.
+     - No wait states outside the channel status block, at most six inside it. PSLVERR on a write to a locked shadow word, and never on an unlocked one. Bits outside a register's fields read as 0.
+   * - Interrupts
+     - ``irq_records`` and ``irq_events`` high whenever an enabled bit of their group is set in IRQ_STATUS, and ``irq_records`` low when none is. With one record per interrupt, every ring that wrote records since the last reset has raised its record bit.
    * - AXI
      - ID 0, 64-bit INCR bursts, all strobes set, WLAST on the last beat only, no burst across a 256-byte slot, at most four writes outstanding, valid and payload held until ready.
    * - Slots
@@ -114,9 +118,9 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Records
      - Valid set, reserved bits clear, channel in its ring, has-payload flag matching the status, sequence numbers consecutive per channel (gaps only for counted drops).
    * - Decoded bursts
-     - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset between the sync word's end and the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
+     - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
-     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither.
+     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one.
    * - Counters
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
@@ -126,14 +130,16 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
 
 A burst is checked exactly when no commit, abort or reset falls from 0.12 s before its start to 0.03 s after its end.
 Otherwise its record, if any, must still carry its exact payload and an epoch that was in force for the whole burst, and header-only records are allowed on the disturbed channel.
-Such header-only records are noted in the log.
+The rest of a burst cut by a reset may give a decoded record or header-only records on its channel after the reset.
+Such records are noted in the log.
+A channel demodulates one burst at a time, so the harness refuses a case whose bursts on one channel overlap on the air (with 5 ms to spare), the rest of a cut burst included.
 
 Tests
 -----
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 8.4 s of air takes over an hour of processor time.
+With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 9.4 s of air takes over an hour of processor time.
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -188,6 +194,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_reset_random``
      - Random initial state, reset while bursts and aborted records are in flight, a full new configuration, bursts after it.
      - 0.76
+     - CI
+   * - ``top_reset_traffic``
+     - Reset while channels decode, drain and receive, a commit is pending and aborted records are on the bus; register reset values after it; bursts on twelve channels that must all decode, two with a 100 Hz/s carrier drift, and an abort in DRAIN after a decoded record.
+     - 1.04
      - CI
    * - ``top_disable_busy``
      - Disable and abort channels whose 1,024-point windows are queued or running in the FFT, abort a channel while its frame decodes beside another, other channels receiving.
@@ -264,8 +274,17 @@ Requirements and findings
      - every burst test (random phase)
      - ``record_inverted``
    * - Reset in traffic, random initial state, access in the first cycle after reset
-     - ``top_reset_random``, every test's start
-     - ``reset_in_traffic``, ``stream_first_cycle_after_reset``, ``apb_first_cycle_after_reset``
+     - ``top_reset_traffic``, ``top_reset_random``, every test's start
+     - ``reset_in_traffic``, ``reset_with_write_in_flight``, ``stream_first_cycle_after_reset``, ``apb_first_cycle_after_reset``, ``decoded_after_reset_from_rest``
+   * - Reset values of the active words, bits outside the fields
+     - ``top_registers``, ``top_reset_traffic``
+     -
+   * - Frequency of a drifting carrier at the end of the burst
+     - ``top_reset_traffic``, ``top_corners``
+     -
+   * - In progress clear for an abort in DRAIN after the decoded record
+     - ``top_reset_traffic``
+     - ``abort_in_drain_after_record``
    * - Register map, access types, PSLVERR
      - ``top_registers``
      - ``apb_wait_states``
@@ -323,10 +342,6 @@ Open points in the specification
 The model takes these readings where the specification is silent.
 Each is a place where the specification should say more.
 
-* The reset values of the channel status block's active words are not given, so the register test does not check them.
-* Bits outside a register's fields are expected to read as 0. A register that returns other bits gets a note in the log, not a failure.
-* The true carrier offset of a drifting burst is taken as any value between its offsets at the sync word's end and at the burst's end.
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
 * Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses carriers as the strong neighbours.
 * The AXI memory is reset together with the block, so a write response outstanding at reset is dropped with it.
-* A decoded frame's channel stays inside its burst until the end of DRAIN for adoption, but its record may already be written by then. The model reads In progress as "the burst's own record was discarded", so an abort in DRAIN after the record went out gives In progress clear.

@@ -130,13 +130,13 @@ std::vector<RegisterSpec> register_map() {
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_STATE), prefix + "STATE", Access::kRo, 0,
                    0xFFFF000Fu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_CFG), prefix + "ACTIVE_CFG",
-                   Access::kLive, 0, 0x00FF073Fu});
+                   Access::kRo, WR_CFG_RESET, 0x00FF073Fu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SEARCH), prefix + "ACTIVE_SEARCH",
-                   Access::kLive, 0, 0xFFFF03FFu});
+                   Access::kRo, WR_SEARCH_RESET, 0xFFFF03FFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SYNC), prefix + "ACTIVE_SYNC",
-                   Access::kLive, 0, 0xFFFFFFFFu});
+                   Access::kRo, WR_SYNC_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_LOOP), prefix + "ACTIVE_LOOP",
-                   Access::kLive, 0, 0x0000FFFFu});
+                   Access::kRo, WR_LOOP_RESET, 0x0000FFFFu});
   }
   return map;
 }
@@ -254,14 +254,36 @@ bool Scoreboard::quiet_between(int channel, double from, double to) const {
   return true;
 }
 
+// A burst is surely being received only if nothing else touched its channel from
+// a search window before it up to the action. A commit to a channel that was off
+// adopts at once, so it only has to come before the burst.
+bool Scoreboard::alone(int channel, const ChannelAction& action, const ExpectedBurst& burst) const {
+  const double window = std::max(0.12, window_points(burst.spec.rate) / 4000.0);
+  for (const ChannelAction& other : actions_[channel]) {
+    if (&other == &action) continue;
+    const double from = burst.spec.start - (other.was_off ? 0.0 : window);
+    if (other.time > from && other.time < action.time) return false;
+  }
+  return true;
+}
+
+// The rest of a burst cut by the last reset can still be on the air
+bool Scoreboard::remains_on_air(int channel) const {
+  for (const ExpectedBurst& burst : bursts_[channel])
+    if (burst.straddles_reset && burst.stage + 1 == stage_) return true;
+  return false;
+}
+
 void Scoreboard::settle(double margin_before, double margin_after) {
   for (int channel = 0; channel < kChannels; ++channel) {
     for (ExpectedBurst& burst : bursts_[channel]) {
       if (!quiet_between(channel, burst.spec.start - margin_before, burst.end + margin_after))
         burst.certain = false;
       burst.stage = 0;
-      for (double reset_time : resets_)
+      for (double reset_time : resets_) {
         if (reset_time <= burst.spec.start) ++burst.stage;
+        if (reset_time > burst.spec.start && reset_time < burst.end) burst.straddles_reset = true;
+      }
     }
   }
 }
@@ -309,17 +331,17 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
       fail(format("stamp off by %.0f ns (expected %.0f, tolerance %.0f)", error, expected, tolerance));
   }
 
-  // Frequency within 2 Hz plus 1 % of the symbol rate of the carrier during the burst
+  // Frequency within 2 Hz plus 1 % of the symbol rate of the carrier at the end of the frame
   const double measured = nco_hz(record.frequency());
-  const double low = std::min(BurstGenerator::carrier_at(spec, burst.sync_end), BurstGenerator::carrier_at(spec, burst.end));
-  const double high = std::max(BurstGenerator::carrier_at(spec, burst.sync_end), BurstGenerator::carrier_at(spec, burst.end));
+  const double truth = BurstGenerator::carrier_at(spec, burst.end);
   const double tolerance = 2.0 + 0.01 * symbol_rate(spec.rate);
-  const double offset = measured < low ? measured - low : (measured > high ? measured - high : 0.0);
+  const double offset = measured - truth;
   ++accuracy_.count;
   accuracy_.frequency_square += offset * offset;
   accuracy_.frequency_worst = std::max(accuracy_.frequency_worst, std::fabs(offset));
-  if (measured < low - tolerance || measured > high + tolerance)
-    fail(format("frequency %.2f Hz, expected %.2f to %.2f Hz within %.2f Hz", measured, low, high, tolerance));
+  if (std::fabs(offset) > tolerance)
+    fail(format("frequency %.2f Hz, expected %.2f Hz at the end of the frame within %.2f Hz", measured, truth,
+                tolerance));
 
   // Es/N0 within 1.5 dB from 3 to 20 dB
   if (spec.esn0_db >= 3.0 && spec.esn0_db <= 20.0) {
@@ -364,12 +386,25 @@ void Scoreboard::observe(const Record& record, double now) {
     case WR_RS_DECODED:
     case WR_RS_CRC_ERROR: {
       for (ExpectedBurst& burst : bursts_[channel]) {
-        if (burst.matched || burst.stage != stage_) continue;
+        const bool after_reset = burst.straddles_reset && burst.stage + 1 == stage_;
+        if (burst.matched || (burst.stage != stage_ && !after_reset)) continue;
         if (burst.spec.frame.payload == record.payload && burst.spec.frame.node == record.node()) {
           burst.matched = true;
           burst.decoded = true;
           ++decoded_;
+          if (after_reset) {
+            ++decoded_after_reset_;
+            note_(format("channel %d burst at %.6f s, cut by a reset, decoded from its rest", channel, burst.spec.start));
+          }
           check_decoded(record, burst, burst.certain);
+
+          // An abort after the sync word ends the burst or finds its record written, so
+          // no record of the burst follows the ABORTED one
+          for (const ChannelAction& action : actions_[channel])
+            if (action.abort && action.recorded && action.stage == stage_ && action.time > burst.sync_end + 0.002 &&
+                action.time < burst.end + kDrainSeconds + 0.002)
+              fail(format("decoded record after the ABORTED record of the abort at %.6f s inside the burst",
+                          action.time));
           return;
         }
         if (burst.certain && burst.end < now) {
@@ -424,7 +459,8 @@ void Scoreboard::observe(const Record& record, double now) {
         bool inside = false;
         bool near = false;
         for (const ExpectedBurst& burst : bursts_[channel]) {
-          if (action.time > burst.sync_end + 0.002 && action.time < burst.end - 0.002) inside = true;
+          if (action.time > burst.sync_end + 0.002 && action.time < burst.end - 0.002 && alone(channel, action, burst))
+            inside = true;
           if (action.time > burst.spec.start - 0.02 && action.time < burst.end + 0.02) near = true;
         }
         if (inside && !record.in_progress()) fail("abort inside a burst without the in-progress flag");
@@ -436,7 +472,7 @@ void Scoreboard::observe(const Record& record, double now) {
     }
     default:
       ++spurious_;
-      if (spurious_allowed_ || disturbed(channel)) {
+      if (spurious_allowed_ || disturbed(channel) || remains_on_air(channel)) {
         note_(format("header-only record on channel %d: ", channel) + record.describe());
       } else {
         fail("record for no burst");
@@ -446,12 +482,14 @@ void Scoreboard::observe(const Record& record, double now) {
 
 void Scoreboard::finish(double now, bool final_stage) {
   // An abort between a burst's sync word and the end of its DRAIN either finds the
-  // burst's record written, or discards it and sets In progress, never both or neither
+  // burst's record written, or discards it and sets In progress, never both or neither.
+  // The end of DRAIN is taken 2 ms late for the chain's delay.
   for (int channel = 0; channel < kChannels; ++channel) {
     for (ChannelAction& action : actions_[channel]) {
       if (!action.abort || !action.recorded || action.stage != stage_) continue;
       for (const ExpectedBurst& burst : bursts_[channel]) {
-        if (burst.stage != stage_ || action.time <= burst.sync_end || action.time >= burst.end + 0.003) continue;
+        if (burst.stage != stage_ || action.time <= burst.sync_end) continue;
+        if (action.time >= burst.end + kDrainSeconds + 0.002 || !alone(channel, action, burst)) continue;
         const bool decoded = burst.matched && burst.decoded;
         if (decoded && action.in_progress)
           error_(format("channel %d abort at %.6f s: the burst has a decoded record and the abort is in progress",

@@ -20,6 +20,7 @@ constexpr double kClockHz = 80.0e6;
 constexpr int kRingRecordsStaged = 8;
 constexpr double kFrameSeconds = 16.0 / kSampleRate;
 constexpr double kAdoptSeconds = 512.0 * kFrameSeconds;
+constexpr double kDrainSeconds = 256.0 * kFrameSeconds;
 
 inline int ring_of(int channel) { return channel / 8; }
 
@@ -138,6 +139,7 @@ struct ExpectedBurst {
   bool certain = true;  // no commit, abort or reset near it
   bool matched = false;
   bool decoded = false;
+  bool straddles_reset = false;  // its rest may be received after the reset
 };
 
 // Host actions on one channel that the expectation depends on
@@ -195,6 +197,7 @@ class Scoreboard {
   void allow_sequence_gaps(int ring, uint64_t count) { gaps_allowed_[ring] += count; }
 
   int decoded() const { return decoded_; }
+  int decoded_after_reset() const { return decoded_after_reset_; }
   int aborted() const { return aborted_; }
   int spurious() const { return spurious_; }
   int missed() const { return missed_; }
@@ -209,6 +212,8 @@ class Scoreboard {
  private:
   uint16_t epoch_at(int channel, double time) const;
   bool quiet_between(int channel, double from, double to) const;
+  bool alone(int channel, const ChannelAction& action, const ExpectedBurst& burst) const;
+  bool remains_on_air(int channel) const;
   void check_decoded(const Record& record, ExpectedBurst& burst, bool strict);
 
   Report error_;
@@ -227,6 +232,7 @@ class Scoreboard {
   uint64_t gaps_seen_[4] = {};
   bool spurious_allowed_ = false;
   int decoded_ = 0;
+  int decoded_after_reset_ = 0;
   int aborted_ = 0;
   int spurious_ = 0;
   int missed_ = 0;

@@ -79,6 +79,7 @@ struct HostRing {
   uint64_t expected_drops = 0;
   bool drops_unknown = false;
   uint64_t records = 0;
+  uint64_t records_since_reset = 0;
   uint64_t moves = 0;
 };
 
@@ -175,7 +176,10 @@ class Env {
   // Host actions
   void commit(const std::vector<int>& channels, bool abort, const SettingsChange& change);
   void commit_watch(const std::vector<int>& channels, const SettingsChange& change);
-  void mid_reset(uint64_t cycles);
+  void abort_in_drain(int channel);
+  void mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts);
+  bool writes_in_flight() const;
+  void check_reset_values(const char* when);
   void pulse_pps(bool load, uint64_t value);
   void move_ring(int ring, uint64_t base, int size);
   void complete_move(int ring);
@@ -240,6 +244,8 @@ class Env {
   std::map<uint64_t, uint8_t> header_responded_;
   std::set<uint64_t> filled_;
   uint64_t error_responses_ = 0;
+  uint64_t data_bursts_ = 0;
+  uint64_t response_bursts_ = 0;
   uint64_t records_ = 0;
   std::vector<double> adoption_latency_;
   std::map<std::string, uint64_t> covers_;
@@ -510,6 +516,7 @@ void Env::commit(const std::vector<int>& channels, bool abort, const SettingsCha
   write(WR_COMMIT, abort ? WR_COMMIT_ABORT : 0u);
   cover(abort ? "commit_abort" : "commit");
   ++epoch_;
+  bench_.progress("%s of channels 0x%08x at %.6f s, epoch %u", abort ? "abort" : "commit", mask, air(), epoch_);
   for (int channel : channels) {
     scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel]);
     active_enable_[channel] = settings_[channel].enable;
@@ -589,10 +596,69 @@ void Env::commit_watch(const std::vector<int>& channels, const SettingsChange& c
   for (int channel : waiting) fail("channel %d never adopted epoch %u", channel, epoch_);
 }
 
-void Env::mid_reset(uint64_t cycles) {
+// Abort a channel in DRAIN once its decoded record is out
+void Env::abort_in_drain(int channel) {
+  const wr::ExpectedBurst* burst = nullptr;
+  for (const wr::ExpectedBurst& candidate : scoreboard_.bursts(channel))
+    if (candidate.spec.start < air()) burst = &candidate;
+  if (burst == nullptr) {
+    fail("channel %d: no burst before the abort in DRAIN at %.6f s", channel, air());
+    return;
+  }
+  const uint64_t limit = cycle_ + static_cast<uint64_t>(0.01 * wr::kClockHz);
+  bool seen_drain = false;
+  while (bench_.running() && cycle_ < limit) {
+    host_service();
+    const uint32_t state = read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_MASK;
+    const bool recorded = burst->matched && burst->decoded;
+    if (state == WR_STATE_DRAIN && recorded) {
+      bench_.progress("channel %d in DRAIN with its decoded record written", channel);
+      cover("abort_in_drain_after_record");
+      commit({channel}, true, SettingsChange{});
+      return;
+    }
+    seen_drain = seen_drain || state == WR_STATE_DRAIN;
+    if (seen_drain && state != WR_STATE_DRAIN) {
+      fail("channel %d left DRAIN (state %u) %s its decoded record was read, so the abort in DRAIN after the "
+           "record could not be made",
+           channel, state, recorded ? "just as" : "before");
+      return;
+    }
+    idle(800);
+  }
+  fail("channel %d: no DRAIN with the decoded record written within 10 ms of the burst's end", channel);
+}
+
+bool Env::writes_in_flight() const {
+  return top_->m_axi_awvalid || top_->m_axi_wvalid || data_bursts_ != response_bursts_;
+}
+
+void Env::mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts) {
+  host_service();
+
+  // A busy reset needs a pending commit, a channel inside a burst and a record on the
+  // bus. The aborts come last, so that their records are still being written.
+  if (busy) {
+    int pending = 0;
+    int inside = 0;
+    for (int channel : configured_) {
+      const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+      if (state & WR_STATE_PENDING) ++pending;
+      if ((state & WR_STATE_MASK) > WR_STATE_SEARCH) ++inside;
+    }
+    if (!aborts.empty()) commit(aborts, true, SettingsChange{});
+    const uint64_t limit = cycle_ + static_cast<uint64_t>(0.002 * wr::kClockHz);
+    while (!writes_in_flight() && cycle_ < limit && bench_.running()) tick();
+    bench_.progress("at the reset: %d channels pending, %d inside a burst, a record write %s", pending, inside,
+                    writes_in_flight() ? "on the bus" : "missing");
+    if (pending == 0) fail("no commit pending at the reset");
+    if (inside == 0) fail("no channel inside a burst at the reset");
+    if (!writes_in_flight()) fail("no record write on the bus within 2 ms of the planned reset");
+  }
+  if (writes_in_flight()) cover("reset_with_write_in_flight");
+
   bench_.progress("reset for %" PRIu64 " cycles at %.6f s", cycles, air());
   cover("reset_in_traffic");
-  host_service();
   scoreboard_.finish(air(), false);
   hold_reset(cycles);
   scoreboard_.reset();
@@ -609,7 +675,14 @@ void Env::mid_reset(uint64_t cycles) {
     ring.moving = false;
   }
   for (bool& enable : active_enable_) enable = false;
+  data_bursts_ = 0;
+  response_bursts_ = 0;
+  irq_seen_ = 0;
   release_reset(false);
+
+  // Every register is back at its reset value before the host configures again
+  check_reset_values("after the reset in traffic");
+  for (HostRing& ring : rings_) ring.records_since_reset = 0;
   configure();
 }
 
@@ -706,22 +779,52 @@ void Env::axi_error(int ring, bool start, uint8_t response) {
 
 // Register map, access types and the timebase
 
+// Reset values of the whole map, the channel status block included, with every
+// bit outside a register's fields reading 0
+void Env::check_reset_values(const char* when) {
+  const std::vector<wr::RegisterSpec> map = wr::register_map();
+  int wrong = 0;
+  size_t checked = 0;
+  for (const wr::RegisterSpec& spec : map) {
+    if (spec.access == wr::Access::kLive || !bench_.running()) continue;
+    const wr::ApbResult result = apb(false, spec.address);
+    const uint32_t expected = spec.access == wr::Access::kWo ? 0u : spec.reset & spec.fields;
+    ++checked;
+    if (!result.error && result.data == expected) continue;
+    if (wrong++ < 12)
+      fail("%s %s: reads 0x%08x%s, expected 0x%08x", spec.name.c_str(), when, result.data,
+           result.error ? " with PSLVERR" : "", expected);
+  }
+  if (wrong > 12) fail("%d more registers differ from their reset values %s", wrong - 12, when);
+  bench_.progress("reset values %s: %zu registers read, %d differ", when, checked, wrong);
+}
+
 void Env::register_test() {
   bench_.progress("register test");
   const std::vector<wr::RegisterSpec> map = wr::register_map();
+  check_reset_values("after power-up");
 
-  // Reset values
-  int undefined = 0;
+  // Writes to bits outside the fields are ignored
   for (const wr::RegisterSpec& spec : map) {
-    if (spec.access == wr::Access::kLive) continue;
-    const wr::ApbResult result = apb(false, spec.address);
-    if (result.error) fail("%s: read returned PSLVERR", spec.name.c_str());
-    const uint32_t expected = spec.access == wr::Access::kWo ? 0u : spec.reset;
-    if ((result.data & spec.fields) != (expected & spec.fields))
-      fail("%s: reset value 0x%08x, expected 0x%08x", spec.name.c_str(), result.data, expected);
-    if ((result.data & ~spec.fields) != 0 && undefined++ < 5)
-      note(format("%s reads 0x%08x, with bits set outside its fields", spec.name.c_str(), result.data));
+    if (spec.access != wr::Access::kRw || !bench_.running()) continue;
+    if (spec.address == WR_TB_CTRL || spec.address == WR_TB_STEP_NS || spec.address == WR_TB_STEP_FRAC) continue;
+    const wr::ApbResult written = apb(true, spec.address, 0xFFFFFFFFu);
+    const wr::ApbResult back = apb(false, spec.address);
+    if (written.error || back.error || back.data != spec.fields)
+      fail("%s: wrote 0xffffffff, read 0x%08x, expected the field bits 0x%08x", spec.name.c_str(), back.data,
+           spec.fields);
+    apb(true, spec.address, spec.reset);
   }
+  for (uint16_t address : {static_cast<uint16_t>(WR_TB_CTRL), static_cast<uint16_t>(WR_TB_STEP_NS)}) {
+    const uint32_t value = address == WR_TB_CTRL ? 0xFFFFFFFEu : 0xFFFFFF0Cu;
+    const uint32_t expected = address == WR_TB_CTRL ? 0u : 0x0Cu;
+    const wr::ApbResult written = apb(true, address, value);
+    const uint32_t back = read(address);
+    if (written.error || back != expected)
+      fail("0x%04x: wrote 0x%08x, read 0x%08x, expected 0x%08x", address, value, back, expected);
+  }
+  write(WR_TB_STEP_NS, WR_TB_STEP_NS_RESET);
+  write(WR_TB_CTRL, 0);
 
   // Read and write back every plain RW register, then restore it
   wr::Rng rng(77);
@@ -858,6 +961,7 @@ int Env::region_of(uint64_t address, Region* region) const {
 }
 
 void Env::check_write(const wr::AxiBurst& burst) {
+  ++data_bursts_;
   Region region;
   const int ring = region_of(burst.address, &region);
   if (ring < 0) {
@@ -889,6 +993,7 @@ void Env::check_write(const wr::AxiBurst& burst) {
 }
 
 void Env::check_response(const wr::AxiBurst& burst) {
+  ++response_bursts_;
   if (burst.response != 0) {
     ++error_responses_;
     return;
@@ -961,6 +1066,7 @@ void Env::drain(int ring, const Region& region, uint16_t from, uint16_t to, uint
     header_responded_.erase(slot);
     filled_.erase(slot);
     ++host.records;
+    ++host.records_since_reset;
     ++records_;
     cover(std::string("record_") + wr::status_name(record.status()));
     if (record.inverted()) cover("record_inverted");
@@ -981,6 +1087,13 @@ void Env::host_service() {
   irq_seen_ |= status;
   if (irq_high && (status & irq_enable_ & WR_IRQ_RECORDS_MASK) == 0)
     fail("irq_records high while no enabled record bit is set (IRQ_STATUS 0x%08x)", status);
+
+  // A set and enabled bit holds its line high; two cycles allow for a registered output
+  const bool records_due = (status & irq_enable_ & WR_IRQ_RECORDS_MASK) != 0;
+  const bool events_due = (status & irq_enable_ & WR_IRQ_EVENTS_MASK) != 0;
+  if ((records_due && !top_->irq_records) || (events_due && !top_->irq_events)) idle(2);
+  if (records_due && !top_->irq_records) fail("irq_records low with IRQ_STATUS 0x%08x enabled", status);
+  if (events_due && !top_->irq_events) fail("irq_events low with IRQ_STATUS 0x%08x enabled", status);
   if (status & WR_IRQ_RECORDS_MASK) write(WR_IRQ_STATUS, status & WR_IRQ_RECORDS_MASK);
 
   for (int ring = 0; ring < 4 && bench_.running(); ++ring) {
@@ -1163,11 +1276,18 @@ bool Env::plan() {
           add_event(times[n], abort ? "abort" : "commit", true,
                     [this, picked, abort, change] { commit(picked, abort, change); });
         }
+      } else if (name == "abort_drain") {
+        const int channel = static_cast<int>(directive.integer("channel", 0));
+        touched.insert(channel);
+        add_event(directive.number("at", 0.1), name, false, [this, channel] { abort_in_drain(channel); });
       } else if (name == "reset") {
         const double at = directive.number("at", 0.1);
         const uint64_t cycles = directive.integer("cycles", kResetCycles);
+        const bool busy = directive.integer("busy", 0) != 0;
+        const std::vector<int> aborts = directive.channels("abort");
+        for (int channel : aborts) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         scoreboard_.plan_reset(at);
-        add_event(at, name, false, [this, cycles] { mid_reset(cycles); });
+        add_event(at, name, false, [this, cycles, busy, aborts] { mid_reset(cycles, busy, aborts); });
       } else if (name == "pps") {
         const bool load = directive.has("load");
         const uint64_t value = directive.integer("load", 0);
@@ -1204,6 +1324,21 @@ bool Env::plan() {
   });
   for (int channel : configured_)
     if (!touched.count(channel) && initial_[channel].enable) quiet_.push_back(channel);
+
+  // A channel has one demodulation lane, so its bursts must not overlap on the air,
+  // the rest of a burst cut by a reset or an abort included
+  bool overlap = false;
+  for (int channel = 0; channel < wr::kChannels; ++channel) {
+    const auto& bursts = scoreboard_.bursts(channel);
+    for (size_t n = 1; n < bursts.size(); ++n)
+      if (bursts[n].spec.start < bursts[n - 1].end + 0.005) {
+        fail("%s: bursts on channel %d at %.3f s and %.3f s overlap on the air (the first ends at %.3f s)",
+             file_.path().c_str(), channel, bursts[n - 1].spec.start, bursts[n].spec.start, bursts[n - 1].end);
+        overlap = true;
+      }
+  }
+  if (overlap) return false;
+
   for (const wr::BurstSpec& burst : generator_.bursts())
     if (wr::BurstGenerator::end_time(burst) > end_time_ - 0.06) {
       fail("%s: burst on channel %d ends at %.3f s, too close to the end of the run at %.3f s",
@@ -1278,6 +1413,14 @@ void Env::final_checks() {
   }
   scoreboard_.finish(air(), true);
 
+  // With one record per interrupt, every ring that wrote records has raised its bit
+  irq_seen_ |= read(WR_IRQ_STATUS);
+  for (int ring = 0; ring < 4; ++ring)
+    if (rings_[ring].coalesce_count == 1 && rings_[ring].records_since_reset > 0 &&
+        (irq_seen_ & WR_IRQ_RING_RECORDS(ring)) == 0)
+      fail("ring %d: %" PRIu64 " records since the last reset, but its record bit of IRQ_STATUS was never set", ring,
+           rings_[ring].records_since_reset);
+
   // The AGC holds POWER within 0.37 dB of GAIN_TARGET x 2^16; the median of five
   // power blocks is taken because one block of noise alone varies by about 0.13 dB
   if (air() >= 0.2 && !(read(WR_CTRL) & WR_CTRL_AGC_FREEZE)) {
@@ -1310,7 +1453,7 @@ void Env::final_checks() {
                                         : 0.0);
   const wr::Accuracy& accuracy = scoreboard_.accuracy();
   if (accuracy.count > 0)
-    bench_.progress("accuracy of %d decoded records: frequency outside the carrier range %.2f Hz RMS, %.2f Hz worst; "
+    bench_.progress("accuracy of %d decoded records: frequency error at the end of the frame %.2f Hz RMS, %.2f Hz worst; "
                     "stamp %.4f symbol RMS, %.4f worst",
                     accuracy.count, std::sqrt(accuracy.frequency_square / accuracy.count), accuracy.frequency_worst,
                     std::sqrt(accuracy.stamp_square / accuracy.count), accuracy.stamp_worst);
@@ -1318,6 +1461,8 @@ void Env::final_checks() {
     bench_.progress("accuracy of %d Es/N0 estimates: %+.2f dB mean, %.2f dB RMS, %.2f dB worst", accuracy.esn0_count,
                     accuracy.esn0_sum / accuracy.esn0_count, std::sqrt(accuracy.esn0_square / accuracy.esn0_count),
                     accuracy.esn0_worst);
+  if (scoreboard_.decoded_after_reset() > 0)
+    cover("decoded_after_reset_from_rest", static_cast<uint64_t>(scoreboard_.decoded_after_reset()));
   cover("axi_writes_outstanding_max", static_cast<uint64_t>(memory_.max_outstanding()));
   cover("axi_error_responses", error_responses_);
   for (const auto& [name, count] : covers_) bench_.progress("cover %s %" PRIu64, name.c_str(), count);
