@@ -18,3 +18,11 @@ ingress_agc_limits_F       := dv/ingress/tb_ingress.f
 ingress_agc_limits_CPP     := dv/covx/agc_limits.cpp
 ingress_agc_limits_ARGS    := +seed=1
 ingress_agc_limits_TIMEOUT := 120
+
+# LATE_RESULTS count and the late-result bit of IRQ_STATUS, enabled, cleared and masked
+TESTS += regs_late_results
+regs_late_results_TOP     := tb_regs
+regs_late_results_F       := dv/regs/tb_regs.f
+regs_late_results_CPP     := dv/covx/late_results.cpp
+regs_late_results_ARGS    := +seed=1
+regs_late_results_TIMEOUT := 120
