@@ -102,6 +102,8 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
      - Case ``dv/covx/host_actions.case`` on ``tb_top``. A second commit to two searching channels while the first is pending, whose shadow writes must be refused, eight aborts into ring 1 with its consumer held, a move of ring 1 that leaves those records to drain, and a reset in traffic.
    * - ``ingress_agc_limits``
      - ``tb_ingress`` with its own harness ``dv/covx/agc_limits.cpp``. A silent input raises the AGC's gain step to 127 and a full-scale input with GAIN_TARGET 1 lowers it to 0. The step must never move away from the limit it approaches, and must hold each limit for the last 10 power blocks or more.
+   * - ``regs_late_results``
+     - ``tb_regs`` with its own harness ``dv/covx/late_results.cpp``. Pulses on ``late_result`` must count one a cycle in LATE_RESULTS and set the late-result bit of IRQ_STATUS, which raises ``irq_events`` only while enabled. A clear of the bit, and a write to the read-only count, leave the count alone, and a reset clears both.
 
 Lines
 ~~~~~
