@@ -100,6 +100,10 @@ class LaneTest {
 
   int run(const std::string& mode) {
     const auto start = std::chrono::steady_clock::now();
+    tap_filter_ = plusarg(context_, "ddc", 0) != 0;
+    if (tap_filter_) {
+      bench_.progress("bursts pass through the DDC's halfbands before the tap");
+    }
     reset();
 
     // Run the measurement that +mode names: ber, r1, lock or estimates
@@ -414,6 +418,7 @@ class LaneTest {
     };
     Spread spread[2 * kPoints];
     size_t next = 0;
+    size_t finished = 0;
     run_jobs(
         [&]() -> bool {
           if (next >= jobs.size()) {
@@ -424,6 +429,9 @@ class LaneTest {
         [&](Channel& ch) {
           Spread& t = spread[ch.job.cell];
           ++t.bursts;
+          if (++finished % 100 == 0) {
+            bench_.progress("%zu of %zu bursts done", finished, jobs.size());
+          }
           if (ch.outcome != Outcome::kDecoded) {
             return;
           }
@@ -535,6 +543,8 @@ class LaneTest {
     link.clock_ppm = random_.uniform(-20.0, 20.0);
     link.fade_enable = job.fade;
     link.fade_symbol = job.fade_symbol;
+    link.tap_filter = tap_filter_;
+    link.rate = job.rate;
 
     // TIMING starts HIT_APPLY_FRAMES after the detecting window, two slots from now
     const double timing_symbol = job.window_end + apply_symbols(job.rate);
@@ -727,6 +737,7 @@ class LaneTest {
   Vtb_lane* top_;
   Bench& bench_;
   Random random_;
+  bool tap_filter_ = false;
   Channel channels_[kChannels];
   std::deque<Job> pending_;
   uint32_t frame_ = 0;

@@ -2,11 +2,14 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <memory>
 #include <vector>
 
+#include "../ddc/ddc_tables.h"
 #include "lane_model.h"
 
 namespace lane {
@@ -104,6 +107,65 @@ struct Link {
   double gain = 1.0;             // signal gain, on top of the Es/N0
   bool fade_enable = false;
   double fade_symbol = 0.0;      // burst symbol at which the signal disappears
+  bool tap_filter = false;       // pass the signal through the DDC's halfbands
+  int rate = 5;                  // symbol rate code, which picks the halfbands
+};
+
+// Step response of the DDC's halfband cascade for a symbol rate, at 64 kS/s.
+// The rate-r tap takes stages 1 to 7 - r, each halving the rate, so a tap sample
+// spans 2^(7 - r) input samples.
+class TapResponse {
+ public:
+  explicit TapResponse(int rate) {
+    stages_ = kDdcStages - std::min(rate, 5);
+    std::vector<double> response(1, 1.0);
+    for (int stage = 0; stage < stages_; ++stage) {
+      const int length = kDdcLength[stage];
+      const int pairs = (length - 3) / 4 + 1;
+      std::vector<double> taps(length, 0.0);
+      for (int k = 0; k < pairs; ++k) {
+        taps[2 * k] = taps[length - 1 - 2 * k] = kDdcTerms[stage][k] / 65536.0;
+      }
+      taps[(length - 1) / 2] = 0.5;
+      // Spread the stage's taps to the input rate and add it to the cascade
+      const int spacing = 1 << stage;
+      std::vector<double> next(response.size() + (length - 1) * spacing, 0.0);
+      for (size_t i = 0; i < response.size(); ++i) {
+        for (int k = 0; k < length; ++k) {
+          next[i + size_t(k) * spacing] += response[i] * taps[k];
+        }
+      }
+      response.swap(next);
+    }
+    // Keep the cumulative sum at unit gain
+    double total = 0.0;
+    for (double value : response) {
+      total += value;
+    }
+    cumulative_.resize(response.size());
+    double sum = 0.0;
+    for (size_t i = 0; i < response.size(); ++i) {
+      sum += response[i] / total;
+      cumulative_[i] = sum;
+    }
+    centre_ = int(response.size() - 1) / 2;
+  }
+
+  int decimation() const { return 1 << stages_; }
+  int centre() const { return centre_; }
+
+  // Share of the response on taps 0 to index
+  double below(int index) const {
+    if (index < 0) {
+      return 0.0;
+    }
+    return cumulative_[std::min<size_t>(size_t(index), cumulative_.size() - 1)];
+  }
+
+ private:
+  int stages_ = 0;
+  int centre_ = 0;
+  std::vector<double> cumulative_;
 };
 
 class Generator {
@@ -119,6 +181,7 @@ class Generator {
     const double noise_power = 2.0 * link.noise_rms * link.noise_rms;
     const double esn0 = std::pow(10.0, link.esn0_db / 10.0);
     amplitude_ = link.gain * std::sqrt(esn0 * noise_power / kSamplesPerSymbol);
+    response_ = link.tap_filter ? std::make_shared<TapResponse>(link.rate) : nullptr;
   }
 
   // Burst time of sample n, in symbols (negative before the burst)
@@ -139,8 +202,11 @@ class Generator {
     if (link_.fade_enable && t >= link_.fade_symbol) {
       on = false;
     }
+    if (response_ && !(link_.fade_enable && t >= link_.fade_symbol)) {
+      on = true;
+    }
     if (on) {
-      const double value = bits_[symbol] ? -amplitude_ : amplitude_;
+      const double value = response_ ? filtered(n, symbol) : (bits_[symbol] ? -amplitude_ : amplitude_);
       const double theta =
           2.0 * M_PI * (link_.phase + link_.freq_cycles * double(int64_t(n) - int64_t(burst_sample_)));
       i += value * std::cos(theta);
@@ -153,6 +219,34 @@ class Generator {
   int length() const { return int(bits_.size()); }
 
  private:
+  // Tap sample of a burst time, as a real number
+  double sample_of(double time) const {
+    return time * kSamplesPerSymbol / (1.0 + link_.clock_ppm * 1e-6) - link_.timing_phase +
+           double(burst_sample_);
+  }
+
+  double level(int symbol) const {
+    if (symbol < 0 || symbol >= int(bits_.size())) {
+      return 0.0;
+    }
+    return bits_[symbol] ? -amplitude_ : amplitude_;
+  }
+
+  // The symbol stream through the halfbands, centred on sample n. The response spans
+  // under a symbol, so it reaches at most the symbols on either side. The carrier is
+  // applied afterwards, which the symmetric response makes exact to first order.
+  double filtered(uint64_t n, int symbol) const {
+    const double here = double(n);
+    const int decimation = response_->decimation();
+    const int centre = response_->centre();
+    const double before = (sample_of(symbol) - here) * decimation;
+    const double after = (sample_of(symbol + 1) - here) * decimation;
+    const double next_share = response_->below(centre - int(std::ceil(after)));
+    const double last_share = 1.0 - response_->below(centre - int(std::ceil(before)));
+    return level(symbol) * (1.0 - next_share - last_share) + level(symbol + 1) * next_share +
+           level(symbol - 1) * last_share;
+  }
+
   static int clamp16(double v) {
     const long r = std::lround(v);
     return int(std::min(32767L, std::max(-32768L, r)));
@@ -162,6 +256,7 @@ class Generator {
   std::vector<uint8_t> bits_;
   uint64_t burst_sample_ = 0;
   double amplitude_ = 0.0;
+  std::shared_ptr<TapResponse> response_;
   Random noise_;
 };
 

@@ -228,6 +228,7 @@ constexpr int kMomentCountMax = 1023;
 constexpr int kMuFraction = 18;       // fraction bits of the first moment
 constexpr int kM2Fraction = 12;       // and of the second
 constexpr int kRootFraction = 8;      // of the first moment as it is squared
+constexpr int kEdgeLoss = 9;          // added per transition beside a symbol, in 1/512 of the mean
 constexpr int kMomentHoldoff = 48;     // symbols before the moments start
 constexpr int kLockWindow = 32;       // symbols per lock window
 constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
@@ -347,6 +348,8 @@ class TrkModel {
     int moment_count = 0;
     int64_t mu = 0;
     int64_t m2 = 0;
+    int64_t held_abs = 0;   // |Re| of the previous symbol, weighed one symbol late
+    bool held_lead = false;  // a transition before it
     int64_t timing_acc = 0;
     int lock_count = 0;
     int64_t lock_sum = 0;
@@ -462,6 +465,7 @@ class TrkModel {
           }
         }
       }
+      const bool trail = c.decision_valid && negative != c.decision;
       c.boundary_valid = false;
       c.decision = negative;
       c.decision_valid = true;
@@ -471,6 +475,10 @@ class TrkModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
+      // The previous symbol with its transition losses added back, with one fraction bit
+      const int64_t value = 2 * c.held_abs + kEdgeLoss * (int(c.held_lead) + int(trail));
+      c.held_abs = abs_re;
+      c.held_lead = trail;
       if (c.moments_valid) {
         if (c.moment_count == kMomentCountMax) {
           ++longest_average_symbols_;
@@ -478,15 +486,15 @@ class TrkModel {
         // Weigh the new symbol by about 1 / (count + 1), at least 1/1,024
         const int shift = std::min(leading_one(uint64_t(c.moment_count) + 1), kMomentShiftMax);
         const int64_t half = int64_t(1) << (shift - 1);
-        c.mu += floor_shift((abs_re << kMuFraction) - c.mu + half, shift);
-        c.m2 += floor_shift(((re_n * re_n) << kM2Fraction) - c.m2 + half, shift);
+        c.mu += floor_shift((value << (kMuFraction - 1)) - c.mu + half, shift);
+        c.m2 += floor_shift(((value * value) << (kM2Fraction - 2)) - c.m2 + half, shift);
         c.moment_count = std::min(c.moment_count + 1, kMomentCountMax);
       } else if (c.moment_count < kMomentHoldoff) {
         // Wait for the amplitude average to settle, so its transient stays out of the moments
         c.moment_count += 1;
       } else {
-        c.mu = abs_re << kMuFraction;
-        c.m2 = (re_n * re_n) << kM2Fraction;
+        c.mu = value << (kMuFraction - 1);
+        c.m2 = (value * value) << (kM2Fraction - 2);
         c.moments_valid = true;
         c.moment_count = 1;
       }

@@ -24,3 +24,11 @@ lane_estimates_F       := dv/lane/tb_lane.f
 lane_estimates_CPP     := dv/lane/lane.cpp
 lane_estimates_ARGS    := +seed=1 +mode=estimates
 lane_estimates_TIMEOUT := 600
+
+# The same estimates with the DDC's halfband response on the bursts
+TESTS += lane_estimates_ddc
+lane_estimates_ddc_TOP     := tb_lane
+lane_estimates_ddc_F       := dv/lane/tb_lane.f
+lane_estimates_ddc_CPP     := dv/lane/lane.cpp
+lane_estimates_ddc_ARGS    := +seed=1 +mode=estimates +ddc=1
+lane_estimates_ddc_TIMEOUT := 600

@@ -50,6 +50,12 @@ module wr_trk
   localparam int unsigned VARIANCE_EXP_W = 6;
   localparam int unsigned ESN0_PRODUCT_W = MU_SQUARE_W + 17;
   localparam int unsigned MOMENT_HOLDOFF = 48;
+
+  // The DDC's halfbands smooth every transition, so a symbol loses about 4.5/256 of the mean
+  // amplitude for each transition beside it. The moments add that back to each symbol, with
+  // one fraction bit, so the loss counts neither as noise nor against the signal.
+  localparam int unsigned EDGE_LOSS = 9;
+  localparam int unsigned MOMENT_VALUE_W = NORM_W + 2;
   localparam int unsigned COUNT_W = 5;
 
   // Slot tag
@@ -104,6 +110,8 @@ module wr_trk
     logic [MOMENT_COUNT_W-1:0] count;
     logic [MU_W-1:0]           mu;
     logic [M2_W-1:0]           m2;
+    logic [NORM_W-1:0]         held_abs;
+    logic                      held_lead;
   } moments_t;
 
   // Values formed at the sample, used at the symbol
@@ -295,6 +303,8 @@ module wr_trk
   logic           [          MU_W-1:0] s9_mu_next;
   logic           [MOMENT_COUNT_W-1:0] s9_count_next;
   logic           [               3:0] s9_moment_shift;
+  logic                                s9_trail;
+  logic           [MOMENT_VALUE_W-1:0] s9_moment_value;
   moment_action_e                      s9_moment_action;
   moment_action_e                      s10_moment_action;
   moment_action_e                      s11_moment_action;
@@ -316,7 +326,7 @@ module wr_trk
   logic                                s11_valid;
   logic           [     CHANNEL_W-1:0] s11_channel;
   moments_t                            s11_moments;
-  logic signed    [      2*NORM_W-1:0] re_square;
+  logic signed    [2*MOMENT_VALUE_W+1:0] re_square;
   moments_t                            s11_moments_next;
   logic           [          M2_W+8:0] re_square_scaled;
 
@@ -757,6 +767,11 @@ module wr_trk
 
   assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
 
+  // Weigh the previous symbol, now that the transitions on both sides of it are known
+  assign s9_trail = s9_ctx.decision_valid && (s9_negative != s9_ctx.decision);
+  assign s9_moment_value = {1'b0, s9_moments.held_abs, 1'b0} +
+      MOMENT_VALUE_W'(EDGE_LOSS * (32'(s9_moments.held_lead) + 32'(s9_trail)));
+
   // Weigh a symbol's moments by about 1 / (count + 1), and by no less than 1/1,024
   always_comb begin
     logic [MOMENT_COUNT_W:0] count_plus;
@@ -821,7 +836,7 @@ module wr_trk
       if (s9_moments.valid) begin
         s9_moment_action = MOMENT_UPDATE;
         s9_mu_next = s9_moments.mu +
-            MU_W'(($signed({1'b0, MU_W'(abs_norm_i) << MU_FRACTION}) -
+            MU_W'(($signed({1'b0, MU_W'(s9_moment_value) << (MU_FRACTION - 1)}) -
                    $signed({1'b0, s9_moments.mu}) + moment_half) >>> s9_moment_shift);
         s9_count_next = (s9_moments.count == '1) ? s9_moments.count : s9_moments.count + 1'b1;
       end else if (s9_moments.count < MOMENT_COUNT_W'(MOMENT_HOLDOFF)) begin
@@ -829,7 +844,7 @@ module wr_trk
         s9_count_next    = s9_moments.count + 1'b1;
       end else begin
         s9_moment_action = MOMENT_START;
-        s9_mu_next       = MU_W'(abs_norm_i) << MU_FRACTION;
+        s9_mu_next       = MU_W'(s9_moment_value) << (MU_FRACTION - 1);
         s9_count_next    = MOMENT_COUNT_W'(1);
       end
 
@@ -897,6 +912,10 @@ module wr_trk
     s10_moments           <= s9_moments;
     s10_moments.mu        <= s9_mu_next;
     s10_moments.count     <= s9_count_next;
+    if (s9_work.process) begin
+      s10_moments.held_abs  <= abs_norm_i;
+      s10_moments.held_lead <= s9_trail;
+    end
     s10_moment_shift      <= s9_moment_shift;
     s10_moment_action     <= s9_moment_action;
     s11_channel           <= s10_tag.channel;
@@ -957,18 +976,18 @@ module wr_trk
     events.event_word.frame   = event_head.frame;
   end
 
-  // Stage 11: square the quadrature value and write the second moment
+  // Stage 11: square the moment value and write the second moment
   wr_mult #(
-      .A_W(NORM_W),
-      .B_W(NORM_W)
+      .A_W(MOMENT_VALUE_W + 1),
+      .B_W(MOMENT_VALUE_W + 1)
   ) u_re_square (
       .clk    (clk),
-      .a      (s9_norm_i),
-      .b      (s9_norm_i),
+      .a      ($signed({1'b0, s9_moment_value})),
+      .b      ($signed({1'b0, s9_moment_value})),
       .product(re_square)
   );
 
-  assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << M2_FRACTION;
+  assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << (M2_FRACTION - 2);
   assign moment_half_late = (M2_W + 10)'(1) << (s11_moment_shift - 1'b1);
 
   always_comb begin
