@@ -273,3 +273,96 @@ A unit's rows join CI once its own tests pass, through ``MUTANT_UNITS``.
 The runner prints one line per mutant and a summary, and writes ``build/mutants/results.tsv``.
 The output of each mutant's builds and runs is in ``build/mutants/<id>.log``.
 The copy of a killed mutant keeps its run folders but not its builds.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the system and Python packages that the checks need and runs ``make ci``.
+It drops make's own failure lines, because each step has already reported its failures.
+``make ci`` runs these steps in order and fails if any of them fails.
+Every step runs even after an earlier one has failed, and the tests run last, so the last line of CI is the runner's summary ``N passed, N failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Check
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on both file lists and every testbench, one job per core.
+   * - ``elab``
+     - Elaboration checks of the shipped build.
+   * - ``formal``
+     - The declared proofs.
+   * - ``mutants``
+     - Every row of the mutant table, with the proofs of the survivors that have one.
+   * - ``test``
+     - Every declared test.
+
+In a fresh clone every proof of a survivor runs in full, because there is no earlier proof to reuse.
+A proof that cannot run, for example because eqy is missing, leaves its mutant a survivor and fails the step.
+``MUTANT_ROOT`` moves the copies of the mutants out of ``build/mutants``.
+
+After each step before the tests, ``make ci`` prints its run time (``ci: mutants took 300 s``).
+The steps between lint and the tests are listed in ``CI_STEPS`` in the ``Makefile``.
+``make coverage`` is not one of them yet, and it goes after ``mutants`` once its run fits the time of CI.
+
+Test runner
+~~~~~~~~~~~
+
+``make test`` hands every declared test with its time limit to ``dv/run_tests.py``, which runs up to one test per core.
+Tests start in order of their time limits, longest first, so that the long top-level cases do not end up running alone at the end.
+``TEST_FILTER`` picks tests by name, with ``%`` as a wildcard (``make test TEST_FILTER="top_% regs_map"``).
+
+Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
+Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
+``make test`` therefore builds it once, and ``make coverage`` once more with coverage.
+The runner builds each shared folder first, with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
+If the shared build fails, each of its tests fails with that reason.
+
+The build of a test holds a lock on its folder (``flock``), so two builds never write into one folder at once, for example when you run ``make run-top_registers`` and ``make run-top_axi_error`` side by side.
+A later build of an unchanged folder only checks it, which takes well under a second.
+Note that Verilator rebuilds the whole folder when its command line changes, the job count included.
+The runner therefore gives the tests of a shared folder the same ``BUILD_JOBS`` as the build that made it.
+
+Run time
+~~~~~~~~
+
+CI aims at half an hour on 8 cores.
+These parts were measured on 2 cores of a machine shared with other work, each from a fresh build folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Part
+     - Time
+     - Make target
+   * - Lint, 4 jobs
+     - 21 s
+     - ``make -k -j 4 lint``
+   * - Elaboration checks
+     - 1 s
+     - ``make elab``
+   * - Proofs
+     - 16 s
+     - ``make formal``
+   * - Mutants, 2 at a time, with all three proofs
+     - 818 to 1,032 s
+     - ``make mutants``
+   * - Shared build of ``tb_top``
+     - 64 to 106 s
+     - ``make test TEST_FILTER=...``
+   * - ``top_registers`` and ``top_axi_error`` after that build
+     - 44 s and 72 s
+     - ``make test TEST_FILTER=...``
+   * - The 56 other tests, 2 at a time
+     - 335 s
+     - ``make test TEST_FILTER=...``
+
+The mutants used 21 minutes of processor time, most of it in the proof of ``M28``, which took 180 s with 8 jobs.
+On 8 cores the step should therefore take 4 to 5 minutes.
+The other top-level cases were not run for these figures.
+Together they simulate 614 million cycles, which take 4,400 to 6,100 processor seconds at 0.1 to 0.14 million cycles a second, and the longest, ``top_isolation`` (72 million cycles), takes 9 to 12 minutes.
+The test step should take 12 to 16 minutes on 8 cores, and CI 17 to 22 minutes without coverage.
+The last CI run before the build of ``tb_top`` was shared, with one build per case, took 1,216 s for lint, elaboration, proofs and tests.
