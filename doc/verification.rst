@@ -336,6 +336,9 @@ Requirements and findings
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
+Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest`` and ``abort_in_drain_after_record``.
+They need a reset or an abort around decoded bursts, which only the long cases reach, so ``make coverage`` leaves them to ``top_reset_traffic`` in ``make test``.
+
 Open points in the specification
 --------------------------------
 

@@ -9,7 +9,7 @@ COVERAGE_BUILD_JOBS ?= 0
 COVERAGE_TIME_SCALE ?= 3
 
 # Top-level cases of the coverage run, which share one build of tb_top
-COVERAGE_TOP_CASES ?= top_registers top_axi_error top_one_burst top_host_actions
+COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actions
 
 COVERAGE_RUN = python3 dv/coverage/coverage.py --makefile $(firstword $(MAKEFILE_LIST)) \
 	--least $(COVERAGE_MIN) --time-scale $(COVERAGE_TIME_SCALE) --jobs $(COVERAGE_JOBS) \

@@ -200,12 +200,12 @@ def plan_covers(path):
 
 
 def plan_elsewhere(path):
-    """Cover points that a paragraph of the test plan beginning with ELSEWHERE names."""
+    """Cover points named on the line of the test plan that begins with ELSEWHERE."""
     names = []
     if path.exists():
-        for paragraph in re.split(r"\n\s*\n", path.read_text()):
-            if paragraph.strip().startswith(ELSEWHERE):
-                names += re.findall(r"``(\w+)``", paragraph)
+        for line in path.read_text().splitlines():
+            if line.strip().startswith(ELSEWHERE):
+                names += re.findall(r"``(\w+)``", line)
     return names
 
 

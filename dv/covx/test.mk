@@ -11,6 +11,17 @@ top_host_actions_CFLAGS  := -I$(ROOT)/dv/top
 top_host_actions_ARGS    := +seed=1 +case=$(ROOT)/dv/covx/host_actions.case
 top_host_actions_TIMEOUT := 600
 
+# The burst of top_one_burst beside a burst on channel 6 that an abort cuts in its middle
+TESTS += top_burst_abort
+top_burst_abort_SIM     := verilator
+top_burst_abort_TOP     := tb_top
+top_burst_abort_BUILD   := tb_top
+top_burst_abort_F       := dv/top/tb_top.f
+top_burst_abort_CPP      = $(TOP_CPP)
+top_burst_abort_CFLAGS  := -I$(ROOT)/dv/top
+top_burst_abort_ARGS    := +seed=1 +case=$(ROOT)/dv/covx/burst_abort.case
+top_burst_abort_TIMEOUT := 900
+
 # AGC gain step driven to its top and bottom limits and held there
 TESTS += ingress_agc_limits
 ingress_agc_limits_TOP     := tb_ingress
