@@ -37,7 +37,7 @@ Tests with the same testbench, sources and flags share one build, so every chose
    * - Make variable
      - Effect
    * - ``COVERAGE_TOP_CASES``
-     - The top-level cases of the run, ``top_registers top_axi_error top_one_burst top_host_actions`` by default.
+     - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
    * - ``COVERAGE_JOBS``
      - Builds and runs at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
@@ -81,14 +81,14 @@ The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with cove
    * - ``top_axi_error``
      - 0.10
      - 12 lines and 12 branches, and the error response cover points.
-   * - ``top_one_burst``
+   * - ``top_burst_abort``
      - 0.48
-     - 18 lines and 15 branches, 6 lines and 3 branches that no other chosen case reaches, and a decoded record.
+     - The burst of ``top_one_burst`` and an abort in the middle of a second burst. ``top_one_burst`` alone added 18 lines and 15 branches, 6 lines and 3 branches of them reached by no other chosen case, and a decoded record.
    * - ``top_host_actions``
      - 0.07
      - Refused shadow writes, a ring move with records left to drain, and a reset in traffic.
 
-``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out.
+``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out, and ``top_burst_abort`` takes the place of ``top_one_burst`` because it also reaches ``record_in_progress`` in the same air time.
 
 Directed tests for code that the other tests miss are declared in ``dv/covx/test.mk`` and run in ``make test`` like every other test.
 
@@ -100,6 +100,8 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
      - Stimulus and check
    * - ``top_host_actions``
      - Case ``dv/covx/host_actions.case`` on ``tb_top``. A second commit to two searching channels while the first is pending, whose shadow writes must be refused, eight aborts into ring 1 with its consumer held, a move of ring 1 that leaves those records to drain, and a reset in traffic.
+   * - ``top_burst_abort``
+     - Case ``dv/covx/burst_abort.case`` on ``tb_top``. The burst of ``top_one_burst`` on channel 5, and a burst on channel 6 aborted 0.2 s after its start, whose ABORTED record must have In progress set.
    * - ``ingress_agc_limits``
      - ``tb_ingress`` with its own harness ``dv/covx/agc_limits.cpp``. A silent input raises the AGC's gain step to 127 and a full-scale input with GAIN_TARGET 1 lowers it to 0. The step must never move away from the limit it approaches, and must hold each limit for the last 10 power blocks or more.
    * - ``regs_late_results``
@@ -137,10 +139,10 @@ The top-level harness counts them with ``cover("name")`` and prints each count a
 The target adds up these lines over its top-level runs, and a plan point with a count of zero fails it.
 
 Some points need a burst to be decoded, aborted or cut by a reset, which takes far more air than the coverage run can afford.
-The plan names them in a paragraph that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
+The plan names them on a line that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
 The report marks such a point ``other`` and does not fail on it.
 Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
-A name in that paragraph that is not a cover point of the plan fails the target.
+A name on that line that is not a cover point of the plan fails the target.
 
 Every ``cover property`` and every covergroup bin of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
 
@@ -188,7 +190,7 @@ Run time
 ~~~~~~~~
 
 With coverage, ``tb_top`` simulates at about 0.08 to 0.1 million cycles a second on a loaded machine.
-The longest path of the run is the build of ``tb_top`` (2 to 3 minutes) followed by ``top_one_burst`` (8 minutes), and the unit tests and the other top-level cases run beside them.
+The longest path of the run is the build of ``tb_top`` (2 to 3 minutes) followed by ``top_burst_abort`` (7 to 8 minutes), and the unit tests and the other top-level cases run beside them.
 On 8 cores shared with other work and limited to 3 jobs, a run took 12 minutes.
 
 Mutants
