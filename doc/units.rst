@@ -282,6 +282,7 @@ The shadow words of every channel in the mask are locked until ``wr_ctx`` pulses
 An unlock in the cycle in which ``commit_valid`` names the same channel is ignored.
 ``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.
 A status read holds ``status_req`` and ``status_channel`` until ``wr_ctx`` answers with a one-cycle ``status_valid``, within four cycles.
+Until a channel's first adoption after reset, ``status_cfg`` holds the reset values of its shadow words.
 
 ``wr_regs`` gives ``wr_dma`` each ring's settings.
 A write to a ring's APPLY register pulses ``apply``, and ``wr_dma`` switches to the new base and size between two records with no write outstanding.

@@ -270,7 +270,9 @@ Status
 
 A status read is answered two cycles after ``status_req`` is first seen, with the channel's state, epoch and pending flag as they stand after the write stage of the request cycle.
 The settings come from port A of the settings RAM, or from the shadow block if the write stage adopts that channel in the same cycle.
-A channel that never adopted settings reports them as zeros.
+Until its first adoption after reset a channel reports the reset values of its shadow words (``ACTIVE_RESET`` in ``wr_ctx_pkg``).
+A flop per channel, cleared by reset and set by the adoption's write, selects them in place of the RAM, because the settings RAM is not reset and a reset sweep would delay the first status read.
+The same flop guards internal use: a channel leaves OFF only by adoption, so no token reads settings that were never written, and the control word resets its ``rate`` and ``length_limit`` copies to the same values.
 The cycle of the answer starts no new read.
 
 Memories
@@ -297,7 +299,7 @@ Checks and proof
 
 ``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``.
 They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
-They also carry the commit-atomicity properties of the proof as concurrent assertions.
+They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate`` and ``length_limit``.
 Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.
 
 The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, starting in reset.
@@ -359,14 +361,14 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - Scheduler order, OFF channels skipped and first flags, a whole burst with the hit, header and DRAIN at their frames, every burst ending with its record and sequence number, stale events, detections and decodes.
      - 309,837
    * - ``ctx_collisions``
-     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit, an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it.
-     - 585,744
+     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit, an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it. The active words of all 32 channels after reset and after a reset in traffic, compared with the shadow words' reset values, the first status answer within three cycles of reset, and a first adoption after it.
+     - 1,231,152
    * - ``ctx_commit_hit``
      - A plain commit to a searching channel: adoption at the 512th token, a hit from an earlier window that keeps its burst and epoch, a hit from a later window that is dropped.
      - 129,813
    * - ``ctx_early_end``
      - The DRAIN hold after a header above the limit, the quiet time after a lost lock, none after a busy sync word, and one after an abort inside a burst.
-     - 1,540,777
+     - 2,640,121
    * - ``ctx_late``
      - A late hit, header and decode, with the late-result assertion allowed.
      - 16,481

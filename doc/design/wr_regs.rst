@@ -3,6 +3,7 @@ wr_regs
 
 The register block is an APB4 target on ``clk``.
 Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states).
+The active words are packed from ``status_cfg`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
 The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
 A write to COMMIT increments the epoch and pulses ``commit_valid`` one cycle later, with the mask and abort bit of that write.

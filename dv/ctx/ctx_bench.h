@@ -130,6 +130,14 @@ class Bench {
   std::vector<std::vector<Token>> token_log = std::vector<std::vector<Token>>(kChannels);
   std::vector<std::vector<Record>> record_log = std::vector<std::vector<Record>>(kChannels);
   std::vector<std::pair<uint64_t, int>> unlock_log;
+  struct StatusSeen {
+    uint64_t cycle;
+    int channel;
+    int state;
+    uint16_t epoch;
+    Cfg cfg;
+  };
+  std::vector<StatusSeen> status_log;
   uint64_t tokens_seen = 0;
   uint64_t records_seen = 0;
   uint64_t late_seen = 0;
@@ -583,6 +591,8 @@ class Bench {
         auto words = read_port(top_->status_cfg, CFG_W);
         BitReader reader(words, CFG_W);
         got.get(reader);
+        status_log.push_back({now(), status_channel_, static_cast<int>(top_->status_state),
+                              static_cast<uint16_t>(top_->status_epoch), got});
         if (top_->status_state != want.state || top_->status_epoch != want.epoch ||
             top_->status_pending != want.pending || got != want.cfg) {
           run_.error("status of channel %d: state %d epoch %u pending %d rate %d enable %d, expected "

@@ -693,6 +693,110 @@ void reset_case(Directed& d) {
   d.check(d.state(1) == SEARCH && d.epoch(1) == 1, "commit after reset");
 }
 
+// Register words of a channel's settings: CFG, SEARCH, SYNC and LOOP
+void settings_words(const Cfg& cfg, uint32_t words[4]) {
+  words[0] = static_cast<uint32_t>(cfg.enable | (cfg.rate << 1) | (cfg.timing_block << 4) |
+                                   (cfg.tolerance << 8) | (cfg.length_limit << 16));
+  words[1] = static_cast<uint32_t>(cfg.search_range | (cfg.threshold << 16));
+  words[2] = cfg.sync_word;
+  words[3] = static_cast<uint32_t>(cfg.loop_kp | (cfg.loop_ki << 4) | (cfg.timing_gain << 8) |
+                                   (cfg.lock_windows << 12));
+}
+
+// Read every channel's status and compare its active words with the given ones
+void check_active(Directed& d, const char* when, uint64_t reset_end, const uint32_t want[4]) {
+  Bench& bench = d.bench();
+  size_t first = bench.status_log.size();
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.status(channel);
+  }
+  bench.run_until([&] { return bench.status_log.size() >= first + kChannels; }, 40 * kChannels);
+  d.check(bench.status_log.size() == first + kChannels, "%s: %zu of %d status answers", when,
+          bench.status_log.size() - first, kChannels);
+  if (bench.status_log.size() > first && reset_end != 0) {
+    d.check(bench.status_log[first].cycle <= reset_end + 3,
+            "%s: first status answer %llu cycles after reset", when,
+            static_cast<unsigned long long>(bench.status_log[first].cycle - reset_end));
+  }
+  int wrong = 0;
+  for (size_t index = first; index < bench.status_log.size(); ++index) {
+    const Bench::StatusSeen& seen = bench.status_log[index];
+    uint32_t words[4];
+    settings_words(seen.cfg, words);
+    bool match = seen.state == OFF && seen.epoch == 0;
+    for (int word = 0; word < 4; ++word) {
+      match = match && words[word] == want[word];
+    }
+    if (!match && wrong++ < 4) {
+      d.check(false,
+              "%s: channel %d state %d epoch %u active %08x %08x %08x %08x, expected state 0 "
+              "epoch 0 active %08x %08x %08x %08x",
+              when, seen.channel, seen.state, seen.epoch, words[0], words[1], words[2], words[3],
+              want[0], want[1], want[2], want[3]);
+    }
+  }
+  d.check(wrong == 0, "%s: %d channels with wrong status", when, wrong);
+}
+
+// Active words after reset and after a reset in traffic, then a channel's first adoption
+void active_after_reset(Directed& d) {
+  Bench& bench = d.bench();
+  const uint32_t reset_words[4] = {0x0080021Au, 0x18000300u, 0x1ACFFC1Du, 0x00004495u};
+
+  d.step("active words after reset");
+  bench.reset(16);
+  uint64_t reset_end = bench.now();
+  check_active(d, "after reset", reset_end, reset_words);
+
+  d.step("active words after a reset in traffic");
+  Cfg other = Bench::enabled(3, 64);
+  other.timing_block = 2;
+  other.tolerance = 4;
+  other.search_range = 0x155;
+  other.threshold = 0x0A80;
+  other.sync_word = 0x0123ABCDu;
+  other.loop_kp = 3;
+  other.loop_ki = 7;
+  other.timing_gain = 2;
+  other.lock_windows = 9;
+  d.full_rate();
+  d.set(0xFFFFFFFFu, other);
+  bench.run_frames(2);
+  d.detect(4);
+  bench.commit(0x0000FF00u, false);
+  bench.hold_records = true;
+  bench.commit(0x000000F0u, true);
+  bench.run(50);
+  bench.reset(16);
+  bench.hold_records = false;
+  reset_end = bench.now();
+  check_active(d, "after a reset in traffic", reset_end, reset_words);
+
+  d.step("first adoption after reset");
+  bench.write_shadow(2, other);
+  bench.commit(1u << 2, false);
+  d.token(2);
+  size_t first = bench.status_log.size();
+  bench.status(2);
+  bench.status(3);
+  bench.run(40);
+  uint32_t other_words[4];
+  settings_words(other, other_words);
+  d.check(bench.status_log.size() == first + 2, "status answers after the first adoption");
+  if (bench.status_log.size() == first + 2) {
+    uint32_t adopted[4];
+    uint32_t untouched[4];
+    settings_words(bench.status_log[first].cfg, adopted);
+    settings_words(bench.status_log[first + 1].cfg, untouched);
+    for (int word = 0; word < 4; ++word) {
+      d.check(adopted[word] == other_words[word], "adopted word %d reads %08x, expected %08x",
+              word, adopted[word], other_words[word]);
+      d.check(untouched[word] == reset_words[word], "untouched word %d reads %08x, expected %08x",
+              word, untouched[word], reset_words[word]);
+    }
+  }
+}
+
 }  // namespace
 
 int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
@@ -713,6 +817,7 @@ int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
       {"abort", abort_cases},
       {"hit", collision_hit},
       {"reset", reset_case},
+      {"active", active_after_reset},
       {"commit_hit", commit_hit},
       {"search", commit_to_search},
       {"limit", over_limit},

@@ -349,29 +349,9 @@ class Model {
     answer.state = c.state;
     answer.epoch = c.epoch;
     answer.pending = (c.pending || c.waiting) ? 1 : 0;
-    if (c.cfg_valid) {
-      answer.cfg = c.active;
-    } else {
-      answer.cfg = zero_cfg();
-    }
+    // Before its first adoption a channel shows the shadow words' reset values
+    answer.cfg = c.cfg_valid ? c.active : Cfg();
     return answer;
-  }
-
-  static Cfg zero_cfg() {
-    Cfg cfg;
-    cfg.enable = 0;
-    cfg.rate = 0;
-    cfg.timing_block = 0;
-    cfg.tolerance = 0;
-    cfg.length_limit = 0;
-    cfg.search_range = 0;
-    cfg.threshold = 0;
-    cfg.sync_word = 0;
-    cfg.loop_kp = 0;
-    cfg.loop_ki = 0;
-    cfg.timing_gain = 0;
-    cfg.lock_windows = 0;
-    return cfg;
   }
 
   // Expected outputs

@@ -125,7 +125,7 @@ inline const char* state_name(int state) {
   return names[state & 7];
 }
 
-// Per-channel settings
+// Per-channel settings, at the shadow words' reset values
 struct Cfg {
   int enable = 0;
   int rate = 5;
@@ -133,12 +133,12 @@ struct Cfg {
   int tolerance = 2;
   int length_limit = 128;
   int search_range = 0x300;
-  int threshold = 0x0C00;
+  int threshold = 0x1800;
   uint32_t sync_word = 0x1ACFFC1Du;
-  int loop_kp = 6;
-  int loop_ki = 4;
-  int timing_gain = 10;
-  int lock_windows = 8;
+  int loop_kp = 5;
+  int loop_ki = 9;
+  int timing_gain = 4;
+  int lock_windows = 4;
 
   void put(BitWriter& writer) const {
     writer.put(enable, 1);

@@ -71,12 +71,12 @@ module tb_ctx
       tolerance: 3'd2,
       length_limit: 8'd128,
       search_range: 10'h300,
-      threshold: 16'h0C00,
+      threshold: 16'h1800,
       sync_word: 32'h1ACFFC1D,
-      loop_kp: 4'h6,
-      loop_ki: 4'h4,
-      timing_gain: 4'hA,
-      lock_windows: 4'h8
+      loop_kp: 4'h5,
+      loop_ki: 4'h9,
+      timing_gain: 4'h4,
+      lock_windows: 4'h4
   };
 
   wr_frame_if frames ();

@@ -19,12 +19,13 @@ ctx_fixed_counts_CPP     := $(CTX_CPP)
 ctx_fixed_counts_ARGS    := +name=ctx_fixed_counts +test=directed +cases=scheduler,lifecycle,endings,stale +seed=1
 ctx_fixed_counts_TIMEOUT := 300
 
-# Commits, aborts and results meeting on one channel cycle by cycle, and reset with records held
+# Commits, aborts and results meeting on one channel cycle by cycle, reset with records held, and
+# the active settings after reset
 TESTS += ctx_collisions
 ctx_collisions_TOP     := tb_ctx
 ctx_collisions_F       := $(CTX_F)
 ctx_collisions_CPP     := $(CTX_CPP)
-ctx_collisions_ARGS    := +name=ctx_collisions +test=directed +cases=commits,aborts,abort,hit,reset +seed=1
+ctx_collisions_ARGS    := +name=ctx_collisions +test=directed +cases=commits,aborts,abort,hit,reset,active +seed=1
 ctx_collisions_TIMEOUT := 300
 
 # A plain commit to a searching channel: adoption after 512 tokens, held and later hits

@@ -55,5 +55,7 @@ bind wr_ctx_core wr_ctx_core_checker #(
     .unlock_channel(unlock_channel),
     .late_result   (late_result),
     .cfg_write     (cfg_write),
-    .burst_write   (burst_write)
+    .burst_write   (burst_write),
+    .cfg_read      (cfg_read),
+    .cfg_valid     (cfg_valid)
 );

@@ -485,7 +485,7 @@ module wr_ctx_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        words[channel] <= '0;
+        words[channel] <= WORD_RESET;
       end
     end else if (channel_ok) begin
       words[address] <= word;
@@ -665,8 +665,10 @@ module wr_ctx_core
       status_epoch <= status_channel_ok ? words[status_index].epoch : '0;
       status_pending <= status_channel_ok &&
           (words[status_index].pending || mailbox_valid[status_index]);
-      if (!status_channel_ok || !cfg_valid[status_index]) begin
+      if (!status_channel_ok) begin
         status_cfg <= '0;
+      end else if (!cfg_valid[status_index]) begin
+        status_cfg <= ACTIVE_RESET;
       end else if (status_forward) begin
         status_cfg <= status_forward_cfg;
       end else begin

@@ -32,7 +32,9 @@ module wr_ctx_core_checker
     input logic         [CHANNEL_W-1:0] unlock_channel,
     input logic                         late_result,
     input logic                         cfg_write,
-    input logic                         burst_write
+    input logic                         burst_write,
+    input logic                         cfg_read,
+    input logic         [ CHANNELS-1:0] cfg_valid
 );
 
   // Properties read registers only: every signal of a cycle is captured at its closing edge and
@@ -56,6 +58,7 @@ module wr_ctx_core_checker
   logic                     held_epoch_ok;
   logic                     late_seen;
   logic                     writes_served;
+  logic                     reads_written;
 
   // Allow late results only in the test that forces them
   initial late_allowed = $test$plusargs("ctx_late_ok");
@@ -88,6 +91,7 @@ module wr_ctx_core_checker
     held_epoch_ok <= !held_set || (held_record.epoch == word_old.epoch);
     late_seen <= late_result;
     writes_served <= (!cfg_write || (channel_ok && adopted)) && (!burst_write || channel_ok);
+    reads_written <= !(channel_ok && cfg_read) || cfg_valid[address];
   end
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
@@ -135,6 +139,14 @@ module wr_ctx_core_checker
         |-> !words[channel].burst_open)
     else $error("%m: channel %0d has a burst open outside a burst", channel);
 
+    // Leave OFF only with written settings, and keep the reset copies of rate and limit until then
+    a_settings_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !cfg_valid[channel]
+        |-> (words[channel].state == ST_OFF) && (words[channel].rate == ACTIVE_RESET.rate) &&
+            (words[channel].length_limit == ACTIVE_RESET.length_limit))
+    else $error("%m: channel %0d uses settings that were never adopted", channel);
+
     // Keep the epoch of an open burst
     a_burst_epoch :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,6 +164,11 @@ module wr_ctx_core_checker
   a_memory_writes :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> writes_served)
   else $error("%m: memory written outside the write stage's channel");
+
+  // Read the settings memory only for a channel whose settings were written
+  a_settings_read :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> reads_written)
+  else $error("%m: settings memory read before the channel's first adoption");
 
   // Commit a payload only for a decode of the channel's epoch
   a_payload_epoch :
