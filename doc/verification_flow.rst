@@ -51,6 +51,7 @@ The build of ``tb_top`` starts first with half the cores, because every top-leve
 After it, the longest runs start first.
 A test fails the target when its build fails, when it prints FAIL or no verdict, exits with an error, runs past its scaled time limit, fails its check, or writes no ``coverage.dat``.
 Each such failure is printed with the test's name and the reason.
+A test on the known-issues list fails the target all the same, and its message says that it is listed.
 Every harness writes ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set).
 
 The coverage file of a top-level run holds every point of the design, reached or not, because ``tb_top`` compiles the whole simulation file list.
@@ -64,7 +65,7 @@ Points are merged over instances and tests by file, line, column and kind, so a 
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-The unit tests alone reach 98.7 % of the lines and 96.3 % of the branches.
+Without the exclusions, the unit tests alone reach 98.7 % of the lines and 96.9 % of the branches.
 The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
 The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
 
@@ -77,18 +78,19 @@ The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with cove
      - Adds to the unit tests
    * - ``top_registers``
      - 0.06
-     - 15 lines and 16 branches, the register, PPS, adoption and commit cover points.
+     - 14 lines and 14 branches, one of each reached by no other chosen case, and the register, PPS, adoption and commit cover points.
    * - ``top_axi_error``
      - 0.10
-     - 12 lines and 12 branches, and the error response cover points.
+     - 11 lines and 10 branches, and the error response cover points.
    * - ``top_burst_abort``
      - 0.48
-     - The burst of ``top_one_burst`` and an abort in the middle of a second burst. ``top_one_burst`` alone added 18 lines and 15 branches, 6 lines and 3 branches of them reached by no other chosen case, and a decoded record.
+     - 17 lines and 13 branches, 6 lines and 3 branches of them reached by no other chosen case, a decoded record and an aborted one with In progress set.
    * - ``top_host_actions``
      - 0.07
-     - Refused shadow writes, a ring move with records left to drain, and a reset in traffic.
+     - 13 lines and 13 branches, refused shadow writes, a ring move with records left to drain, and a reset in traffic.
 
-``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out, and ``top_burst_abort`` takes the place of ``top_one_burst`` because it also reaches ``record_in_progress`` in the same air time.
+``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out.
+``top_burst_abort`` takes the place of ``top_one_burst``, which runs the same burst in the same air time without the aborted one.
 
 Directed tests for code that the other tests miss are declared in ``dv/covx/test.mk`` and run in ``make test`` like every other test.
 
@@ -189,9 +191,10 @@ It fails below ``COVERAGE_MIN`` percent of lines or of branches.
 Run time
 ~~~~~~~~
 
-With coverage, ``tb_top`` simulates at about 0.08 to 0.1 million cycles a second on a loaded machine.
-The longest path of the run is the build of ``tb_top`` (2 to 3 minutes) followed by ``top_burst_abort`` (7 to 8 minutes), and the unit tests and the other top-level cases run beside them.
-On 8 cores shared with other work and limited to 3 jobs, a run took 12 minutes.
+With coverage, ``tb_top`` simulates at about 0.1 to 0.15 million cycles a second.
+The longest path of the run is the build of ``tb_top`` (2 to 5 minutes, by the load) followed by ``top_burst_abort`` (5 to 7 minutes), and the unit tests and the other top-level cases run beside them.
+The whole run takes about 40 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
+On 8 cores shared with other work and limited to 3 jobs, a run took 14 minutes.
 
 Mutants
 -------

@@ -19,6 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 SHIPPED_LIST = "rtl/wr_top.f"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 PLAN = "doc/verification.rst"
+KNOWN_ISSUES = "dv/known_issues.txt"
 ELSEWHERE = "Measured outside the coverage run:"
 
 # Points that mark one arm of an if, case or conditional operator
@@ -305,6 +306,14 @@ def run_logged(command, log_path, limit, cwd, env=None):
             running.discard(process)
 
 
+def known_issues(path):
+    """Names of the known-issues list, whose failures still fail the coverage run."""
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
 def weight(test):
     """Order of the work: top-level builds and runs first, because they take longest, then by time limit."""
     return test.limit + (10**6 if test.name.startswith("top_") else 0)
@@ -317,6 +326,7 @@ class Runner:
         self.options = options
         self.out = out
         self.run_options = run_options
+        self.known = known_issues(ROOT / KNOWN_ISSUES)
         self.lock = threading.Condition()
         self.ready = []
         self.pending = 0
@@ -398,7 +408,8 @@ class Runner:
         if problem is None and not (folder / "coverage.dat").exists():
             problem = "wrote no coverage data"
         if problem:
-            self.fail(f"{test.name}: {problem} (log in {(folder / 'sim.log').relative_to(ROOT)})")
+            known = " (a known issue of dv/known_issues.txt)" if test.name in self.known else ""
+            self.fail(f"{test.name}: {problem} (log in {(folder / 'sim.log').relative_to(ROOT)}){known}")
         else:
             say(f"pass  {test.name:<24} {seconds:6.0f} s")
 
