@@ -373,5 +373,5 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - A late hit, header and decode, with the late-result assertion allowed.
      - 16,481
 
-The whole set takes about 70 s with the simulator on two cores, builds included.
+The whole set takes about 2 minutes with the simulator, one test after another with two build jobs, builds included.
 Apart from the scheduler case, the directed cases run with 48-cycle frames (8 cycles for the quiet time), with only the channels under test switched on.
