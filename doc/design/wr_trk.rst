@@ -70,15 +70,61 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Loss of lock
      - In TRACK and FRAME, ``lock_windows`` consecutive windows below the threshold send ``EV_LOSS_OF_LOCK``, once per burst. ``lock_windows`` = 0 turns the report off.
    * - Es/N0 moments
-     - Mean \|Re P_n\| (mu) and mean Re P_n^2 (m2), each with 8 fraction bits. They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 8), which is a running mean at first and a 256-symbol average later, with rounding to nearest.
+     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + 4.5 x (transitions beside the symbol) is taken one symbol late, once the next decision is known. They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
    * - Es/N0
-     - esn0 = 128 x (mu >> 2)^2 / ((m2 << 4) - (mu >> 2)^2), the squared mean over twice the variance of \|Re P\|, as an unsigned 8.8 ratio through the reciprocal table. It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
+     - esn0 = 132 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 33/32, as an unsigned 8.8 ratio through the reciprocal table. The 33/32 is applied as r^2 + (r^2 >> 5). It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
    * - Loop word
      - ``nco_word`` + (w >>> (7 - r)), r = min(``rate``, 5), which converts w to a 64 kS/s NCO word.
 
 The variance of \|Re P\| is used rather than the power of Im P because the loop's phase jitter adds to Im P and would pull the estimate down by about 0.5 dB.
 
 The symbol's ``stamp`` and ``frame`` are those of the slot whose sample ended the symbol, and ``epoch`` is that slot's epoch.
+
+Es/N0 estimate
+--------------
+
+The variance is a small difference of two large moments (at 20 dB about 330 against 66,000 in normalised units), so the moments need fraction bits well beyond their step size.
+The rounding error of a step depends on the moment's own low bits rather than on the symbol, so it does not average out.
+With 8 fraction bits the first moment can drift by 0.17 of a unit or more, which at 20 dB moves the variance by a quarter and the estimate by up to 1.8 dB.
+With 18 fraction bits its drift stays below 2^-9, or 0.3 % of the variance at 20 dB.
+
+The DDC's halfbands smooth every transition, and a symbol loses about 1.75 % of its amplitude (4.5 at the mean amplitude of 256) for each transition on either side of it, much the same at every rate.
+Left in, the loss lowers the mean and adds to the variance, which pulls the estimate down by about 0.2 dB at 12 to 15 dB and 0.3 dB at 20 dB (``lane_estimates_ddc``).
+The moments therefore add 4.5 back for each transition beside the symbol, which needs the next symbol's decision, so each symbol enters the moments one symbol late.
+On bursts without the halfbands (``lane_estimates``) the addition reads up to 0.2 dB high at 3 dB, where the variance is large against it.
+
+Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
+That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, so the factor 33/32 removes it.
+
+The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, over 658 to 664 bursts per point of 8 to 64 bytes at 62.5 and 1,000 symbols/s.
+It pools three runs of each test: the test's own arguments (seed 1, 32 bursts per point and rate), ``+seed=2 +bursts=200`` and ``+seed=3 +bursts=100``, the last two with ``+max_cycles=3000000000`` added and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=2 +mode=estimates +ddc=1 +bursts=200 +max_cycles=3000000000"``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - ``lane_estimates``: mean, standard deviation, worst
+     - ``lane_estimates_ddc``: mean, standard deviation, worst
+   * - 3 dB
+     - +0.20, 0.31, +1.13 dB
+     - +0.16, 0.31, +1.07 dB
+   * - 7.8 dB
+     - -0.03, 0.32, +1.23 dB
+     - -0.12, 0.32, +1.35 dB
+   * - 12 dB
+     - +0.03, 0.30, -1.04 dB
+     - -0.11, 0.30, -1.09 dB
+   * - 15 dB
+     - +0.06, 0.28, -1.20 dB
+     - -0.14, 0.29, -1.40 dB
+   * - 20 dB
+     - -0.02, 0.29, -0.99 dB
+     - -0.45, 0.30, -1.39 dB
+
+Only the bursts through the halfbands look like those the block receives.
+At 20 dB they read 0.45 dB low, because the timing loop wanders further on the smoothed transitions, and a transition sampled one sample off loses 1/8 of the symbol.
+At the other points the mean error stays within 0.2 dB.
+The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes, and leaves the worst of some 660 bursts at 1.4 dB.
 
 Channel settings
 ----------------
@@ -105,7 +151,8 @@ Channel settings
 Measured results
 ----------------
 
-All figures come from the tracking-lane tests with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm and tap noise from 60 to 3,000 steps RMS.
+All figures come from the tracking-lane tests with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm, tap noise from 60 to 3,000 steps RMS and payloads of 8 to 64 bytes.
+Each figure was measured by ``make run-NAME`` for the test named beside it, with the test's own arguments unless the row gives others.
 
 .. list-table::
    :header-rows: 1
@@ -119,13 +166,17 @@ All figures come from the tracking-lane tests with the recommended settings, a r
      - 3.6e-4
      - 3.0e-4
    * - ``lane_estimates``
-     - Worst Es/N0 error at 3, 7.8, 12 and 20 dB (tolerance 1.5 dB)
-     - 1.15 dB
-     - 1.07 dB
+     - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
+     - 0.86 dB
+     - 1.03 dB
    * - ``lane_estimates``
-     - Worst loop frequency error at the end of the frame (tolerance 2 Hz + 1 % of the symbol rate)
-     - 0.18 Hz
-     - 3.2 Hz
+     - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
+     - 0.30 Hz
+     - 4.8 Hz
+   * - ``lane_estimates_ddc``
+     - Worst Es/N0 error as above, bursts through the DDC's halfbands
+     - 0.98 dB
+     - 1.08 dB
    * - ``lane_lock``
      - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
      - 16 of 16, 16 of 16 (both rates together)
@@ -154,11 +205,11 @@ Pipeline and cycle budget
    * - 6, 7
      - Normalise the prompt and the boundary sum (two stages).
    * - 7
-     - Variance of \|Re P\| and its reciprocal.
+     - Variance of v and its reciprocal; scale the squared mean by 33/32.
    * - 8
      - Saturate the normalised values.
    * - 9
-     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment.
+     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages).
    * - 10
      - Write the oscillator and the symbol state; queue an event; form Es/N0.
    * - 11
@@ -187,9 +238,9 @@ Memories
      - ``wr_ram_2p``, read and write port
      - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows.
    * - Moments
-     - 32 x 60
+     - 32 x 89
      - ``wr_ram_2p``, read and write port (flops)
-     - Es/N0 moments and their count.
+     - Es/N0 moments, their count, and the previous symbol's \|Re P_n\| and transition.
    * - Event queue
      - 32 x 37
      - ``wr_fifo``
@@ -205,4 +256,7 @@ Verification
 
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme gains, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
+``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
+``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
+Both estimate tests check every burst against the 1.5 dB tolerance and, at every point, the mean error plus three standard deviations against the same tolerance.
