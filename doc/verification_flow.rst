@@ -162,6 +162,7 @@ An arm without lines of its own, such as an ``else`` that is not written, lies o
 The report prints how many lines and branches were excluded.
 An entry without a reason, for a file that is not measured, or that excludes nothing fails the target, which keeps entries from going stale when the RTL moves.
 If excluded code was reached after all, the report notes it.
+``report.txt`` lists every entry with the first source line it excludes, so that you can see when the RTL has moved under it.
 
 Results
 ~~~~~~~

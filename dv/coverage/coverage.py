@@ -623,7 +623,12 @@ def main():
         failures.append(f"cover property {point.name()} ({point.file}:{point.line}) never hit")
 
     # Uncovered code, file by file, into the report file only
-    detail = ["", "Design files without coverage points"] + [f"  {name}" for name in unmeasured]
+    detail = ["", "Exclusions, with the first excluded source line"]
+    for name, first, last, reason, _ in entries:
+        source = (ROOT / name).read_text(errors="replace").splitlines()
+        text = source[first - 1].strip() if first <= len(source) else "(past the end of the file)"
+        detail.append(f"  {name} {first}-{last}: {text}  ({reason})")
+    detail += ["", "Design files without coverage points"] + [f"  {name}" for name in unmeasured]
     detail += ["", "Lines never reached"]
     for name in sorted(files):
         missed = sorted(line for (file, line), hit in line_hits.items() if file == name and not hit)
