@@ -37,3 +37,11 @@ regs_late_results_F       := dv/regs/tb_regs.f
 regs_late_results_CPP     := dv/covx/late_results.cpp
 regs_late_results_ARGS    := +seed=1
 regs_late_results_TIMEOUT := 120
+
+# Abort of a channel in the DRAIN hold after a header above its length limit, and the quiet time after it
+TESTS += ctx_hold_abort
+ctx_hold_abort_TOP     := tb_ctx
+ctx_hold_abort_F       := dv/ctx/tb_ctx.f
+ctx_hold_abort_CPP     := dv/covx/ctx_hold_abort.cpp
+ctx_hold_abort_ARGS    := +seed=1
+ctx_hold_abort_TIMEOUT := 300
