@@ -107,7 +107,7 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
    * - ``ingress_agc_limits``
      - ``tb_ingress`` with its own harness ``dv/covx/agc_limits.cpp``. A silent input raises the AGC's gain step to 127 and a full-scale input with GAIN_TARGET 1 lowers it to 0. The step must never move away from the limit it approaches, and must hold each limit for the last 10 power blocks or more.
    * - ``ctx_hold_abort``
-     - ``tb_ctx`` with the directed helpers of the unit harness in ``dv/covx/ctx_hold_abort.cpp``. A header above the length limit holds a channel in DRAIN, and an abort 20 frames into the hold must write one ABORTED record under the new epoch. A failed detection in the rest of the hold must write no record, and every token and record must match the unit's model.
+     - ``tb_ctx`` with the directed helpers of the unit harness in ``dv/covx/ctx_hold_abort.cpp``. A header above the length limit holds a channel in DRAIN, and an abort 20 frames into the hold must write one ABORTED record and give the channel a new epoch. A failed detection in the rest of the hold must write no record, and every token and record must match the unit's model.
    * - ``regs_late_results``
      - ``tb_regs`` with its own harness ``dv/covx/late_results.cpp``. Pulses on ``late_result`` must count one a cycle in LATE_RESULTS and set the late-result bit of IRQ_STATUS, which raises ``irq_events`` only while enabled. A clear of the bit, and a write to the read-only count, leave the count alone, and a reset clears both.
 
