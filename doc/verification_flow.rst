@@ -68,6 +68,7 @@ Top-level cases
 Without the exclusions, the unit tests alone reach 98.7 % of the lines and 96.9 % of the branches.
 The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
 The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
+``top_selftest`` holds no RTL and is not run.
 
 .. list-table::
    :header-rows: 1
