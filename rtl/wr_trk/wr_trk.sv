@@ -666,7 +666,7 @@ module wr_trk
       .exponent(amp_exponent)
   );
 
-  // Stages 5 to 7: variance of |Re| from the moments, both with 16 fraction bits
+  // Stages 5 to 7: variance of the moment value, both terms with 16 fraction bits
   wr_mult #(
       .A_W(MU_ROOT_W + 1),
       .B_W(MU_ROOT_W + 1)
