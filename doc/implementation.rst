@@ -3,7 +3,7 @@ Implementation
 
 Wallowa-RX is synthesized and laid out on IHP SG13G2 at 80 MHz (12.5 ns).
 The whole design is synthesized and timed at the slow corner.
-Because ``wr_top`` synthesizes to 376,060 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
+Because ``wr_top`` synthesizes to 402,633 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
 No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 Every routed netlist is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs a top-level test and a reset check from unknown state.
@@ -83,6 +83,8 @@ The whole-block layout times these paths.
 Synthesis
 ---------
 
+The figures below come from ``make synth`` on commit e7739a3.
+
 .. list-table:: ``make synth`` on ``wr_top``, slow corner
    :header-rows: 1
    :widths: 50 50
@@ -90,20 +92,21 @@ Synthesis
    * - Figure
      - Value
    * - Cells
-     - 376,060
+     - 402,633
    * - Registers
-     - 72,172
+     - 77,515
    * - SRAM macros
      - 44
    * - Area
-     - 15.21 mm^2 (macros 8.87 mm^2, standard cells 6.33 mm^2)
+     - 15.65 mm^2 (macros 8.87 mm^2, standard cells 6.77 mm^2)
    * - Worst setup slack, by the synthesis estimate of the layout
-     - +0.21 ns
+     - +0.18 ns
    * - Latches
      - None. The only latch-based cells are the three integrated clock gates (``sg13g2_lgcp_1``) of the ``wr_clkgate`` instances in ``wr_ddc``, ``wr_fft`` and ``wr_vit``.
 
 The estimate includes wires, the clock tree and the buffers that layout adds at the ports.
-It lists the latest paths of each kind, four of each.
+``make synth`` prints only the worst path, so the paths below were listed by the estimate report of a synthesis run with the same inputs and settings, which gave the same cells and slack.
+The table lists the four latest paths from port to port and from register to register, and the latest path from port to register and from register to port.
 
 .. list-table:: Latest paths of ``wr_top`` by the synthesis estimate
    :header-rows: 1
@@ -113,45 +116,45 @@ It lists the latest paths of each kind, four of each.
      - End
      - Slack (ns)
      - Logic
-   * - ``u_trk.u_rotator.u_mult_ic.product[8]``
-     - ``u_trk.s5_amp_use[18]``
-     - 0.21
-     - Rotator sum, prompt sum, absolute values, compare and magnitude add
-   * - ``u_ctx.s2_channel[4]``
-     - ``u_ctx.u_core.words[1267]``
-     - 0.29
-     - Control word read by channel (32 to 1), its update and the write back
-   * - ``u_ctx.s2_channel[4]``
-     - ``u_ctx.u_core.words[2125]``
-     - 0.29
-     - The same
-   * - ``u_ctx.s2_channel[4]``
-     - ``u_ctx.u_core.words[2268]``
-     - 0.29
-     - The same
    * - ``paddr[2]``
-     - ``prdata[3]``
-     - 0.32
+     - ``prdata[2]``
+     - 0.18
      - APB read decode and data select
    * - ``paddr[2]``
-     - ``prdata[1]``
-     - 0.49
+     - ``prdata[3]``
+     - 0.27
      - The same
-   * - ``paddr[7]``
-     - ``prdata[2]``
-     - 0.50
+   * - ``paddr[2]``
+     - ``prdata[1]``
+     - 0.34
      - The same
    * - ``paddr[6]``
-     - ``prdata[17]``
-     - 0.51
+     - ``prdata[23]``
+     - 0.40
      - The same
-   * - ``paddr[3]``
-     - ``u_regs.ring_coalesce_timeout[2][22]``
-     - 1.42
-     - APB write decode
+   * - ``u_trk.u_rotator.u_mult_qs.product[7]``
+     - ``u_trk.s5_amp_use[20]``
+     - 0.22
+     - Rotator sum, prompt sum, absolute values, compare and magnitude add
+   * - ``u_regs.ctrl[8]``
+     - ``u_ingress.u_dc_q.estimate[29]``
+     - 0.25
+     - DC loop shift from the control register into the DC estimate (between units)
+   * - ``u_fft.u_finish.held[173]``
+     - ``u_fft.u_finish.right_product[0][58]``
+     - 0.26
+     - Threshold times floor sum in the finish stage
+   * - ``u_tsrch.s5_place[9]``
+     - ``u_tsrch.s6_channel[33]``
+     - 0.27
+     - Block total, compare with the best and the channel word update
+   * - ``m_axi_bvalid``
+     - ``u_dma.u_writer.drops[1][31]``
+     - 0.92
+     - Write response into the ring's drop count
    * - ``u_dma.u_writer.u_w_fifo.read_ptr[0]``
-     - ``m_axi_wdata[38]``
-     - 5.52
+     - ``m_axi_wlast``
+     - 4.87
      - Write data FIFO read
 
 Memories
@@ -224,6 +227,11 @@ Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flop
      - 32 x 126
      - Dual
      - 1,984 flops. The window stamp (bits 89:26) has no reader in ``wr_top`` and is removed.
+   * - ``wr_fft``
+     - Kept hits
+     - 32 x 118
+     - Dual
+     - Flops (3,776 bits)
    * - ``wr_fsync``
      - Low bank
      - 8,192 x 32
@@ -246,9 +254,9 @@ Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flop
      - 7 macros ``2P_256x32``, 32 of the 256 words used
    * - ``wr_trk``
      - Moments
-     - 32 x 60
+     - 32 x 89
      - Dual
-     - 1,920 flops
+     - 2,848 flops
    * - ``wr_tsrch``
      - Channel words
      - 32 x 110
@@ -286,9 +294,11 @@ Units
 ~~~~~
 
 Every unit was laid out at full size with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f`` and passed every item of the layout check.
+The rows of ``wr_fft``, ``wr_trk`` and ``wr_ctx`` come from runs after the last changes to their RTL, at commits e7739a3 (``wr_fft``), 5c15e50 (``wr_ctx``) and 9754737 (``wr_trk``), which hold the same RTL.
+The other nine rows and the slack by corner of those nine units come from the earlier runs and were not repeated, because the RTL of those nine units has not changed since.
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
-Run times are wall-clock times on eight cores shared with other jobs, synthesis included.
+Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -395,37 +405,37 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 0, 0, 0
      - 127
    * - ``wr_fft``
-     - 42,635
-     - 7,659
+     - 66,412
+     - 11,784
      - 2
-     - 3.26
-     - 0.41
-     - 1.90
-     - 0.192
+     - 4.16
+     - 0.42
+     - 2.36
+     - 0.175
      - 0, 0, 0
-     - 146
+     - 147
    * - ``wr_trk``
-     - 52,927
-     - 11,140
+     - 58,776
+     - 12,364
      - 7
-     - 4.15
+     - 4.41
      - 0.43
-     - 3.78
-     - 0.166
+     - 2.85
+     - 0.171
      - 0, 0, 0
-     - 294
+     - 267
    * - ``wr_ctx``
-     - 54,582
+     - 54,703
      - 11,189
      - 4
-     - 2.95
+     - 2.96
      - 0.43
-     - 2.26
-     - 0.126
+     - 1.93
+     - 0.162
      - 0, 0, 0
-     - 234
+     - 275
 
-The units sum to 384,106 cells, about 8,000 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+The units sum to 413,853 cells, about 11,000 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
 
 ``syn/report_corners.tcl`` splits the slack by corner.
 The open timer reads the routed netlist with the layout's parasitics. Its setup figures are up to 0.52 ns below those of ``make pnr``, so it is the more cautious of the two.
@@ -485,27 +495,28 @@ The open timer reads the routed netlist with the layout's parasitics. Its setup 
      - 7.15
      - 0.19
    * - ``wr_fft``
-     - 1.75
-     - 0.24
-     - 7.39
-     - 0.17
-   * - ``wr_trk``
-     - 3.35
-     - 0.28
-     - 7.08
-     - 0.14
-   * - ``wr_ctx``
-     - 2.01
+     - 2.23
      - 0.18
-     - 4.62
-     - 0.10
+     - 6.72
+     - 0.16
+   * - ``wr_trk``
+     - 2.38
+     - 0.26
+     - 6.89
+     - 0.15
+   * - ``wr_ctx``
+     - 1.64
+     - 0.30
+     - 4.69
+     - 0.13
 
-The ten latest endpoints over all routed units, at the slow corner, are eight bits of ``prdata`` in ``wr_regs`` (1.56 to 1.68 ns, the combinational APB read from ``paddr``) and two bits of the butterfly difference in ``wr_fft`` (1.75 and 1.76 ns, from a bank macro through the butterfly's subtraction).
+The latest endpoints over all routed units, at the slow corner, are eight bits of ``prdata`` in ``wr_regs`` (1.56 to 1.68 ns, the combinational APB read from ``paddr``, earlier run) and the output ``late_result`` of ``wr_ctx`` (1.64 ns, from the channel number of stage 2 through the control word read).
+The latest endpoints of ``wr_fft`` are at 2.23 ns (the floor sum, the butterfly difference and the two products of the finish stage).
 
 Whole block
 ~~~~~~~~~~~
 
-``make pnr`` on ``wr_top`` whole passed every item of the layout check in 22 minutes on eight cores, synthesis included.
+``make pnr`` on ``wr_top`` whole, at commit 9f8ca41, passed every item of the layout check in 18 minutes on eight cores shared with other jobs (``NPROC=3``), synthesis included.
 
 .. list-table:: Layout of ``wr_top`` (``make pnr``)
    :header-rows: 1
@@ -514,15 +525,15 @@ Whole block
    * - Figure
      - Value
    * - Die
-     - 38.46 mm^2, utilization 0.41
+     - 39.56 mm^2, utilization 0.41
    * - Worst setup slack
-     - +0.80 ns, from ``rst_n`` to ``prdata[2]`` (the reset term of the APB access in ``wr_regs``, behind the hold buffers of ``rst_n``)
+     - +0.69 ns, from ``paddr[3]`` to ``prdata[20]`` (the combinational APB read in ``wr_regs``)
    * - Worst register-to-register setup slack
-     - +1.20 ns, from an FFT bank macro to the butterfly
+     - +1.25 ns, from a product of the tracker's rotator to ``u_trk.s5_amp_use[21]``
    * - Worst hold slack
-     - +0.08 ns, into a macro of ``wr_tsrch`` at the slow corner
+     - +0.13 ns, from ``u_ddc.taps.token[67]`` to ``u_fsync.tap_fields_q[21]`` at the fast corner (a path between units)
    * - Slack by corner (``syn/report_corners.tcl``)
-     - Setup 0.68 ns slow and 3.98 ns fast, hold 0.06 ns slow and 0.07 ns fast
+     - Setup 0.60 ns slow and 4.01 ns fast, hold 0.07 ns slow and 0.06 ns fast
    * - Router DRC errors, antenna violations, unrouted nets
      - 0, 0, 0
 
@@ -530,6 +541,7 @@ Equivalence
 -----------
 
 Each routed netlist was proved equal to its RTL with ``make equiv`` and ``EQUIV_NETLIST`` set to the routed netlist.
+The proofs of ``wr_fft``, ``wr_trk`` and ``wr_ctx`` ran on the layouts listed above, and the other nine on the earlier layouts.
 The SRAM macros are compared at their pins.
 
 .. list-table:: Equivalence of the routed netlists (``make equiv``)
@@ -555,20 +567,21 @@ The SRAM macros are compared at their pins.
    * - ``wr_regs``
      - Equal, 18 s
      - ``wr_fft``
-     - Equal, 51 s
+     - Equal, 76 s
    * - ``wr_ddc``
      - Equal, 31 s
      - ``wr_trk``
-     - Equal, 97 s
+     - Equal, 170 s
    * - ``wr_tsrch``
      - Equal, 62 s
      - ``wr_ctx``
-     - Equal, 338 s
+     - Equal, 208 s
 
 Gate-level simulation
 ---------------------
 
-The netlist of ``make synth`` was run in the default simulator with the kit's standard-cell models (``libs.ref/sg13g2_stdcell/verilog`` of the PDK) and the project's SRAM models.
+The netlist of ``make synth`` at commit e7739a3 was run in the default simulator with the kit's standard-cell models (``libs.ref/sg13g2_stdcell/verilog`` of the PDK) and the project's SRAM models.
+The RTL transcripts compared below come from Verilator runs of the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -577,18 +590,18 @@ The netlist of ``make synth`` was run in the default simulator with the kit's st
    * - Run
      - Result
    * - ``top_axi_error`` (command above)
-     - PASS, 7,999,990 cycles in 660 to 1,640 s by machine load (5,000 to 12,000 cycles/s). The transcript equals that of the RTL under Verilator line for line, apart from the speed figures.
+     - PASS, 7,999,993 cycles in 701 s (11,400 cycles/s). Its event, record and coverage lines equal those of the RTL line for line. The progress lines, which are printed by wall time, and the speed figures differ.
    * - ``top_registers``, the same way
-     - PASS, 4,799,991 cycles in 1,008 s. The transcript equals that of the RTL line for line, apart from the speed figures.
+     - PASS, 4,799,994 cycles in 379 s. Its event, record and coverage lines equal those of the RTL line for line.
    * - Reset check, ``syn/gls/reset_check.f`` with top ``tb_reset_check``
-     - PASS. Started from unknown state in four-state mode with timing checks off, 16 cycles of reset leave every handshake and interrupt output (``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``, ``pslverr``, ``irq_records``, ``irq_events``) known for the 4,000 idle cycles that follow, and a read of EPOCH returns a known value. ``m_axi_wdata`` and ``m_axi_wlast`` stay unknown while ``m_axi_wvalid`` is low. Without the reset the check fails.
+     - PASS (``make gls-reset``). Started from unknown state in four-state mode with timing checks off, 16 cycles of reset leave every handshake and interrupt output (``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``, ``pslverr``, ``irq_records``, ``irq_events``) known for the 4,000 idle cycles that follow, and a read of EPOCH returns a known value. ``m_axi_wdata`` and ``m_axi_wlast`` stay unknown while ``m_axi_wvalid`` is low. Without the reset the check fails (shown on the netlist of the earlier RTL).
 
 ``make gls-reset`` runs the reset check after ``make synth``.
 
 Not run or not finished
 ------------------------
 
-* Longer top-level cases on the netlist. At 5,000 to 12,000 cycles/s, ``top_one_burst`` (38 million cycles) would take one to two hours.
+* Longer top-level cases on the netlist. At 11,000 to 13,000 cycles/s, ``top_one_burst`` (38 million cycles) would take about an hour.
 * Gate-level simulation of the routed netlists.
 * KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
-* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. It ran on the layout made before the last change to ``wr_ingress``. The twelve unit proofs cover the same logic.
+* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. It ran on the layout made before the last change to ``wr_ingress``. The twelve unit proofs cover the same logic. The whole-block layout at commit 9f8ca41 was not run through the equivalence checker.
