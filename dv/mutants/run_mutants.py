@@ -220,8 +220,17 @@ def judge(row, tests, baseline, options):
         return done("line gone", f"{row['file']} is gone")
     lines = target.read_text().splitlines(keepends=True)
     number = row["line"]
+
+    # Follow a line that moved, as long as its old text stands exactly once in the file
     if number > len(lines) or lines[number - 1].strip() != row["old"].strip():
-        return done("line gone", f"{row['file']}:{number} no longer reads the old text")
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"].strip()]
+        if not places:
+            return done("line gone", f"{row['file']} no longer holds the old text of line {number}")
+        if len(places) > 1:
+            return done("error", f"the old text of {row['file']}:{number} stands on lines "
+                        f"{', '.join(str(place) for place in places)}, so the row must name one")
+        say(f"note: {name}: the old text of {row['file']}:{number} is now on line {places[0]}")
+        number = places[0]
     if row["new"].strip() == row["old"].strip():
         return done("error", "the new text equals the old text")
     names = tests_of(row, tests)
@@ -392,15 +401,18 @@ def main():
             say(f"note: waiver of {name} matches no surviving mutant of this run")
     for result in results:
         if result["shown"] == "build error":
-            say(f"note: {result['row']['id']} does not build, so its row leaves the table")
+            say(f"note: {result['row']['id']} does not build, so its row must leave the table")
         elif result["shown"] == "line gone":
-            say(f"note: {result['row']['id']}: {result['detail']}, so its row leaves the table")
+            say(f"note: {result['row']['id']}: {result['detail']}, so its row must leave the table")
 
     failures = list(problems)
     for result in results:
         name = result["row"]["id"]
         if result["shown"] == "survived":
             failures.append(f"{name} survived {result['row']['test']} and is not waived")
+        elif result["shown"] in ("build error", "line gone"):
+            failures.append(f"{name}: {result['shown']}: {result['detail']}; take its row out of "
+                            f"the table")
         elif result["shown"] in ("time-out", "error"):
             failures.append(f"{name}: {result['shown']}: {result['detail']}")
     for failure in failures:
