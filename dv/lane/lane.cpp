@@ -106,11 +106,13 @@ class LaneTest {
     }
     reset();
 
-    // Run the measurement that +mode names: ber, r1, lock or estimates
+    // Run the measurement that +mode names: ber, r1, r1_late, lock or estimates
     if (mode == "ber") {
       run_ber();
     } else if (mode == "r1") {
       run_r1();
+    } else if (mode == "r1_late") {
+      run_r1_late();
     } else if (mode == "lock") {
       run_lock();
     } else if (mode == "estimates") {
@@ -306,6 +308,103 @@ class LaneTest {
                    "word with the sync found, >= %.2f",
                    symbol_rate(rate), 8 * (cell % 4 + 1), fraction, kEarlySymbols, kR1Target);
     }
+  }
+
+  // -------------------------------------------------------------------------
+  // R1 at the late detection phases: a hit held for a spread peak and reported
+  // with the window after the second one wholly inside the carrier preamble.
+  // The specification sets no target here, so the figures are only reported.
+  // -------------------------------------------------------------------------
+  void run_r1_late() {
+    constexpr int kFirstEnd = 64;
+    constexpr int kLastEnd = 80;
+    const int trials = int(plusarg(context_, "trials", 10));
+    std::vector<Job> jobs;
+    for (int rate : {1, 5}) {
+      for (int block = 0; block < 4; ++block) {
+        for (int end = kFirstEnd; end <= kLastEnd; ++end) {
+          for (int trial = 0; trial < trials; ++trial) {
+            Job job;
+            job.rate = rate;
+            job.timing_block = block;
+            job.window_end = end + random_.uniform(0.0, 1.0);
+            job.esn0_db = kR1Esn0Db;
+            job.payload = 8;
+            job.full_frame = false;
+            job.cell = (rate == 1 ? 0 : 4) + block;
+            jobs.push_back(job);
+          }
+        }
+      }
+    }
+    bench_.progress("%zu bursts at %.1f dB, detecting windows ending %d to %d symbols after the "
+                    "preamble start, %d a phase", jobs.size(), kR1Esn0Db, kFirstEnd, kLastEnd + 1,
+                    trials);
+
+    size_t next = 0;
+    size_t finished = 0;
+    Tally tally[8];
+    int before_sync[8] = {};
+    std::vector<int> misses_by_end(kLastEnd + 1, 0);
+    std::vector<int> bursts_by_end(kLastEnd + 1, 0);
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          Tally& t = tally[ch.job.cell];
+          ++t.bursts;
+          switch (ch.outcome) {
+            case Outcome::kDecoded: ++t.good; break;
+            case Outcome::kNoTiming: ++t.no_timing; break;
+            case Outcome::kLate: ++t.late; break;
+            case Outcome::kNoSync: ++t.no_sync; break;
+            case Outcome::kWrongSync: ++t.wrong; break;
+            default: ++t.lost; break;
+          }
+          if (ch.track_symbol >= 0.0 && ch.track_symbol < kSyncStart) {
+            ++before_sync[ch.job.cell];
+          }
+          const int end = int(ch.job.window_end);
+          ++bursts_by_end[end];
+          if (ch.outcome != Outcome::kDecoded) {
+            ++misses_by_end[end];
+          }
+          if (++finished % 50 == 0) {
+            bench_.progress("%zu of %zu bursts done", finished, jobs.size());
+          }
+        });
+
+    // Report misses by phase, then each cell
+    std::string misses;
+    for (int end = kFirstEnd; end <= kLastEnd; ++end) {
+      misses += " " + std::to_string(end) + ":" + std::to_string(misses_by_end[end]) + "/" +
+                std::to_string(bursts_by_end[end]);
+    }
+    bench_.progress("misses by detecting window end (symbol:misses/bursts):%s", misses.c_str());
+    int total_good = 0;
+    int total_bursts = 0;
+    for (int cell = 0; cell < 8; ++cell) {
+      const Tally& t = tally[cell];
+      const int rate = cell < 4 ? 1 : 5;
+      total_good += t.good;
+      total_bursts += t.bursts;
+      bench_.progress("%.1f symbols/s, block %d symbols: %d/%d = %.3f in TRACK %d symbols before "
+                      "the sync word with the sync found, %d in TRACK before the sync word "
+                      "(no timing %d, TRACK late %d, no sync %d, wrong sync %d, lost lock %d)",
+                      symbol_rate(rate), 8 * (cell % 4 + 1), t.good, t.bursts,
+                      double(t.good) / std::max(1, t.bursts), kEarlySymbols, before_sync[cell],
+                      t.no_timing, t.late, t.no_sync, t.wrong, t.lost);
+    }
+    bench_.progress("all late phases: %d/%d = %.3f (no target)", total_good, total_bursts,
+                    double(total_good) / std::max(1, total_bursts));
+
+    // A run cut short by the watchdog or an error leaves bursts without an outcome
+    bench_.check(finished == jobs.size() && total_bursts == int(jobs.size()),
+                 "every one of %zu bursts reached an outcome (%zu did)", jobs.size(), finished);
   }
 
   // -------------------------------------------------------------------------

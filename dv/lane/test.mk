@@ -32,3 +32,11 @@ lane_estimates_ddc_F       := dv/lane/tb_lane.f
 lane_estimates_ddc_CPP     := dv/lane/lane.cpp
 lane_estimates_ddc_ARGS    := +seed=1 +mode=estimates +ddc=1
 lane_estimates_ddc_TIMEOUT := 600
+
+# R1 at the late detection phases, measured without a target
+TESTS += lane_r1_late
+lane_r1_late_TOP     := tb_lane
+lane_r1_late_F       := dv/lane/tb_lane.f
+lane_r1_late_CPP     := dv/lane/lane.cpp
+lane_r1_late_ARGS    := +seed=1 +mode=r1_late
+lane_r1_late_TIMEOUT := 900
