@@ -197,8 +197,8 @@ Run time
 
 With coverage, ``tb_top`` simulates at about 0.1 to 0.15 million cycles a second.
 The longest path of the run is the build of ``tb_top`` (2 to 5 minutes, by the load) followed by ``top_burst_abort`` (5 to 7 minutes), and the unit tests and the other top-level cases run beside them.
-The whole run takes about 40 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
-On 8 cores shared with other work and limited to 3 jobs, a run took 14 minutes.
+The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
+On 8 cores shared with other work and limited to 3 jobs, a run took 13 minutes and reached 99.6 % of the lines and 98.7 % of the branches.
 
 Mutants
 -------
