@@ -1276,6 +1276,8 @@ bool Env::plan() {
           add_event(times[n], abort ? "abort" : "commit", true,
                     [this, picked, abort, change] { commit(picked, abort, change); });
         }
+      } else if (name == "expect_cover") {
+        // Checked by final_checks once the run is over
       } else if (name == "abort_drain") {
         const int channel = static_cast<int>(directive.integer("channel", 0));
         touched.insert(channel);
@@ -1466,6 +1468,14 @@ void Env::final_checks() {
   cover("axi_writes_outstanding_max", static_cast<uint64_t>(memory_.max_outstanding()));
   cover("axi_error_responses", error_responses_);
   for (const auto& [name, count] : covers_) bench_.progress("cover %s %" PRIu64, name.c_str(), count);
+
+  // Check the cover points that the case names
+  for (const wr::Directive* directive : file_.all("expect_cover"))
+    for (const std::string& point : directive->words) {
+      auto found = covers_.find(point);
+      if (found == covers_.end() || found->second == 0)
+        fail("%s line %d: cover point %s was not hit", file_.path().c_str(), directive->line, point.c_str());
+    }
   if (!adoption_latency_.empty()) {
     const double worst = *std::max_element(adoption_latency_.begin(), adoption_latency_.end());
     bench_.progress("summary: %zu adoptions, the slowest %.3f ms after its COMMIT", adoption_latency_.size(), worst * 1e3);
