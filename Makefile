@@ -37,22 +37,21 @@ help:
 	@echo "make lint         Verilator -Wall and slang on the shipped and simulation builds, and the testbenches"
 	@echo "make test         every test, through dv/run_tests.py (SIM=verilator for Verilator, TEST_FILTER=\"top_%\" for some)"
 	@echo "make elab         elaboration checks of the shipped build"
-	@echo "make ci           lint, elab, formal, mutants and test"
+	@echo "make ci           lint, elab, formal, mutants, coverage and test"
 	@echo "make build-NAME   build one test"
 	@echo "make run-NAME     build and run one test in $(RUN_ROOT)/NAME"
 	@echo "make list-tests   the declared tests"
 	@echo "make synth        synthesis of $(TOP)"
 	@echo "make pnr          place and route (DESIGN=$(TOP) or a unit, with DESIGN_LIST)"
 	@echo "make equiv        prove the synthesized netlist equal to the RTL"
-	@echo "make coverage     every test under Verilator with line and branch coverage"
+	@echo "make coverage     unit tests and four top-level cases under Verilator with line and branch coverage"
 	@echo "make formal       the declared proofs"
 	@echo "make mutants      the mutant table against its tests (MUTANT_UNITS=\"dma regs\" for some units)"
 	@echo "Tests: $(TESTS)"
 
 # Continuous integration
 # Every step runs even after a failure, and the tests run last, so that their summary is the last line.
-# Add coverage to CI_STEPS after mutants once its run fits the time of CI.
-CI_STEPS := elab formal mutants
+CI_STEPS := elab formal mutants coverage
 
 ci:
 	@status=0; \
