@@ -93,6 +93,8 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+   * - ``expect_cover NAME ...``
+     - Cover points that the run must hit, checked at its end.
 
 Checks
 ------
@@ -340,7 +342,7 @@ Requirements and findings
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
 Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest`` and ``abort_in_drain_after_record``.
-They need a reset or an abort around decoded bursts, which only the long cases reach, so ``make coverage`` leaves them to ``top_reset_traffic`` in ``make test``.
+They need a reset or an abort around decoded bursts, which only the long cases reach, so ``make coverage`` leaves them to ``top_reset_traffic`` in ``make test``, whose case file names them in an ``expect_cover`` line, so the case fails if one is not hit.
 
 Open points in the specification
 --------------------------------

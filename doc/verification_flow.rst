@@ -261,10 +261,10 @@ Verdicts
      - Counts neither for nor against the score.
    * - build error
      - The mutated copy does not build.
-     - Reported, and the row leaves the table.
+     - Fails the run until the row is taken out of the table.
    * - line gone
-     - The line no longer reads the old text.
-     - Reported, and the row leaves the table.
+     - The old text no longer stands in the file.
+     - Fails the run until the row is taken out of the table.
    * - time-out
      - A test reached its time limit or the wall-clock limit. A time-out is not a kill.
      - Fails the run.
@@ -277,7 +277,9 @@ A survivor gets a new test, or a proof that it is equivalent to the design (eqy 
 Each proof folder holds ``<id>.eqy`` and ``mutate.sh``, which writes the mutated copy of the row into ``build/mutants_equiv/<id>/``.
 ``dv/mutants/waivers.txt`` holds one waiver a line, the mutant's id and the reason.
 
-A unit's rows join CI once its own tests pass, through ``MUTANT_UNITS``.
+Where the line named by a row no longer reads the old text, the runner looks for the old text in the whole file and follows it when it stands there exactly once, with a note of the new line number.
+Old text that stands on several lines is an error, because the row would be ambiguous.
+Every row runs in CI, and ``MUTANT_UNITS`` picks the rows of some units for a run by hand.
 
 The runner prints one line per mutant and a summary, and writes ``build/mutants/results.tsv``.
 The output of each mutant's builds and runs is in ``build/mutants/<id>.log``.
@@ -305,6 +307,8 @@ Every step runs even after an earlier one has failed, and the tests run last, so
      - The declared proofs.
    * - ``mutants``
      - Every row of the mutant table, with the proofs of the survivors that have one.
+   * - ``coverage``
+     - Line, branch and cover point coverage of the unit tests and four top-level cases, at least 90 % of lines and branches.
    * - ``test``
      - Every declared test.
 
@@ -314,7 +318,6 @@ A proof that cannot run, for example because eqy is missing, leaves its mutant a
 
 After each step before the tests, ``make ci`` prints its run time (``ci: mutants took 300 s``).
 The steps between lint and the tests are listed in ``CI_STEPS`` in the ``Makefile``.
-``make coverage`` is not one of them yet, and it goes after ``mutants`` once its run fits the time of CI.
 
 Test runner
 ~~~~~~~~~~~
