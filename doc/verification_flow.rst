@@ -199,6 +199,7 @@ With coverage, ``tb_top`` simulates at about 0.1 to 0.15 million cycles a second
 The longest path of the run is the build of ``tb_top`` (2 to 5 minutes, by the load) followed by ``top_burst_abort`` (5 to 7 minutes), and the unit tests and the other top-level cases run beside them.
 The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
 On 8 cores shared with other work and limited to 3 jobs, a run took 13 minutes and reached 99.6 % of the lines and 98.7 % of the branches.
+In the last CI run, on 8 free cores, it took 668 s with the same figures.
 
 Mutants
 -------
@@ -341,40 +342,32 @@ Run time
 ~~~~~~~~
 
 CI aims at half an hour on 8 cores.
-These parts were measured on 2 cores of a machine shared with other work, each from a fresh build folder.
+A ``.ci/run`` of a clean clone with an empty ``HOME``, on 8 cores with nothing else running, took 31.5 minutes and ended with ``81 passed, 0 failed`` and one known failing test.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 36
 
-   * - Part
+   * - Step
      - Time
      - Make target
-   * - Lint, 4 jobs
-     - 21 s
-     - ``make -k -j 4 lint``
+   * - Lint
+     - 4 s
+     - ``make lint``
    * - Elaboration checks
      - 1 s
      - ``make elab``
    * - Proofs
-     - 16 s
+     - 12 s
      - ``make formal``
-   * - Mutants, 2 at a time, with all three proofs
-     - 818 to 1,032 s
+   * - Mutants, with all three proofs from scratch
+     - 261 s
      - ``make mutants``
-   * - Shared build of ``tb_top``
-     - 64 to 106 s
-     - ``make test TEST_FILTER=...``
-   * - ``top_registers`` and ``top_axi_error`` after that build
-     - 44 s and 72 s
-     - ``make test TEST_FILTER=...``
-   * - The 56 other tests, 2 at a time
-     - 335 s
-     - ``make test TEST_FILTER=...``
+   * - Coverage
+     - 668 s
+     - ``make coverage``
+   * - Tests, with one shared build of ``tb_top`` (102 s)
+     - about 945 s
+     - ``make test``
 
-The mutants used 21 minutes of processor time, most of it in the proof of ``M28``, which took 180 s with 8 jobs.
-On 8 cores the step should therefore take 4 to 5 minutes.
-The other top-level cases were not run for these figures.
-Together they simulate 614 million cycles, which take 4,400 to 6,100 processor seconds at 0.1 to 0.14 million cycles a second, and the longest, ``top_isolation`` (72 million cycles), takes 9 to 12 minutes.
-The test step should take 12 to 16 minutes on 8 cores, and CI 17 to 22 minutes without coverage.
-The last CI run before the build of ``tb_top`` was shared, with one build per case, took 1,216 s for lint, elaboration, proofs and tests.
+The longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
