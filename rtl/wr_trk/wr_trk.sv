@@ -2,6 +2,7 @@
 
 module wr_trk
   import wr_pkg::*;
+  import wr_trk_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -10,338 +11,141 @@ module wr_trk
           wr_event_if.source  events
 );
 
-  // Symbol timing
-  localparam int unsigned TENTATIVE_OFFSET = 15;
-  localparam int unsigned NOMINAL_LAST = TAP_SAMPLES_PER_SYMBOL - 1;
-
-  // Normalised values: a symbol at the mean amplitude reads 256
-  localparam int unsigned NORM_BITS = 8;
-  localparam int unsigned NORM_W = 12;
-  localparam int unsigned SOFT_SHIFT = NORM_BITS - 2;
-
-  // Averages, lock window and slip threshold
-  localparam int unsigned AMP_SHIFT = 4;
-  localparam int unsigned MOMENT_SHIFT_MAX = 10;
-  localparam int unsigned MOMENT_COUNT_W = 10;
-  localparam int unsigned LOCK_WINDOW = 32;
-  localparam int unsigned TIMING_SHIFT = 4;
-
-  // Word widths
-  localparam int unsigned ROTATED_W = TAP_W + 1;
-  localparam int unsigned PROMPT_W = 22;
-  localparam int unsigned EDGE_W = 20;
-  localparam int unsigned AMP_W = 22;
-  localparam int unsigned AMP_EXP_W = 5;
-  localparam int unsigned ERROR_W = NORM_W + 1;
-  localparam int unsigned TIMING_ACC_W = 22;
-  localparam int unsigned LOCK_W = 18;
-  // The rounding of an averaging step depends on the moment's own low bits, so it does not
-  // average out. Keep 8 more fraction bits in the first moment than its longest step.
-  localparam int unsigned MU_FRACTION = 18;
-  localparam int unsigned M2_FRACTION = 12;
-  localparam int unsigned ROOT_FRACTION = 8;
-  localparam int unsigned MU_W = NORM_W + MU_FRACTION;
-  localparam int unsigned M2_W = 2 * NORM_W - 1 + M2_FRACTION;
-  localparam int unsigned MU_ROOT_SHIFT = MU_FRACTION - ROOT_FRACTION;
-  localparam int unsigned M2_ALIGN = 2 * ROOT_FRACTION - M2_FRACTION;
-  localparam int unsigned MU_ROOT_W = MU_W - MU_ROOT_SHIFT;
-  localparam int unsigned MU_SQUARE_W = 2 * (MU_ROOT_W + 1);
-  localparam int unsigned VARIANCE_W = M2_W + M2_ALIGN + 1;
-  localparam int unsigned VARIANCE_EXP_W = 6;
-  localparam int unsigned ESN0_PRODUCT_W = MU_SQUARE_W + 17;
-  localparam int unsigned MOMENT_HOLDOFF = 48;
-
-  // The DDC's halfbands smooth every transition, so a symbol loses about 4.5/256 of the mean
-  // amplitude for each transition beside it. The moments add that back to each symbol, with
-  // one fraction bit, so the loss counts neither as noise nor against the signal.
-  localparam int unsigned EDGE_LOSS = 9;
-  localparam int unsigned MOMENT_VALUE_W = NORM_W + 2;
-  localparam int unsigned COUNT_W = 5;
-
-  // Slot tag
-  typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [FRAME_W-1:0]   frame;
-    logic [STAMP_W-1:0]   stamp;
-    logic                 tracking;
-    logic [2:0]           word_shift;
-    logic [3:0]           loop_kp;
-    logic [3:0]           loop_ki;
-    logic [3:0]           timing_gain;
-    logic [3:0]           lock_windows;
-    logic [NCO_W-1:0]     nco_word;
-  } tag_t;
-
-  // Loop oscillator, one word per channel
-  typedef struct packed {
-    logic [NCO_W-1:0]        phase;
-    logic signed [NCO_W-1:0] freq;
-  } oscillator_t;
-
-  // Symbol state, one word per channel
-  typedef struct packed {
-    logic [3:0]                     sample_index;
-    logic [COUNT_W-1:0]             count;
-    logic [COUNT_W-1:0]             last;
-    logic signed [PROMPT_W-1:0]     prompt_i;
-    logic signed [PROMPT_W-1:0]     prompt_q;
-    logic signed [EDGE_W-1:0]       early;
-    logic signed [EDGE_W-1:0]       late;
-    logic signed [EDGE_W-1:0]       boundary;
-    logic                           boundary_valid;
-    logic                           decision_valid;
-    logic                           decision;
-    logic                           partial;
-    logic                           amp_valid;
-    logic [AMP_W-1:0]               amp;
-    logic signed [TIMING_ACC_W-1:0] timing_acc;
-    logic [4:0]                     lock_count;
-    logic signed [LOCK_W-1:0]       lock_sum;
-    logic [LOCK_W-1:0]              mag_sum;
-    logic [3:0]                     fail_count;
-    logic                           locked;
-    logic                           lol_sent;
-  } symbol_ctx_t;
-
-  // Es/N0 moments, one word per channel
-  typedef struct packed {
-    logic                      valid;
-    logic [MOMENT_COUNT_W-1:0] count;
-    logic [MU_W-1:0]           mu;
-    logic [M2_W-1:0]           m2;
-    logic [NORM_W-1:0]         held_abs;
-    logic                      held_lead;
-  } moments_t;
-
-  // Values formed at the sample, used at the symbol
-  typedef struct packed {
-    logic                       process;
-    logic signed [PROMPT_W-1:0] prompt_i;
-    logic signed [PROMPT_W-1:0] prompt_q;
-    logic [AMP_W-1:0]           abs_i;
-    logic [AMP_W-1:0]           magnitude;
-    logic                       boundary_valid;
-    logic signed [EDGE_W-1:0]   boundary;
-  } work_t;
-
-  // The same, past the normalisation
-  typedef struct packed {
-    logic             process;
-    logic             negative;
-    logic [AMP_W-1:0] abs_i;
-    logic [AMP_W-1:0] magnitude;
-    logic             boundary_valid;
-  } late_work_t;
-
-  // Tag fields that reach the outputs
-  typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [FRAME_W-1:0]   frame;
-    logic [STAMP_W-1:0]   stamp;
-    logic                 tracking;
-    logic [2:0]           word_shift;
-    logic [NCO_W-1:0]     nco_word;
-  } out_tag_t;
-
-  localparam int unsigned OSCILLATOR_W = $bits(oscillator_t);
-  localparam int unsigned SYMBOL_CTX_W = $bits(symbol_ctx_t);
-  localparam int unsigned MOMENTS_W = $bits(moments_t);
-  localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANNELS + 1);
-
-  // Queued event
-  typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [FRAME_W-1:0]   frame;
-  } event_entry_t;
-
-  // Es/N0 moment step
-  typedef enum logic [1:0] {
-    MOMENT_NONE   = 2'd0,
-    MOMENT_HOLD   = 2'd1,
-    MOMENT_START  = 2'd2,
-    MOMENT_UPDATE = 2'd3
-  } moment_action_e;
-
   // Per-channel flags
-  logic           [  NUM_CHANNELS-1:0] armed;
-  logic           [  NUM_CHANNELS-1:0] fresh;
-  logic           [  NUM_CHANNELS-1:0] retime;
+  logic         [ NUM_CHANNELS-1:0] armed;
+  logic         [ NUM_CHANNELS-1:0] fresh;
+  logic         [ NUM_CHANNELS-1:0] retime;
 
   // Input decode
-  logic                                tap_lane_state;
-  logic                                tap_first_timing;
-  logic                                tap_first_track;
-  logic                                tap_armed;
-  logic                                tap_accept;
+  logic                             tap_lane_state;
+  logic                             tap_first_timing;
+  logic                             tap_first_track;
+  logic                             tap_armed;
+  logic                             tap_accept;
 
   // Stages 1 to 4: derotation
-  logic                                s1_valid;
-  logic                                s1_fresh;
-  logic                                s1_retime;
-  logic           [               3:0] s1_timing_offset;
-  tag_t                                s1_tag;
-  logic signed    [         TAP_W-1:0] s1_sample_i;
-  logic signed    [         TAP_W-1:0] s1_sample_q;
-  oscillator_t                         oscillator_read;
-  oscillator_t                         s1_oscillator;
+  logic                             s1_valid;
+  logic                             s1_fresh;
+  logic                             s1_retime;
+  logic         [              3:0] s1_timing_offset;
+  tag_t                             s1_tag;
+  logic signed  [        TAP_W-1:0] s1_sample_i;
+  logic signed  [        TAP_W-1:0] s1_sample_q;
+  oscillator_t                      oscillator_read;
+  oscillator_t                      s1_oscillator;
 
-  logic                                s2_valid;
-  logic                                s2_fresh;
-  logic                                s2_retime;
-  logic           [               3:0] s2_timing_offset;
-  tag_t                                s2_tag;
-  oscillator_t                         s2_oscillator;
+  logic                             s2_valid;
+  logic                             s2_fresh;
+  logic                             s2_retime;
+  logic         [              3:0] s2_timing_offset;
+  tag_t                             s2_tag;
+  oscillator_t                      s2_oscillator;
 
-  logic                                s3_valid;
-  logic                                s3_fresh;
-  logic                                s3_retime;
-  logic           [               3:0] s3_timing_offset;
-  tag_t                                s3_tag;
-  oscillator_t                         s3_oscillator;
+  logic                             s3_valid;
+  logic                             s3_fresh;
+  logic                             s3_retime;
+  logic         [              3:0] s3_timing_offset;
+  tag_t                             s3_tag;
+  oscillator_t                      s3_oscillator;
 
-  logic                                s4_valid;
-  tag_t                                s4_tag;
-  oscillator_t                         s4_oscillator;
-  logic signed    [     ROTATED_W-1:0] rotated_i;
-  logic signed    [     ROTATED_W-1:0] rotated_q;
-  symbol_ctx_t                         symbol_read;
-  moments_t                            moments_read;
-  symbol_ctx_t                         s3_ctx;
-  moments_t                            s3_moments;
-  symbol_ctx_t                         s4_symbol;
-  moments_t                            s4_moments_read;
+  logic                             s4_valid;
+  tag_t                             s4_tag;
+  oscillator_t                      s4_oscillator;
+  logic signed  [    ROTATED_W-1:0] rotated_i;
+  logic signed  [    ROTATED_W-1:0] rotated_q;
+  symbol_ctx_t                      symbol_read;
+  moments_t                         moments_read;
+  symbol_ctx_t                      s3_ctx;
+  moments_t                         s3_moments;
+  symbol_ctx_t                      s4_symbol;
+  moments_t                         s4_moments_read;
 
   // Stage 4 accumulation
-  symbol_ctx_t                         s4_ctx;
-  moments_t                            s4_moments;
-  work_t                               s4_work;
-  logic           [         AMP_W-1:0] s4_amp_use;
-  logic                                s4_dump;
-  logic                                s4_boundary_done;
-  logic signed    [      PROMPT_W-1:0] s4_prompt_i;
-  logic signed    [      PROMPT_W-1:0] s4_prompt_q;
-  logic           [         AMP_W-1:0] s4_abs_i;
-  logic           [         AMP_W-1:0] s4_abs_q;
+  symbol_ctx_t                      s4_ctx;
+  work_t                            s4_work;
+  logic         [        AMP_W-1:0] s4_amp_use;
 
   // Stages 5 to 9: normalisation and Es/N0
-  logic                                s5_valid;
-  tag_t                                s5_tag;
-  oscillator_t                         s5_oscillator;
-  symbol_ctx_t                         s5_ctx;
-  moments_t                            s5_moments;
-  work_t                               s5_work;
-  logic           [         AMP_W-1:0] s5_amp_use;
+  logic                             s5_valid;
+  tag_t                             s5_tag;
+  oscillator_t                      s5_oscillator;
+  symbol_ctx_t                      s5_ctx;
+  moments_t                         s5_moments;
+  work_t                            s5_work;
+  logic         [        AMP_W-1:0] s5_amp_use;
 
-  logic                                s6_valid;
-  tag_t                                s6_tag;
-  oscillator_t                         s6_oscillator;
-  symbol_ctx_t                         s6_ctx;
-  moments_t                            s6_moments;
-  work_t                               s6_work;
-  logic           [              15:0] amp_mantissa;
-  logic           [     AMP_EXP_W-1:0] amp_exponent;
-  logic           [              15:0] variance_mantissa;
-  logic           [VARIANCE_EXP_W-1:0] variance_exponent;
+  logic                             s6_valid;
+  tag_t                             s6_tag;
+  oscillator_t                      s6_oscillator;
+  symbol_ctx_t                      s6_ctx;
+  moments_t                         s6_moments;
+  work_t                            s6_work;
+  logic         [             15:0] amp_mantissa;
+  logic         [    AMP_EXP_W-1:0] amp_exponent;
 
-  logic                                s7_valid;
-  tag_t                                s7_tag;
-  oscillator_t                         s7_oscillator;
-  symbol_ctx_t                         s7_ctx;
-  moments_t                            s7_moments;
-  late_work_t                          s7_work;
-  logic signed    [   MU_SQUARE_W-1:0] mu_square;
-  logic signed    [    VARIANCE_W-1:0] s7_variance;
+  logic                             s7_valid;
+  tag_t                             s7_tag;
+  oscillator_t                      s7_oscillator;
+  symbol_ctx_t                      s7_ctx;
+  moments_t                         s7_moments;
+  late_work_t                       s7_work;
 
-  logic                                s8_valid;
-  tag_t                                s8_tag;
-  oscillator_t                         s8_oscillator;
-  symbol_ctx_t                         s8_ctx;
-  moments_t                            s8_moments;
-  late_work_t                          s8_work;
-  logic signed    [   MU_SQUARE_W-1:0] s8_mu_square;
-  logic                                s8_no_variance;
-  logic signed    [        NORM_W-1:0] norm_i;
-  logic signed    [        NORM_W-1:0] norm_q;
-  logic signed    [        NORM_W-1:0] norm_boundary;
+  logic                             s8_valid;
+  tag_t                             s8_tag;
+  oscillator_t                      s8_oscillator;
+  symbol_ctx_t                      s8_ctx;
+  moments_t                         s8_moments;
+  late_work_t                       s8_work;
+  logic signed  [       NORM_W-1:0] norm_i;
+  logic signed  [       NORM_W-1:0] norm_q;
+  logic signed  [       NORM_W-1:0] norm_boundary;
 
-  logic                                s9_valid;
-  tag_t                                s9_tag;
-  oscillator_t                         s9_oscillator;
-  symbol_ctx_t                         s9_ctx;
-  moments_t                            s9_moments;
-  late_work_t                          s9_work;
-  logic                                s9_no_variance;
-  logic           [VARIANCE_EXP_W-1:0] s9_variance_exponent;
-  logic                                s10_no_variance;
-  logic           [VARIANCE_EXP_W-1:0] s10_variance_exponent;
-  logic                                s10_moments_valid;
-  logic signed    [        NORM_W-1:0] s9_norm_i;
-  logic signed    [        NORM_W-1:0] s9_norm_q;
-  logic signed    [        NORM_W-1:0] s9_norm_boundary;
-  logic signed    [ESN0_PRODUCT_W-1:0] esn0_product;
+  logic                             s9_valid;
+  tag_t                             s9_tag;
+  oscillator_t                      s9_oscillator;
+  symbol_ctx_t                      s9_ctx;
+  moments_t                         s9_moments;
+  late_work_t                       s9_work;
+  logic signed  [       NORM_W-1:0] s9_norm_i;
+  logic signed  [       NORM_W-1:0] s9_norm_q;
+  logic signed  [       NORM_W-1:0] s9_norm_boundary;
 
   // Stage 9 symbol step
-  oscillator_t                         s9_oscillator_next;
-  symbol_ctx_t                         s9_ctx_next;
-  logic                                s9_negative;
-  logic signed    [       ERROR_W-1:0] carrier_error;
-  logic signed    [       ERROR_W-1:0] timing_error;
-  logic           [         NCO_W-1:0] phase_step;
-  logic signed    [           NCO_W:0] freq_sum;
-  logic signed    [  TIMING_ACC_W-1:0] timing_sum;
-  logic signed    [  TIMING_ACC_W-1:0] timing_threshold;
-  logic           [        NORM_W-1:0] abs_norm_i;
-  logic           [        NORM_W-1:0] abs_norm_q;
-  logic signed    [        NORM_W-1:0] soft_full;
-  logic           [        SOFT_W-1:0] s9_soft;
-  logic                                s9_lock_good;
-  logic           [               3:0] s9_fail_next;
-  logic                                s9_loss_of_lock;
-  logic           [          MU_W-1:0] s9_mu_next;
-  logic           [MOMENT_COUNT_W-1:0] s9_count_next;
-  logic           [               3:0] s9_moment_shift;
-  logic                                s9_trail;
-  logic           [MOMENT_VALUE_W-1:0] s9_moment_value;
-  moment_action_e                      s9_moment_action;
-  moment_action_e                      s10_moment_action;
-  moment_action_e                      s11_moment_action;
-  logic signed    [          MU_W+1:0] moment_half;
-  logic signed    [          M2_W+9:0] moment_half_late;
-  logic           [               3:0] s10_moment_shift;
-  logic           [               3:0] s11_moment_shift;
+  oscillator_t                      s9_oscillator_next;
+  symbol_ctx_t                      s9_loop_ctx;
+  symbol_ctx_t                      s9_ctx_next;
+  logic                             s9_negative;
+  logic         [       NORM_W-1:0] abs_norm_i;
+  logic         [       NORM_W-1:0] abs_norm_q;
+  logic         [       SOFT_W-1:0] s9_soft;
+  logic                             s9_loss_of_lock;
 
   // Stages 10 and 11: write-back and output
-  logic                                s10_valid;
-  logic                                s10_process;
-  out_tag_t                            s10_tag;
-  oscillator_t                         s10_oscillator;
-  symbol_ctx_t                         s10_ctx;
-  logic           [        SOFT_W-1:0] s10_soft;
-  logic           [        ESN0_W-1:0] s10_esn0;
-  logic                                s10_loss_of_lock;
-  moments_t                            s10_moments;
-  logic                                s11_valid;
-  logic           [     CHANNEL_W-1:0] s11_channel;
-  moments_t                            s11_moments;
-  logic signed    [2*MOMENT_VALUE_W+1:0] re_square;
-  moments_t                            s11_moments_next;
-  logic           [          M2_W+8:0] re_square_scaled;
+  logic                             s10_valid;
+  logic                             s10_process;
+  out_tag_t                         s10_tag;
+  oscillator_t                      s10_oscillator;
+  symbol_ctx_t                      s10_ctx;
+  logic         [       SOFT_W-1:0] s10_soft;
+  logic         [       ESN0_W-1:0] s10_esn0;
+  logic                             s10_loss_of_lock;
+  logic                             s11_valid;
+  logic         [    CHANNEL_W-1:0] s11_channel;
+  moments_t                         s11_moments_next;
 
-  logic signed    [         NCO_W-1:0] loop_offset;
-  event_entry_t                        event_entry;
-  event_entry_t                        event_head;
-  logic                                event_push;
+  logic signed  [        NCO_W-1:0] loop_offset;
+  event_entry_t                     event_entry;
+  event_entry_t                     event_head;
+  logic                             event_push;
   // verilator lint_off UNUSEDSIGNAL
   // The event queue cannot fill, which the checker asserts, and the write ports never read.
-  logic                                event_ready;
-  logic           [ EVENT_COUNT_W-1:0] event_count;
-  logic           [  OSCILLATOR_W-1:0] oscillator_unused;
-  logic           [  SYMBOL_CTX_W-1:0] symbol_unused;
-  logic           [     MOMENTS_W-1:0] moments_unused;
+  logic                             event_ready;
+  logic         [EVENT_COUNT_W-1:0] event_count;
+  logic         [ OSCILLATOR_W-1:0] oscillator_unused;
+  logic         [ SYMBOL_CTX_W-1:0] symbol_unused;
+  logic         [    MOMENTS_W-1:0] moments_unused;
   // verilator lint_on UNUSEDSIGNAL
+
 
   // Decode the tap
   assign tap_lane_state = (taps.token.state == ST_TIMING) || (taps.token.state == ST_TRACK) ||
@@ -542,59 +346,14 @@ module wr_trk
   end
 
   // Stage 4: add the sample to the prompt, early and late sums
-  always_comb begin
-    s4_ctx = s4_symbol;
-    s4_moments = s4_moments_read;
-
-    s4_prompt_i = s4_ctx.prompt_i + PROMPT_W'(rotated_i);
-    s4_prompt_q = s4_ctx.prompt_q + PROMPT_W'(rotated_q);
-    s4_dump = (s4_ctx.count == s4_ctx.last);
-    s4_boundary_done = (s4_ctx.count == COUNT_W'(2));
-    s4_abs_i = AMP_W'(s4_prompt_i < 0 ? -s4_prompt_i : s4_prompt_i);
-    s4_abs_q = AMP_W'(s4_prompt_q < 0 ? -s4_prompt_q : s4_prompt_q);
-
-    s4_work.process = s4_dump && !s4_ctx.partial;
-    s4_work.prompt_i = s4_prompt_i;
-    s4_work.prompt_q = s4_prompt_q;
-    s4_work.abs_i = s4_abs_i;
-    s4_work.magnitude      = (s4_abs_i > s4_abs_q) ? s4_abs_i + (s4_abs_q >> 1) :
-        s4_abs_q + (s4_abs_i >> 1);
-    s4_amp_use = s4_ctx.amp_valid ? s4_ctx.amp : s4_work.magnitude;
-    s4_work.boundary_valid = s4_ctx.boundary_valid;
-    s4_work.boundary = s4_ctx.boundary;
-
-    // Sum the symbol's last two samples (early) and the next symbol's first two (late)
-    if (s4_ctx.count == s4_ctx.last - 1'b1) begin
-      s4_ctx.early = EDGE_W'(rotated_i);
-    end else if (s4_dump) begin
-      s4_ctx.early = s4_ctx.early + EDGE_W'(rotated_i);
-    end
-    if (s4_ctx.count == '0) begin
-      s4_ctx.late = EDGE_W'(rotated_i);
-    end else if (s4_ctx.count == COUNT_W'(1)) begin
-      s4_ctx.late = s4_ctx.late + EDGE_W'(rotated_i);
-    end
-
-    // Add them one sample later, which keeps a second adder out of this stage
-    if (s4_boundary_done) begin
-      s4_ctx.boundary       = s4_ctx.early + s4_ctx.late;
-      s4_ctx.boundary_valid = 1'b1;
-    end else if (s4_work.process) begin
-      s4_ctx.boundary_valid = 1'b0;
-    end
-
-    if (s4_dump) begin
-      s4_ctx.prompt_i = '0;
-      s4_ctx.prompt_q = '0;
-      s4_ctx.partial  = 1'b0;
-      s4_ctx.count    = '0;
-    end else begin
-      s4_ctx.prompt_i = s4_prompt_i;
-      s4_ctx.prompt_q = s4_prompt_q;
-      s4_ctx.count    = s4_ctx.count + 1'b1;
-    end
-    s4_ctx.sample_index = s4_ctx.sample_index + 1'b1;
-  end
+  wr_trk_accum u_accum (
+      .rotated_i (rotated_i),
+      .rotated_q (rotated_q),
+      .s4_symbol (s4_symbol),
+      .s4_ctx    (s4_ctx),
+      .s4_work   (s4_work),
+      .s4_amp_use(s4_amp_use)
+  );
 
   // Stages 5 to 9: carry the sample through the normalisation
   always_ff @(posedge clk) begin
@@ -617,7 +376,7 @@ module wr_trk
     s5_tag                 <= s4_tag;
     s5_oscillator          <= s4_oscillator;
     s5_ctx                 <= s4_ctx;
-    s5_moments             <= s4_moments;
+    s5_moments             <= s4_moments_read;
     s5_work                <= s4_work;
     s5_amp_use             <= s4_amp_use;
     s6_tag                 <= s5_tag;
@@ -639,23 +398,17 @@ module wr_trk
     s8_ctx                 <= s7_ctx;
     s8_moments             <= s7_moments;
     s8_work                <= s7_work;
-    // Scale the squared mean by 33/32, which undoes the noise of the amplitude average. That
-    // noise adds 1/31 of the symbol noise to the variance of every normalised value.
-    s8_mu_square           <= mu_square + (mu_square >>> 5);
-    s8_no_variance         <= (s7_variance <= 0);
     s9_tag                 <= s8_tag;
     s9_oscillator          <= s8_oscillator;
     s9_ctx                 <= s8_ctx;
     s9_moments             <= s8_moments;
     s9_work                <= s8_work;
-    s9_no_variance         <= s8_no_variance;
-    s9_variance_exponent   <= variance_exponent;
     s9_norm_i              <= norm_i;
     s9_norm_q              <= norm_q;
     s9_norm_boundary       <= norm_boundary;
   end
 
-  // Stage 5: reciprocals of the amplitude and of the second moment
+  // Stage 5: reciprocal of the amplitude
   wr_trk_recip #(
       .VALUE_W   (AMP_W),
       .EXPONENT_W(AMP_EXP_W)
@@ -666,27 +419,13 @@ module wr_trk
       .exponent(amp_exponent)
   );
 
-  // Stages 5 to 7: variance of the moment value, both terms with 16 fraction bits
-  wr_mult #(
-      .A_W(MU_ROOT_W + 1),
-      .B_W(MU_ROOT_W + 1)
-  ) u_mu_square (
-      .clk    (clk),
-      .a      ($signed({1'b0, s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]})),
-      .b      ($signed({1'b0, s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]})),
-      .product(mu_square)
-  );
-
-  assign s7_variance = (VARIANCE_W'(s7_moments.m2) << M2_ALIGN) - VARIANCE_W'(mu_square);
-
-  wr_trk_recip #(
-      .VALUE_W   (VARIANCE_W - 1),
-      .EXPONENT_W(VARIANCE_EXP_W)
-  ) u_variance_recip (
-      .clk     (clk),
-      .value   (s7_variance[VARIANCE_W-2:0]),
-      .mantissa(variance_mantissa),
-      .exponent(variance_exponent)
+  // Stages 5 to 10: Es/N0 from the moments
+  wr_trk_esn0 u_esn0 (
+      .clk             (clk),
+      .s5_mu_root      (s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]),
+      .s7_m2           (s7_moments.m2),
+      .s9_moments_valid(s9_moments.valid),
+      .s10_esn0        (s10_esn0)
   );
 
   // Stages 6 to 8: normalise the prompt and the boundary sum
@@ -729,158 +468,50 @@ module wr_trk
       .scaled  (norm_boundary)
   );
 
-  // Stages 8 to 10: Es/N0 = mean |Re|^2 / (2 x variance) as an 8.8 ratio
-  wr_mult #(
-      .A_W(17),
-      .B_W(MU_SQUARE_W)
-  ) u_esn0_mult (
-      .clk    (clk),
-      .a      ($signed({1'b0, variance_mantissa})),
-      .b      (s8_mu_square),
-      .product(esn0_product)
-  );
-
-  always_comb begin
-    logic signed [ESN0_PRODUCT_W-1:0] esn0_shifted;
-    esn0_shifted = esn0_product >>> (7'(s10_variance_exponent) + 7'd8);
-    if (!s10_moments_valid) begin
-      s10_esn0 = '0;
-    end else if (s10_no_variance || (esn0_shifted > $signed(ESN0_PRODUCT_W'(16'hffff)))) begin
-      s10_esn0 = 16'hffff;
-    end else begin
-      s10_esn0 = ESN0_W'(esn0_shifted);
-    end
-  end
-
   // Stage 9: loop filter, timing slip, amplitude, lock detector and soft symbol
   assign s9_negative = s9_work.negative;
-  assign carrier_error = s9_negative ? -ERROR_W'(s9_norm_q) : ERROR_W'(s9_norm_q);
-  assign timing_error = s9_ctx.decision ? -ERROR_W'(s9_norm_boundary) : ERROR_W'(s9_norm_boundary);
-  assign phase_step = NCO_W'((37'(carrier_error) <<< 24) >>> s9_tag.loop_kp);
-  assign freq_sum = (NCO_W + 1)'(s9_oscillator.freq) +
-      (NCO_W + 1)'((33'(carrier_error) <<< 20) >>> s9_tag.loop_ki);
-  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_error);
-  assign timing_threshold = TIMING_ACC_W'(1) << (5'(s9_tag.timing_gain) + 5'(TIMING_SHIFT));
-  assign abs_norm_i = NORM_W'(s9_norm_i < 0 ? -s9_norm_i : s9_norm_i);
-  assign abs_norm_q = NORM_W'(s9_norm_q < 0 ? -s9_norm_q : s9_norm_q);
-  assign soft_full = s9_norm_i >>> SOFT_SHIFT;
+  assign abs_norm_i  = NORM_W'(s9_norm_i < 0 ? -s9_norm_i : s9_norm_i);
+  assign abs_norm_q  = NORM_W'(s9_norm_q < 0 ? -s9_norm_q : s9_norm_q);
 
-  assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
+  wr_trk_loop u_loop (
+      .tracking          (s9_tag.tracking),
+      .loop_kp           (s9_tag.loop_kp),
+      .loop_ki           (s9_tag.loop_ki),
+      .timing_gain       (s9_tag.timing_gain),
+      .s9_work           (s9_work),
+      .s9_ctx            (s9_ctx),
+      .s9_oscillator     (s9_oscillator),
+      .s9_norm_i         (s9_norm_i),
+      .s9_norm_q         (s9_norm_q),
+      .s9_norm_boundary  (s9_norm_boundary),
+      .s9_oscillator_next(s9_oscillator_next),
+      .s9_ctx_next       (s9_loop_ctx),
+      .s9_soft           (s9_soft)
+  );
 
-  // Weigh the previous symbol, now that the transitions on both sides of it are known
-  assign s9_trail = s9_ctx.decision_valid && (s9_negative != s9_ctx.decision);
-  assign s9_moment_value = {1'b0, s9_moments.held_abs, 1'b0} +
-      MOMENT_VALUE_W'(EDGE_LOSS * (32'(s9_moments.held_lead) + 32'(s9_trail)));
+  // The loop leaves the lock fields as read, so the lock detector takes the loop's state
+  wr_trk_lock u_lock (
+      .symbol_end     (s9_work.process),
+      .tracking       (s9_tag.tracking),
+      .lock_windows   (s9_tag.lock_windows),
+      .abs_norm_i     (abs_norm_i),
+      .abs_norm_q     (abs_norm_q),
+      .s9_ctx         (s9_loop_ctx),
+      .s9_ctx_next    (s9_ctx_next),
+      .s9_loss_of_lock(s9_loss_of_lock)
+  );
 
-  // Weigh a symbol's moments by about 1 / (count + 1), and by no less than 1/1,024
-  always_comb begin
-    logic [MOMENT_COUNT_W:0] count_plus;
-    count_plus = {1'b0, s9_moments.count} + 1'b1;
-    s9_moment_shift = '0;
-    for (int bit_index = 1; bit_index <= MOMENT_SHIFT_MAX; bit_index++) begin
-      if (count_plus[bit_index]) begin
-        s9_moment_shift = 4'(bit_index);
-      end
-    end
-  end
-
-  always_comb begin
-    s9_ctx_next              = s9_ctx;
-    s9_oscillator_next       = s9_oscillator;
-    s9_oscillator_next.phase = s9_oscillator.phase + s9_oscillator.freq;
-    s9_lock_good             = 1'b0;
-    s9_fail_next             = s9_ctx.fail_count;
-    s9_loss_of_lock          = 1'b0;
-    s9_mu_next               = s9_moments.mu;
-    s9_count_next            = s9_moments.count;
-    s9_moment_action         = MOMENT_NONE;
-    s9_soft                  = '0;
-
-    if (s9_work.process) begin
-      // Second-order carrier loop
-      s9_oscillator_next.phase = s9_oscillator.phase + s9_oscillator.freq + phase_step;
-      if (freq_sum > (NCO_W + 1)'(32'sh7fffffff)) begin
-        s9_oscillator_next.freq = {1'b0, {(NCO_W - 1) {1'b1}}};
-      end else if (freq_sum < -(NCO_W + 1)'(33'sh080000000)) begin
-        s9_oscillator_next.freq = {1'b1, {(NCO_W - 1) {1'b0}}};
-      end else begin
-        s9_oscillator_next.freq = NCO_W'(freq_sum);
-      end
-
-      // Early-late timing at a transition, then slip by one sample
-      s9_ctx_next.last = COUNT_W'(NOMINAL_LAST);
-      if (s9_tag.tracking && s9_ctx.decision_valid && s9_work.boundary_valid &&
-          (s9_negative != s9_ctx.decision)) begin
-        if (timing_sum >= timing_threshold) begin
-          s9_ctx_next.last       = COUNT_W'(NOMINAL_LAST + 1);
-          s9_ctx_next.timing_acc = '0;
-        end else if (timing_sum <= -timing_threshold) begin
-          s9_ctx_next.last       = COUNT_W'(NOMINAL_LAST - 1);
-          s9_ctx_next.timing_acc = '0;
-        end else begin
-          s9_ctx_next.timing_acc = timing_sum;
-        end
-      end
-      s9_ctx_next.decision       = s9_negative;
-      s9_ctx_next.decision_valid = 1'b1;
-
-      // Amplitude and first moment
-      if (s9_ctx.amp_valid) begin
-        s9_ctx_next.amp = s9_ctx.amp +
-            AMP_W'(($signed({1'b0, s9_work.abs_i}) - $signed({1'b0, s9_ctx.amp})) >>> AMP_SHIFT);
-      end else begin
-        s9_ctx_next.amp = s9_work.magnitude;
-      end
-      s9_ctx_next.amp_valid = 1'b1;
-      // Start the moments once the amplitude average has settled, then average with rounding
-      if (s9_moments.valid) begin
-        s9_moment_action = MOMENT_UPDATE;
-        s9_mu_next = s9_moments.mu +
-            MU_W'(($signed({1'b0, MU_W'(s9_moment_value) << (MU_FRACTION - 1)}) -
-                   $signed({1'b0, s9_moments.mu}) + moment_half) >>> s9_moment_shift);
-        s9_count_next = (s9_moments.count == '1) ? s9_moments.count : s9_moments.count + 1'b1;
-      end else if (s9_moments.count < MOMENT_COUNT_W'(MOMENT_HOLDOFF)) begin
-        s9_moment_action = MOMENT_HOLD;
-        s9_count_next    = s9_moments.count + 1'b1;
-      end else begin
-        s9_moment_action = MOMENT_START;
-        s9_mu_next       = MU_W'(s9_moment_value) << (MU_FRACTION - 1);
-        s9_count_next    = MOMENT_COUNT_W'(1);
-      end
-
-      // Lock detector
-      s9_ctx_next.lock_sum = s9_ctx.lock_sum + LOCK_W'(abs_norm_i) - LOCK_W'(abs_norm_q);
-      s9_ctx_next.mag_sum = s9_ctx.mag_sum + LOCK_W'(abs_norm_i) + LOCK_W'(abs_norm_q);
-      s9_ctx_next.lock_count = s9_ctx.lock_count + 1'b1;
-      if (s9_ctx.lock_count == 5'(LOCK_WINDOW - 1)) begin
-        s9_lock_good = ((LOCK_W + 2)'(s9_ctx_next.lock_sum) <<< 2) >
-            $signed({2'b00, s9_ctx_next.mag_sum});
-        s9_ctx_next.locked = s9_lock_good;
-        if (s9_tag.tracking) begin
-          s9_fail_next = s9_lock_good ? '0 :
-              ((s9_ctx.fail_count == 4'd15) ? 4'd15 : s9_ctx.fail_count + 1'b1);
-          s9_ctx_next.fail_count = s9_fail_next;
-          if (!s9_lock_good && (s9_tag.lock_windows != '0) &&
-              (s9_fail_next >= s9_tag.lock_windows) && !s9_ctx.lol_sent) begin
-            s9_loss_of_lock      = 1'b1;
-            s9_ctx_next.lol_sent = 1'b1;
-          end
-        end
-        s9_ctx_next.lock_count = '0;
-        s9_ctx_next.lock_sum   = '0;
-        s9_ctx_next.mag_sum    = '0;
-      end
-
-      // Soft symbol, +/-4 at the mean amplitude
-      if (soft_full > 7) begin
-        s9_soft = 4'sd7;
-      end else if (soft_full < -8) begin
-        s9_soft = -4'sd8;
-      end else begin
-        s9_soft = SOFT_W'(soft_full);
-      end
-    end
-  end
+  // Stages 9 to 11: update the Es/N0 moments
+  wr_trk_moments u_moments (
+      .clk             (clk),
+      .symbol_end      (s9_work.process),
+      .s9_negative     (s9_negative),
+      .decision_valid  (s9_ctx.decision_valid),
+      .decision        (s9_ctx.decision),
+      .abs_norm_i      (abs_norm_i),
+      .s9_moments      (s9_moments),
+      .s11_moments_next(s11_moments_next)
+  );
 
   // Stage 10: write the oscillator and symbol state, send the symbol and any event
   always_ff @(posedge clk) begin
@@ -894,34 +525,19 @@ module wr_trk
   end
 
   always_ff @(posedge clk) begin
-    s10_process           <= s9_work.process;
-    s10_tag.channel       <= s9_tag.channel;
-    s10_tag.epoch         <= s9_tag.epoch;
-    s10_tag.frame         <= s9_tag.frame;
-    s10_tag.stamp         <= s9_tag.stamp;
-    s10_tag.tracking      <= s9_tag.tracking;
-    s10_tag.word_shift    <= s9_tag.word_shift;
-    s10_tag.nco_word      <= s9_tag.nco_word;
-    s10_oscillator        <= s9_oscillator_next;
-    s10_ctx               <= s9_ctx_next;
-    s10_soft              <= s9_soft;
-    s10_no_variance       <= s9_no_variance;
-    s10_variance_exponent <= s9_variance_exponent;
-    s10_moments_valid     <= s9_moments.valid;
-    s10_loss_of_lock      <= s9_loss_of_lock;
-    s10_moments           <= s9_moments;
-    s10_moments.mu        <= s9_mu_next;
-    s10_moments.count     <= s9_count_next;
-    if (s9_work.process) begin
-      s10_moments.held_abs  <= abs_norm_i;
-      s10_moments.held_lead <= s9_trail;
-    end
-    s10_moment_shift      <= s9_moment_shift;
-    s10_moment_action     <= s9_moment_action;
-    s11_channel           <= s10_tag.channel;
-    s11_moments           <= s10_moments;
-    s11_moment_shift      <= s10_moment_shift;
-    s11_moment_action     <= s10_moment_action;
+    s10_process        <= s9_work.process;
+    s10_tag.channel    <= s9_tag.channel;
+    s10_tag.epoch      <= s9_tag.epoch;
+    s10_tag.frame      <= s9_tag.frame;
+    s10_tag.stamp      <= s9_tag.stamp;
+    s10_tag.tracking   <= s9_tag.tracking;
+    s10_tag.word_shift <= s9_tag.word_shift;
+    s10_tag.nco_word   <= s9_tag.nco_word;
+    s10_oscillator     <= s9_oscillator_next;
+    s10_ctx            <= s9_ctx_next;
+    s10_soft           <= s9_soft;
+    s10_loss_of_lock   <= s9_loss_of_lock;
+    s11_channel        <= s10_tag.channel;
   end
 
   // Register the symbol at the output
@@ -974,36 +590,6 @@ module wr_trk
     events.event_word.channel = event_head.channel;
     events.event_word.epoch   = event_head.epoch;
     events.event_word.frame   = event_head.frame;
-  end
-
-  // Stage 11: square the moment value and write the second moment
-  wr_mult #(
-      .A_W(MOMENT_VALUE_W + 1),
-      .B_W(MOMENT_VALUE_W + 1)
-  ) u_re_square (
-      .clk    (clk),
-      .a      ($signed({1'b0, s9_moment_value})),
-      .b      ($signed({1'b0, s9_moment_value})),
-      .product(re_square)
-  );
-
-  assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << (M2_FRACTION - 2);
-  assign moment_half_late = (M2_W + 10)'(1) << (s11_moment_shift - 1'b1);
-
-  always_comb begin
-    s11_moments_next = s11_moments;
-    case (s11_moment_action)
-      MOMENT_UPDATE: begin
-        s11_moments_next.m2 = s11_moments.m2 +
-            M2_W'(($signed({1'b0, re_square_scaled}) - $signed({10'b0, s11_moments.m2}) +
-                   $signed(moment_half_late)) >>> s11_moment_shift);
-      end
-      MOMENT_START: begin
-        s11_moments_next.valid = 1'b1;
-        s11_moments_next.m2    = M2_W'(re_square_scaled);
-      end
-      default: ;
-    endcase
   end
 
 endmodule

@@ -1,0 +1,161 @@
+// Tracker internal types
+
+package wr_trk_pkg;
+  import wr_pkg::*;
+
+  // Symbol timing
+  localparam int unsigned TENTATIVE_OFFSET = 15;
+  localparam int unsigned NOMINAL_LAST = TAP_SAMPLES_PER_SYMBOL - 1;
+
+  // Normalised values: a symbol at the mean amplitude reads 256
+  localparam int unsigned NORM_BITS = 8;
+  localparam int unsigned NORM_W = 12;
+  localparam int unsigned SOFT_SHIFT = NORM_BITS - 2;
+
+  // Averages, lock window and slip threshold
+  localparam int unsigned AMP_SHIFT = 4;
+  localparam int unsigned MOMENT_SHIFT_MAX = 10;
+  localparam int unsigned MOMENT_COUNT_W = 10;
+  localparam int unsigned LOCK_WINDOW = 32;
+  localparam int unsigned TIMING_SHIFT = 4;
+
+  // Word widths
+  localparam int unsigned ROTATED_W = TAP_W + 1;
+  localparam int unsigned PROMPT_W = 22;
+  localparam int unsigned EDGE_W = 20;
+  localparam int unsigned AMP_W = 22;
+  localparam int unsigned AMP_EXP_W = 5;
+  localparam int unsigned ERROR_W = NORM_W + 1;
+  localparam int unsigned TIMING_ACC_W = 22;
+  localparam int unsigned LOCK_W = 18;
+  // The rounding of an averaging step depends on the moment's own low bits, so it does not
+  // average out. Keep 8 more fraction bits in the first moment than its longest step.
+  localparam int unsigned MU_FRACTION = 18;
+  localparam int unsigned M2_FRACTION = 12;
+  localparam int unsigned ROOT_FRACTION = 8;
+  localparam int unsigned MU_W = NORM_W + MU_FRACTION;
+  localparam int unsigned M2_W = 2 * NORM_W - 1 + M2_FRACTION;
+  localparam int unsigned MU_ROOT_SHIFT = MU_FRACTION - ROOT_FRACTION;
+  localparam int unsigned M2_ALIGN = 2 * ROOT_FRACTION - M2_FRACTION;
+  localparam int unsigned MU_ROOT_W = MU_W - MU_ROOT_SHIFT;
+  localparam int unsigned MU_SQUARE_W = 2 * (MU_ROOT_W + 1);
+  localparam int unsigned VARIANCE_W = M2_W + M2_ALIGN + 1;
+  localparam int unsigned VARIANCE_EXP_W = 6;
+  localparam int unsigned ESN0_PRODUCT_W = MU_SQUARE_W + 17;
+  localparam int unsigned MOMENT_HOLDOFF = 48;
+
+  // The DDC's halfbands smooth every transition, so a symbol loses about 4.5/256 of the mean
+  // amplitude for each transition beside it. The moments add that back to each symbol, with
+  // one fraction bit, so the loss counts neither as noise nor against the signal.
+  localparam int unsigned EDGE_LOSS = 9;
+  localparam int unsigned MOMENT_VALUE_W = NORM_W + 2;
+  localparam int unsigned COUNT_W = 5;
+
+  // Slot tag
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [FRAME_W-1:0]   frame;
+    logic [STAMP_W-1:0]   stamp;
+    logic                 tracking;
+    logic [2:0]           word_shift;
+    logic [3:0]           loop_kp;
+    logic [3:0]           loop_ki;
+    logic [3:0]           timing_gain;
+    logic [3:0]           lock_windows;
+    logic [NCO_W-1:0]     nco_word;
+  } tag_t;
+
+  // Loop oscillator, one word per channel
+  typedef struct packed {
+    logic [NCO_W-1:0]        phase;
+    logic signed [NCO_W-1:0] freq;
+  } oscillator_t;
+
+  // Symbol state, one word per channel
+  typedef struct packed {
+    logic [3:0]                     sample_index;
+    logic [COUNT_W-1:0]             count;
+    logic [COUNT_W-1:0]             last;
+    logic signed [PROMPT_W-1:0]     prompt_i;
+    logic signed [PROMPT_W-1:0]     prompt_q;
+    logic signed [EDGE_W-1:0]       early;
+    logic signed [EDGE_W-1:0]       late;
+    logic signed [EDGE_W-1:0]       boundary;
+    logic                           boundary_valid;
+    logic                           decision_valid;
+    logic                           decision;
+    logic                           partial;
+    logic                           amp_valid;
+    logic [AMP_W-1:0]               amp;
+    logic signed [TIMING_ACC_W-1:0] timing_acc;
+    logic [4:0]                     lock_count;
+    logic signed [LOCK_W-1:0]       lock_sum;
+    logic [LOCK_W-1:0]              mag_sum;
+    logic [3:0]                     fail_count;
+    logic                           locked;
+    logic                           lol_sent;
+  } symbol_ctx_t;
+
+  // Es/N0 moments, one word per channel
+  typedef struct packed {
+    logic                      valid;
+    logic [MOMENT_COUNT_W-1:0] count;
+    logic [MU_W-1:0]           mu;
+    logic [M2_W-1:0]           m2;
+    logic [NORM_W-1:0]         held_abs;
+    logic                      held_lead;
+  } moments_t;
+
+  // Values formed at the sample, used at the symbol
+  typedef struct packed {
+    logic                       process;
+    logic signed [PROMPT_W-1:0] prompt_i;
+    logic signed [PROMPT_W-1:0] prompt_q;
+    logic [AMP_W-1:0]           abs_i;
+    logic [AMP_W-1:0]           magnitude;
+    logic                       boundary_valid;
+    logic signed [EDGE_W-1:0]   boundary;
+  } work_t;
+
+  // The same, past the normalisation
+  typedef struct packed {
+    logic             process;
+    logic             negative;
+    logic [AMP_W-1:0] abs_i;
+    logic [AMP_W-1:0] magnitude;
+    logic             boundary_valid;
+  } late_work_t;
+
+  // Tag fields that reach the outputs
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [FRAME_W-1:0]   frame;
+    logic [STAMP_W-1:0]   stamp;
+    logic                 tracking;
+    logic [2:0]           word_shift;
+    logic [NCO_W-1:0]     nco_word;
+  } out_tag_t;
+
+  localparam int unsigned OSCILLATOR_W = $bits(oscillator_t);
+  localparam int unsigned SYMBOL_CTX_W = $bits(symbol_ctx_t);
+  localparam int unsigned MOMENTS_W = $bits(moments_t);
+  localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANNELS + 1);
+
+  // Queued event
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [FRAME_W-1:0]   frame;
+  } event_entry_t;
+
+  // Es/N0 moment step
+  typedef enum logic [1:0] {
+    MOMENT_NONE   = 2'd0,
+    MOMENT_HOLD   = 2'd1,
+    MOMENT_START  = 2'd2,
+    MOMENT_UPDATE = 2'd3
+  } moment_action_e;
+
+endpackage
