@@ -233,6 +233,9 @@ In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_
 ``esn0`` reads 0 until 48 symbols after the start of TRACK.
 ``locked`` is the result of the last 32-symbol lock window.
 
+Only the top module ``wr_trk`` sits on ``wr_tap_if``, ``wr_symbol_if`` and ``wr_event_if``.
+Inside the unit the symbol accumulation, the carrier and timing loops, the lock detector, the Es/N0 moments and the Es/N0 ratio are the modules ``wr_trk_accum``, ``wr_trk_loop``, ``wr_trk_lock``, ``wr_trk_moments`` and ``wr_trk_esn0``, which talk on named ports and are described with the unit.
+
 Frame sync and decoder jobs
 ---------------------------
 

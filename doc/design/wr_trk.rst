@@ -219,6 +219,43 @@ The channel's context is written back at most 11 cycles after its tap, far insid
 The checker asserts that no tap arrives while its channel's update is in flight.
 Every multiply is split over two register stages.
 
+Modules
+-------
+
+``wr_trk`` holds the unit's ports, the channel flags, the memories, the stage registers and the output.
+The work of the stages is shared with the modules below, which take the types and widths of ``wr_trk_pkg`` on named ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cycles
+     - Work
+   * - ``wr_trk_rotator``
+     - 1 to 3
+     - Cosine table and complex multiply.
+   * - ``wr_trk_accum``
+     - 4
+     - Prompt, early, late and boundary sums, symbol end and the amplitude to use.
+   * - ``wr_trk_recip``, ``wr_trk_scale``
+     - 5 to 8
+     - Reciprocal of the amplitude and normalisation of the prompt and the boundary sum.
+   * - ``wr_trk_loop``
+     - 9
+     - Carrier loop, timing slip, decision, amplitude average and soft symbol.
+   * - ``wr_trk_lock``
+     - 9
+     - Lock windows and the loss-of-lock report.
+   * - ``wr_trk_moments``
+     - 9 to 11
+     - First and second Es/N0 moments.
+   * - ``wr_trk_esn0``
+     - 5 to 10
+     - Variance of v, its reciprocal and the Es/N0 ratio.
+
+``wr_trk_accum``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
+``wr_trk_loop`` changes no lock field, so ``wr_trk_lock`` takes the loop's next state and adds its own fields to it.
+
 Memories
 --------
 
