@@ -1,3 +1,3 @@
 #!/bin/sh
-# Mutated copy of wr_ctx_core.sv for row M28, in the folder given
+# Mutated copy of wr_ctx_write.sv for row M28, in the folder given
 exec python3 dv/mutants/equiv/mutate.py M28 "$1"
