@@ -170,6 +170,32 @@ package wr_pkg;
     logic [3:0]            lock_windows;
   } chan_cfg_t;
 
+  // Shadow settings after reset, which are also a channel's active settings before its first adoption
+  localparam chan_cfg_t SETTINGS_RESET = '{
+      enable: 1'b0,
+      rate: 3'd5,
+      timing_block: 2'd1,
+      tolerance: 3'd2,
+      length_limit: 8'd128,
+      search_range: 10'h300,
+      threshold: 16'h1800,
+      sync_word: 32'h1ACFFC1D,
+      loop_kp: 4'h5,
+      loop_ki: 4'h9,
+      timing_gain: 4'h4,
+      lock_windows: 4'h4
+  };
+
+  // Register words of a channel's settings, indexed by register: CFG, SEARCH, SYNC, LOOP
+  function automatic logic [3:0][31:0] settings_words(input chan_cfg_t cfg);
+    settings_words[0] = {
+      8'd0, cfg.length_limit, 5'd0, cfg.tolerance, 2'd0, cfg.timing_block, cfg.rate, cfg.enable
+    };
+    settings_words[1] = {cfg.threshold, 6'd0, cfg.search_range};
+    settings_words[2] = cfg.sync_word;
+    settings_words[3] = {16'd0, cfg.lock_windows, cfg.timing_gain, cfg.loop_ki, cfg.loop_kp};
+  endfunction
+
   // Slot token, wr_ctx to wr_ddc and on to the lane
   typedef struct packed {
     logic [CHANNEL_W-1:0]   channel;

@@ -43,21 +43,8 @@ package wr_ctx_pkg;
     logic [LENGTH_W-1:0] length_limit;
   } ctx_word_t;
 
-  // Active settings before a channel's first adoption, the reset values of the shadow words
-  localparam chan_cfg_t ACTIVE_RESET = '{
-      enable: 1'b0,
-      rate: 3'd5,
-      timing_block: 2'd1,
-      tolerance: 3'd2,
-      length_limit: 8'd128,
-      search_range: 10'h300,
-      threshold: 16'h1800,
-      sync_word: 32'h1ACFFC1D,
-      loop_kp: 4'h5,
-      loop_ki: 4'h9,
-      timing_gain: 4'h4,
-      lock_windows: 4'h4
-  };
+  // Active settings before a channel's first adoption
+  localparam chan_cfg_t ACTIVE_RESET = SETTINGS_RESET;
 
   // Control word after reset, holding the copies of the active settings it keeps
   localparam ctx_word_t WORD_RESET = '{

@@ -80,10 +80,11 @@ module wr_regs
   localparam logic [5:0] R_COALESCE_TIMEOUT = 6'h30;
   localparam logic [5:0] R_LAST_PRODUCER = 6'h34;
 
-  localparam logic [31:0] CFG_RESET = 32'h0080_021A;
-  localparam logic [31:0] SEARCH_RESET = 32'h1800_0300;
-  localparam logic [31:0] SYNC_RESET = 32'h1ACF_FC1D;
-  localparam logic [31:0] LOOP_RESET = 32'h0000_4495;
+  localparam logic [3:0][31:0] WORDS_RESET = settings_words(SETTINGS_RESET);
+  localparam logic [31:0] CFG_RESET = WORDS_RESET[0];
+  localparam logic [31:0] SEARCH_RESET = WORDS_RESET[1];
+  localparam logic [31:0] SYNC_RESET = WORDS_RESET[2];
+  localparam logic [31:0] LOOP_RESET = WORDS_RESET[3];
   localparam logic [31:0] CFG_MASK = 32'h00FF_073F;
   localparam logic [31:0] SEARCH_MASK = 32'hFFFF_03FF;
   localparam logic [31:0] LOOP_MASK = 32'h0000_FFFF;
