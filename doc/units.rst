@@ -283,6 +283,7 @@ An unlock in the cycle in which ``commit_valid`` names the same channel is ignor
 ``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.
 A status read holds ``status_req`` and ``status_channel`` until ``wr_ctx`` answers with a one-cycle ``status_valid``, within four cycles.
 Until a channel's first adoption after reset, ``status_cfg`` holds the reset values of its shadow words.
+Both units take these values from ``SETTINGS_RESET`` in ``wr_pkg``: ``wr_regs`` packs its reset words from it with ``settings_words``, and ``wr_ctx`` reports it as the active settings.
 
 ``wr_regs`` gives ``wr_dma`` each ring's settings.
 A write to a ring's APPLY register pulses ``apply``, and ``wr_dma`` switches to the new base and size between two records with no write outstanding.

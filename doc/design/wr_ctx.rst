@@ -46,6 +46,28 @@ The arbiter takes, in this order:
 The token and record queues hold two entries each.
 The first stage counts the tokens and records in the write and result stages, so neither queue ever has to refuse a push and the write stage never stalls.
 
+Modules
+-------
+
+``wr_ctx`` holds the first stage, the queues and the record port, and places the other two stages in ``wr_ctx_core``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``wr_ctx_core``
+     - The control words, commit mailboxes and settings flags, the burst and settings RAMs, and the channel views for the first stage.
+   * - ``wr_ctx_write``
+     - The write stage, combinational. It takes the channel's word, mailbox and aborted-record flag and returns the new word, the adoption, the aborted record, the token and record to make, and the RAM accesses.
+   * - ``wr_ctx_result``
+     - The result stage. It registers the token and record and fills them in from the RAM data.
+   * - ``wr_ctx_status``
+     - The status port and its two-cycle answer.
+   * - ``wr_ctx_record``
+     - The record queue, the aborted-record slots and the record port's output register.
+
 Control word
 ------------
 
@@ -270,7 +292,8 @@ Status
 
 A status read is answered two cycles after ``status_req`` is first seen, with the channel's state, epoch and pending flag as they stand after the write stage of the request cycle.
 The settings come from port A of the settings RAM, or from the shadow block if the write stage adopts that channel in the same cycle.
-Until its first adoption after reset a channel reports the reset values of its shadow words (``ACTIVE_RESET`` in ``wr_ctx_pkg``).
+Until its first adoption after reset a channel reports the reset values of its shadow words.
+These are ``SETTINGS_RESET`` in ``wr_pkg``, the same constant from which ``wr_regs`` packs its reset words, and ``wr_ctx_pkg`` names it ``ACTIVE_RESET``.
 A flop per channel, cleared by reset and set by the adoption's write, selects them in place of the RAM, because the settings RAM is not reset and a reset sweep would delay the first status read.
 The same flop guards internal use: a channel leaves OFF only by adoption, so no token reads settings that were never written, and the control word resets its ``rate`` and ``length_limit`` copies to the same values.
 The cycle of the answer starts no new read.
@@ -297,7 +320,7 @@ The control words (143 bits), mailboxes (18 bits) and aborted-record slots (34 b
 Checks and proof
 ----------------
 
-``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``.
+``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``, the first to ``wr_ctx`` and the second to ``wr_ctx_core``, whose nets carry the write stage's decisions.
 They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
 They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate`` and ``length_limit``.
 Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.

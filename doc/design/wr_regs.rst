@@ -6,6 +6,7 @@ Every register is held in flops and answers in the access phase without wait sta
 The active words are packed from ``status_cfg`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
 The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
+Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET`` and ``WR_LOOP_RESET``.
 A write to COMMIT increments the epoch and pulses ``commit_valid`` one cycle later, with the mask and abort bit of that write.
 The same write locks the shadow words of every channel in the mask.
 A channel is unlocked by ``unlock_valid`` from ``wr_ctx``, except in the cycle in which ``commit_valid`` names the channel again, so a newer commit always keeps the lock.
