@@ -28,6 +28,10 @@ constexpr int kFrameBudget = 1100;
 constexpr int kFramePeriod = 1250;
 constexpr int kResetCycles = 20;
 
+// AGC gain after reset, and the chain delay to the centre of a tracking sample by rate, in frames
+constexpr int kGainReset = 48;
+constexpr int kGainDelayFrames[6] = {497, 305, 209, 161, 41, 21};
+
 // Deterministic per-(channel, frame) random numbers
 uint64_t Mix(uint64_t value) {
   value += 0x9e3779b97f4a7c15ULL;
@@ -107,6 +111,7 @@ struct Token {
   int search_range = 0;
   uint32_t misc = 0;
   uint64_t stamp = 0;
+  int gain = 0;
   uint64_t accept_cycle = 0;
   ddc::SlotResult expected;
 };
@@ -153,6 +158,7 @@ class Harness {
     in_flight_.clear();
     initialized_.fill(false);
     back_to_back_ = false;
+    announced_gain_.clear();
     dut_->rst_n = 1;
   }
 
@@ -170,6 +176,15 @@ class Harness {
       frame_data_[bank][channel] = stimulus_[channel].At(frame_index_);
     }
     uint64_t stamp = StampOf(frame_index_);
+
+    // Step the AGC gain by one now and then, at most once in 64 frames as with 1,024-sample blocks
+    if (frame_number_ >= next_gain_change_) {
+      const uint64_t bits = Hash(bench_->seed(), frame_index_, 0, 9);
+      gain_ = std::max(0, std::min(127, gain_ + ((bits & 1) ? 1 : -1)));
+      next_gain_change_ = frame_number_ + 64 + uint32_t((bits >> 1) % 64);
+    }
+    announced_gain_[frame_number_] = gain_;
+
     for (int channel = 0; channel < kChannels; ++channel) {
       const Slot& slot = plan[channel];
       if (!slot.on) continue;
@@ -198,6 +213,7 @@ class Harness {
       token.search_range = int((bits >> 20) & 0x3ff);
       token.misc = uint32_t(Hash(bench_->seed(), frame_index_, channel, 8) & 0x3fffffff);
       token.stamp = stamp;
+      token.gain = GainAt(int64_t(frame_number_) - kGainDelayFrames[std::min(slot.rate, 5)]);
       pending_.push_back(token);
     }
     frame_index_map_[uint16_t(frame_number_)] = frame_index_;
@@ -207,6 +223,7 @@ class Harness {
     dut_->done_bank = bank;
     dut_->done_frame = uint16_t(frame_number_);
     dut_->done_stamp = stamp;
+    dut_->done_gain = gain_;
     uint64_t done_cycle = bench_->cycles();
     uint64_t engine_start = engine_edges_;
     hold_ = max_lead_ > 0 ? int(bench_->draw(max_lead_ + 1)) : 0;
@@ -263,6 +280,14 @@ class Harness {
   }
 
  private:
+  // Gain announced with the newest frame at or before a frame since reset, or the reset gain
+  int GainAt(int64_t frame) const {
+    if (frame < 0) return kGainReset;
+    auto next = announced_gain_.upper_bound(uint32_t(frame));
+    if (next == announced_gain_.begin()) return kGainReset;
+    return std::prev(next)->second;
+  }
+
   static uint64_t StampOf(uint64_t frame_index) {
     return 0x0000123400000000ULL + frame_index * 15625ULL + (frame_index << 40);
   }
@@ -392,6 +417,7 @@ class Harness {
     Expect(dut_->taps_search_range, token.search_range, what, "search_range");
     Expect(dut_->taps_misc, token.misc, what, "cfg");
     Expect(dut_->taps_stamp, token.stamp, what, "stamp");
+    Expect(dut_->taps_gain, token.gain, what, "gain");
     const ddc::SlotResult& expected = token.expected;
     Expect(dut_->search_valid, expected.search_valid, what, "search_valid");
     Expect(dut_->track_valid, expected.track_valid, what, "track_valid");
@@ -442,6 +468,9 @@ class Harness {
   ddc::Sample frame_data_[2][kChannels];
   uint32_t frame_number_ = 0;
   uint64_t frame_index_ = 0;
+  int gain_ = kGainReset;
+  uint32_t next_gain_change_ = 0;
+  std::map<uint32_t, int> announced_gain_;
   int max_gap_ = 0;
   int max_lead_ = 0;
   int hold_ = 0;

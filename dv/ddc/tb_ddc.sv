@@ -11,6 +11,7 @@ module tb_ddc
     input  logic                            done_bank,
     input  logic        [      FRAME_W-1:0] done_frame,
     input  logic        [      STAMP_W-1:0] done_stamp,
+    input  logic        [       GAIN_W-1:0] done_gain,
     output logic                            rd_en,
     output logic                            rd_bank,
     output logic        [    CHANNEL_W-1:0] rd_channel,
@@ -52,6 +53,7 @@ module tb_ddc
     output logic        [            9:0] taps_search_range,
     output logic        [           29:0] taps_misc,
     output logic        [    STAMP_W-1:0] taps_stamp,
+    output logic        [     GAIN_W-1:0] taps_gain,
     output logic                          search_valid,
     output logic signed [      TAP_W-1:0] search_i,
     output logic signed [      TAP_W-1:0] search_q,
@@ -72,6 +74,7 @@ module tb_ddc
   assign frames.bank = done_bank;
   assign frames.frame = done_frame;
   assign frames.stamp = done_stamp;
+  assign frames.gain = done_gain;
   assign rd_en = frames.rd_en;
   assign rd_bank = frames.rd_bank;
   assign rd_channel = frames.rd_channel;
@@ -129,6 +132,7 @@ module tb_ddc
     taps.token.cfg.enable
   };
   assign taps_stamp = taps.stamp;
+  assign taps_gain = taps.gain;
   assign search_valid = taps.search_valid;
   assign search_i = taps.search_i;
   assign search_q = taps.search_q;

@@ -28,6 +28,8 @@ package wr_pkg;
   localparam int unsigned FRAME_W = 16;
   localparam int unsigned STAMP_W = 64;
   localparam int unsigned STAMP_FRAC_W = 32;
+  localparam int unsigned GAIN_W = 7;
+  localparam logic [GAIN_W-1:0] GAIN_RESET = 7'd48;
   localparam int unsigned NCO_W = 32;
   localparam int unsigned RATE_W = 3;
   localparam int unsigned PEAK_W = 32;

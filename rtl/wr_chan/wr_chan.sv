@@ -31,12 +31,14 @@ module wr_chan
   logic        [      BRANCH_W-1:0] frame_branch;
   logic        [HISTORY_ADDR_W-1:0] frame_unwritten;
   logic        [       STAMP_W-1:0] frame_stamp;
+  logic        [        GAIN_W-1:0] frame_gain;
 
   logic                             busy;
   logic                             pass_start;
   logic                             pass_reading;
   logic        [HISTORY_ADDR_W-1:0] pass_reads;
   logic        [       STAMP_W-1:0] pass_stamp;
+  logic        [        GAIN_W-1:0] pass_gain;
   logic        [       FRAME_W-1:0] frame_count;
 
   logic                             mac_valid;
@@ -72,6 +74,7 @@ module wr_chan
       .in_q            (samples.q),
       .in_frame_end    (samples.frame_end),
       .in_stamp        (samples.stamp),
+      .in_gain         (samples.gain),
       .pass_start      (pass_start),
       .pass_reading    (pass_reading),
       .pass_reads      (pass_reads),
@@ -82,7 +85,8 @@ module wr_chan
       .frame_start_addr(frame_start_addr),
       .frame_branch    (frame_branch),
       .frame_unwritten (frame_unwritten),
-      .frame_stamp     (frame_stamp)
+      .frame_stamp     (frame_stamp),
+      .frame_gain      (frame_gain)
   );
 
   // Sample history, written ahead of the pass that reads it
@@ -115,6 +119,7 @@ module wr_chan
   always_ff @(posedge clk) begin
     if (pass_start) begin
       pass_stamp <= frame_stamp;
+      pass_gain  <= frame_gain;
     end
   end
 
@@ -198,6 +203,7 @@ module wr_chan
       frames.bank  <= 1'b0;
       frames.frame <= '0;
       frames.stamp <= '0;
+      frames.gain  <= '0;
     end else begin
       frames.done <= out_last;
       if (out_last) begin
@@ -205,6 +211,7 @@ module wr_chan
         frames.bank  <= frame_count[0];
         frames.frame <= frame_count;
         frames.stamp <= pass_stamp;
+        frames.gain  <= pass_gain;
       end
     end
   end

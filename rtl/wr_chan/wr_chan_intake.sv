@@ -18,6 +18,7 @@ module wr_chan_intake
     input  logic signed [SAMPLE_W-1:0] in_q,
     input  logic                       in_frame_end,
     input  logic        [ STAMP_W-1:0] in_stamp,
+    input  logic        [  GAIN_W-1:0] in_gain,
 
     // Progress of the filter pass
     input logic                      pass_start,
@@ -34,7 +35,8 @@ module wr_chan_intake
     output logic [HISTORY_ADDR_W-1:0] frame_start_addr,
     output logic [      BRANCH_W-1:0] frame_branch,
     output logic [HISTORY_ADDR_W-1:0] frame_unwritten,
-    output logic [       STAMP_W-1:0] frame_stamp
+    output logic [       STAMP_W-1:0] frame_stamp,
+    output logic [        GAIN_W-1:0] frame_gain
 );
 
   localparam int unsigned PHASE_W = 6;
@@ -55,6 +57,7 @@ module wr_chan_intake
   logic signed [      SAMPLE_W-1:0] hold_q;
   logic                             hold_frame_end;
   logic        [       STAMP_W-1:0] hold_stamp;
+  logic        [        GAIN_W-1:0] hold_gain;
   logic signed [       COEFF_W-1:0] cos_value;
   logic signed [       COEFF_W-1:0] sin_value;
 
@@ -103,6 +106,7 @@ module wr_chan_intake
       hold_q         <= in_q;
       hold_frame_end <= in_frame_end;
       hold_stamp     <= in_stamp;
+      hold_gain      <= in_gain;
       cos_value      <= rotation_cos(sample_index);
       sin_value      <= rotation_sin(sample_index);
     end
@@ -212,6 +216,7 @@ module wr_chan_intake
       frame_branch     <= sample_index[BRANCH_W-1:0];
       frame_unwritten  <= HISTORY_ADDR_W'(FILL_W'(HISTORY_DEPTH) - next_fill);
       frame_stamp      <= hold_stamp;
+      frame_gain       <= hold_gain;
     end
   end
 

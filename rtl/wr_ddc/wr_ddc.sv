@@ -37,8 +37,9 @@ module wr_ddc
   logic                            engine_clk;
   logic                            gate_enable;
 
-  // Frame stamps by bank
+  // Frame stamps by bank, and the gain at the tracking tap
   logic        [      STAMP_W-1:0] bank_stamp          [2];
+  logic        [       GAIN_W-1:0] track_gain;
 
   // Slot sequencing
   logic                            accept;
@@ -123,6 +124,18 @@ module wr_ddc
       bank_stamp[frames.bank] <= frames.stamp;
     end
   end
+
+  // Follow the AGC gain to the tracking tap
+  wr_ddc_gain u_gain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .frame_done(frames.done),
+      .frame     (frames.frame),
+      .frame_gain(frames.gain),
+      .tap_frame (slot_token.frame),
+      .tap_rate  (slot_token.cfg.rate),
+      .tap_gain  (track_gain)
+  );
 
   // Take a token when idle or in the last cycle of a slot
   assign slot_last    = slot_active && (slot_cycle == slot_end);
@@ -311,6 +324,7 @@ module wr_ddc
       taps.valid        <= 1'b0;
       taps.token        <= '0;
       taps.stamp        <= '0;
+      taps.gain         <= GAIN_RESET;
       taps.search_valid <= 1'b0;
       taps.search_i     <= '0;
       taps.search_q     <= '0;
@@ -322,6 +336,7 @@ module wr_ddc
       if (slot_last) begin
         taps.token        <= slot_token;
         taps.stamp        <= bank_stamp[slot_token.bank];
+        taps.gain         <= track_gain;
         taps.search_valid <= (finals >= 3'(SEARCH_STAGE));
         taps.search_i     <= search_sample.i;
         taps.search_q     <= search_sample.q;

@@ -22,7 +22,7 @@ module wr_ingress
   localparam int unsigned LEVEL_W = ADC_W + 6;
   localparam int unsigned FRAME_COUNT_W = $clog2(SAMPLES_PER_FRAME);
   localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned FIFO_W = STAMP_W + 1 + 2 * SAMPLE_W;
+  localparam int unsigned FIFO_W = GAIN_W + STAMP_W + 1 + 2 * SAMPLE_W;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned Q_LSB = AXIS_W / 2;
 
@@ -43,6 +43,7 @@ module wr_ingress
   logic                            gained_frame_end;
   logic signed [     SAMPLE_W-1:0] gained_i;
   logic signed [     SAMPLE_W-1:0] gained_q;
+  logic        [       GAIN_W-1:0] gained_gain;
 
   logic                            fifo_in_ready;
   logic        [       FIFO_W-1:0] fifo_out_data;
@@ -131,6 +132,7 @@ module wr_ingress
       .out_frame_end  (gained_frame_end),
       .out_i          (gained_i),
       .out_q          (gained_q),
+      .out_gain       (gained_gain),
       .power_level    (power_level),
       .gain_level     (gain_level)
   );
@@ -144,7 +146,7 @@ module wr_ingress
       .rst_n    (rst_n),
       .in_valid (gained_valid),
       .in_ready (fifo_in_ready),
-      .in_data  ({frame_stamp, gained_frame_end, gained_q, gained_i}),
+      .in_data  ({gained_gain, frame_stamp, gained_frame_end, gained_q, gained_i}),
       .out_valid(samples.valid),
       .out_ready(samples.ready),
       .out_data (fifo_out_data),
@@ -155,6 +157,7 @@ module wr_ingress
   assign samples.q         = fifo_out_data[SAMPLE_W+:SAMPLE_W];
   assign samples.frame_end = fifo_out_data[2*SAMPLE_W];
   assign samples.stamp     = fifo_out_data[2*SAMPLE_W+1+:STAMP_W];
+  assign samples.gain      = fifo_out_data[2*SAMPLE_W+1+STAMP_W+:GAIN_W];
 
   // Flag every sample dropped at a full queue
   always_ff @(posedge clk) begin

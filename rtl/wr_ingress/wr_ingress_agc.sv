@@ -19,13 +19,14 @@ module wr_ingress_agc
     output logic                       out_frame_end,
     output logic signed [SAMPLE_W-1:0] out_i,
     output logic signed [SAMPLE_W-1:0] out_q,
+    output logic        [  GAIN_W-1:0] out_gain,
     output logic        [        31:0] power_level,
     output logic        [        15:0] gain_level
 );
 
   // Gain steps of 0.5 dB
-  localparam int unsigned GAIN_STEP_W = 7;
-  localparam logic [GAIN_STEP_W-1:0] GAIN_STEP_RESET = 7'd48;
+  localparam int unsigned GAIN_STEP_W = GAIN_W;
+  localparam logic [GAIN_STEP_W-1:0] GAIN_STEP_RESET = GAIN_RESET;
   localparam logic [GAIN_STEP_W-1:0] GAIN_STEP_MAX = 7'd127;
   localparam int unsigned MANTISSA_W = 16;
   localparam int unsigned SHIFT_W = 4;
@@ -50,11 +51,15 @@ module wr_ingress_agc
   logic [GAIN_STEP_W-1:0] gain_step;
   logic [MANTISSA_W-1:0] mantissa;
   logic [SHIFT_W-1:0] shift;
+  logic [GAIN_STEP_W-1:0] mantissa_step;
 
   logic [3:1] gain_valid;
   logic [3:1] gain_frame_end;
   logic [SHIFT_W-1:0] shift_stage2;
   logic [SHIFT_W-1:0] shift_stage3;
+  logic [GAIN_STEP_W-1:0] step_stage2;
+  logic [GAIN_STEP_W-1:0] step_stage3;
+  logic [GAIN_STEP_W-1:0] step_scaled;
   logic signed [PRODUCT_W-1:0] product_i;
   logic signed [PRODUCT_W-1:0] product_q;
   logic [SHIFT_W:0] round_shift;
@@ -126,6 +131,14 @@ module wr_ingress_agc
   always_ff @(posedge clk) begin
     shift_stage2 <= shift;
     shift_stage3 <= shift_stage2;
+  end
+
+  // Carry the step in force with the sample
+  always_ff @(posedge clk) begin
+    step_stage2 <= mantissa_step;
+    step_stage3 <= step_stage2;
+    step_scaled <= step_stage3;
+    out_gain    <= step_scaled;
   end
 
   // Round and shift the product down to the sample scale
@@ -291,11 +304,13 @@ module wr_ingress_agc
   // Look up the gain
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mantissa <= gain_mantissa(GAIN_STEP_RESET);
-      shift    <= gain_shift(GAIN_STEP_RESET);
+      mantissa      <= gain_mantissa(GAIN_STEP_RESET);
+      shift         <= gain_shift(GAIN_STEP_RESET);
+      mantissa_step <= GAIN_STEP_RESET;
     end else begin
-      mantissa <= gain_mantissa(gain_step);
-      shift    <= gain_shift(gain_step);
+      mantissa      <= gain_mantissa(gain_step);
+      shift         <= gain_shift(gain_step);
+      mantissa_step <= gain_step;
     end
   end
 
