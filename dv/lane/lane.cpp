@@ -48,8 +48,34 @@ struct Job {
   bool fade = false;
   double fade_symbol = 0.0;
   bool carrier_probe = false;
+  int profile = 0;               // AGC profile, kNoSteps for none
+  double profile_symbol = 0.0;   // burst symbol of its first step
+  double noise_max = 3000.0;     // highest tap noise, steps RMS
   int cell = 0;
 };
+
+// AGC profiles: one 0.5 dB step per 1 ms power block
+enum Profile { kNoSteps, kUpSix, kDownSix, kDipTwenty, kProfiles };
+const char* const kProfileNames[kProfiles] = {"no steps", "+6 dB", "-6 dB",
+                                              "-20 dB and back"};
+
+inline std::vector<int> profile_steps(int profile) {
+  std::vector<int> steps;
+  const int count = profile == kDipTwenty ? 40 : profile == kNoSteps ? 0 : 12;
+  const int sign = profile == kUpSix ? 1 : -1;
+  for (int k = 1; k <= count; ++k) {
+    steps.push_back(sign * k);
+  }
+  if (profile == kDipTwenty) {
+    for (int k = count - 1; k >= 0; --k) {
+      steps.push_back(-k);
+    }
+  }
+  return steps;
+}
+
+// Symbols per 1 ms step
+inline double step_symbols(int rate) { return symbol_rate(rate) / 1000.0; }
 
 enum class Outcome { kPending, kDecoded, kNoTiming, kLate, kNoSync, kWrongSync, kLostLock };
 
@@ -106,7 +132,7 @@ class LaneTest {
     }
     reset();
 
-    // Run the measurement that +mode names: ber, r1, r1_late, lock or estimates
+    // Run the measurement that +mode names: ber, r1, r1_late, lock, estimates or gain
     if (mode == "ber") {
       run_ber();
     } else if (mode == "r1") {
@@ -117,6 +143,8 @@ class LaneTest {
       run_lock();
     } else if (mode == "estimates") {
       run_estimates();
+    } else if (mode == "gain") {
+      run_gain();
     } else {
       bench_.error("unknown mode %s", mode.c_str());
     }
@@ -577,6 +605,152 @@ class LaneTest {
   }
 
   // -------------------------------------------------------------------------
+  // AGC steps in the middle of the frame: +6 dB, -6 dB, and -20 dB and back, one
+  // 0.5 dB step per 1 ms. Every burst that reaches FRAME must decode with no loss
+  // of lock, and its Es/N0 and frequency must meet the estimate tolerances. The
+  // same bursts without steps run beside them as a reference.
+  // -------------------------------------------------------------------------
+  void run_gain() {
+    const int bursts_per_cell = int(plusarg(context_, "bursts", 8));
+    const bool slow = plusarg(context_, "slow", 0) != 0;
+    constexpr int kPoints = 4;
+    const double points[kPoints] = {3.0, 7.8, 12.0, 20.0};
+    std::vector<int> rates = {1, 5};
+    if (slow) {
+      rates.insert(rates.begin(), 0);
+    }
+    const int cells = int(rates.size()) * kProfiles * kPoints;
+    auto cell_of = [&](int rate_index, int profile, int point) {
+      return (rate_index * kProfiles + profile) * kPoints + point;
+    };
+    std::vector<Job> jobs;
+    for (size_t r = 0; r < rates.size(); ++r) {
+      for (int profile = 0; profile < kProfiles; ++profile) {
+        for (int point = 0; point < kPoints; ++point) {
+          for (int i = 0; i < bursts_per_cell; ++i) {
+            Job job;
+            job.rate = rates[r];
+            job.timing_block = random_.range(0, 3);
+            job.window_end = random_.uniform(16.0, 64.0);
+            job.esn0_db = points[point];
+            job.payload = random_.range(16, 64);
+            job.profile = profile;
+            // Leave 6 dB of headroom for the +6 dB profile
+            job.noise_max = 1500.0;
+            // Put the whole profile inside the frame, at least 32 symbols from its ends
+            const double span = double(profile_steps(profile).size()) * step_symbols(job.rate);
+            const double room = std::max(0.0, coded_symbols(job.payload) - span - 64.0);
+            job.profile_symbol = kSyncEnd + 32.0 + random_.uniform(0.0, room);
+            job.cell = cell_of(int(r), profile, point);
+            jobs.push_back(job);
+          }
+        }
+      }
+    }
+    bench_.progress("%zu bursts: %d a cell of rate, profile and Es/N0", jobs.size(),
+                    bursts_per_cell);
+
+    struct Cell {
+      int bursts = 0;
+      int framed = 0;
+      int decoded = 0;
+      int lost = 0;
+      long symbols = 0;
+      long errors = 0;
+      long locked = 0;
+      double sum_db = 0.0;
+      double square_db = 0.0;
+      double worst_db = 0.0;
+      double worst_hz = 0.0;
+      int esn0_misses = 0;
+      int freq_misses = 0;
+    };
+    std::vector<Cell> tally(cells);
+    size_t next = 0;
+    size_t finished = 0;
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          Cell& t = tally[ch.job.cell];
+          ++t.bursts;
+          if (++finished % 50 == 0) {
+            bench_.progress("%zu of %zu bursts done", finished, jobs.size());
+          }
+          if (ch.polarity != 0) {
+            ++t.framed;
+          }
+          if (ch.outcome == Outcome::kLostLock) {
+            ++t.lost;
+            bench_.progress("%.1f symbols/s, %s at %.1f dB: loss of lock at burst symbol %.1f, "
+                            "steps from %.1f", symbol_rate(ch.job.rate),
+                            kProfileNames[ch.job.profile], ch.job.esn0_db, ch.lol_symbol,
+                            ch.job.profile_symbol);
+          }
+          if (ch.outcome != Outcome::kDecoded) {
+            return;
+          }
+          ++t.decoded;
+          t.symbols += ch.frame_index;
+          t.errors += ch.errors;
+          t.locked += ch.locked;
+          const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
+          t.sum_db += error_db;
+          t.square_db += error_db * error_db;
+          if (std::fabs(error_db) > std::fabs(t.worst_db)) {
+            t.worst_db = error_db;
+          }
+          if (std::fabs(ch.last_word_hz) > std::fabs(t.worst_hz)) {
+            t.worst_hz = ch.last_word_hz;
+          }
+          if (std::fabs(error_db) > kEsn0Tolerance) {
+            ++t.esn0_misses;
+          }
+          if (std::fabs(ch.last_word_hz) > 2.0 + 0.01 * symbol_rate(ch.job.rate)) {
+            ++t.freq_misses;
+          }
+        });
+
+    for (size_t r = 0; r < rates.size(); ++r) {
+      const double rate = symbol_rate(rates[r]);
+      for (int profile = 0; profile < kProfiles; ++profile) {
+        for (int point = 0; point < kPoints; ++point) {
+          const Cell& t = tally[cell_of(int(r), profile, point)];
+          const int count = std::max(1, t.decoded);
+          const double mean_db = t.sum_db / count;
+          const double deviation_db =
+              std::sqrt(std::max(0.0, t.square_db / count - mean_db * mean_db));
+          const double ber = double(t.errors) / double(std::max<long>(1, t.symbols));
+          bench_.progress("%.1f symbols/s, %s at %.1f dB: %d of %d bursts framed, %d decoded, "
+                          "%d lost lock, uncoded BER %.2g, locked on %.4f, Es/N0 error mean "
+                          "%+.2f dB, standard deviation %.2f dB, worst %+.2f dB, frequency "
+                          "error worst %+.3f Hz",
+                          rate, kProfileNames[profile], points[point], t.framed, t.bursts,
+                          t.decoded, t.lost, ber, double(t.locked) / std::max<long>(1, t.symbols),
+                          mean_db, deviation_db, t.worst_db, t.worst_hz);
+          bench_.check(t.decoded == t.framed && t.lost == 0 && t.decoded > 0,
+                       "%.1f symbols/s, %s at %.1f dB: every framed burst decoded without loss "
+                       "of lock (%d of %d, %d lost lock)",
+                       rate, kProfileNames[profile], points[point], t.decoded, t.framed, t.lost);
+          bench_.check(t.esn0_misses == 0 && t.freq_misses == 0,
+                       "%.1f symbols/s, %s at %.1f dB: every Es/N0 within %.1f dB and every "
+                       "frequency within %.2f Hz (%d and %d outside)",
+                       rate, kProfileNames[profile], points[point], kEsn0Tolerance,
+                       2.0 + 0.01 * rate, t.esn0_misses, t.freq_misses);
+          if (points[point] == kBerEsn0Db) {
+            bench_.check(ber <= kBerTarget, "%.1f symbols/s, %s: uncoded BER %.2g <= %.0e at "
+                         "%.1f dB", rate, kProfileNames[profile], ber, kBerTarget, kBerEsn0Db);
+          }
+        }
+      }
+    }
+  }
+
+  // -------------------------------------------------------------------------
   // Channel scheduling
   // -------------------------------------------------------------------------
   template <class Next, class Done>
@@ -635,7 +809,7 @@ class LaneTest {
     // Residual carrier of the search: 0.25 bin RMS, limited to one bin
     Link link;
     link.esn0_db = job.esn0_db;
-    link.noise_rms = std::exp(random_.uniform(std::log(60.0), std::log(3000.0)));
+    link.noise_rms = std::exp(random_.uniform(std::log(60.0), std::log(job.noise_max)));
     const double bin = bin_cycles(job.rate);
     link.freq_cycles = std::max(-bin, std::min(bin, 0.25 * bin * random_.gauss()));
     link.phase = random_.uniform();
@@ -644,6 +818,10 @@ class LaneTest {
     link.fade_symbol = job.fade_symbol;
     link.tap_filter = tap_filter_;
     link.rate = job.rate;
+    const std::vector<int> steps = profile_steps(job.profile);
+    for (size_t k = 0; k < steps.size(); ++k) {
+      link.gain_steps.push_back({job.profile_symbol + double(k) * step_symbols(job.rate), steps[k]});
+    }
 
     // TIMING starts HIT_APPLY_FRAMES after the detecting window, two slots from now
     const double timing_symbol = job.window_end + apply_symbols(job.rate);
@@ -706,6 +884,7 @@ class LaneTest {
     tap.stamp = (uint64_t(c) << 48) | ch.stream;
     tap.track_valid = true;
     ch.generator.sample(ch.stream, tap.xi, tap.xq);
+    tap.gain = ch.generator.gain_code(ch.stream);
     if (ch.state == kTrack && ch.first) {
       ch.track_symbol = ch.generator.burst_time(ch.stream);
     }

@@ -139,6 +139,7 @@ void drive_tap(Top* top, const Tap& tap, bool valid) {
   top->tap_track_valid = tap.track_valid;
   top->tap_track_i = uint16_t(tap.xi);
   top->tap_track_q = uint16_t(tap.xq);
+  top->tap_gain = tap.gain;
 }
 
 // One clock period: outputs are read after the rising edge

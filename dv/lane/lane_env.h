@@ -95,6 +95,13 @@ inline std::vector<uint8_t> burst_bits(uint32_t sync_word, const std::vector<uin
   return bits;
 }
 
+// AGC step as the tap sees it: from burst symbol `symbol` on, the stream carries
+// `steps` more 0.5 dB gain steps than at the burst start
+struct GainStep {
+  double symbol = 0.0;
+  int steps = 0;
+};
+
 // Tracking tap of one channel: a burst at 16 samples per symbol with a residual
 // carrier offset, a symbol clock offset, a random phase and AWGN
 struct Link {
@@ -109,7 +116,12 @@ struct Link {
   double fade_symbol = 0.0;      // burst symbol at which the signal disappears
   bool tap_filter = false;       // pass the signal through the DDC's halfbands
   int rate = 5;                  // symbol rate code, which picks the halfbands
+  int gain_code = 64;            // AGC gain at the burst start, in 0.5 dB steps
+  std::vector<GainStep> gain_steps;  // in time order
 };
+
+// Amplitude ratio of a number of 0.5 dB steps
+inline double step_amplitude(int steps) { return std::pow(10.0, steps / 40.0); }
 
 // Step response of the DDC's halfband cascade for a symbol rate, at 64 kS/s.
 // The rate-r tap takes stages 1 to 7 - r, each halving the rate, so a tap sample
@@ -212,17 +224,51 @@ class Generator {
       i += value * std::cos(theta);
       q += value * std::sin(theta);
     }
+    if (!link_.gain_steps.empty()) {
+      const double gain = stream_gain(n);
+      i *= gain;
+      q *= gain;
+    }
     xi = clamp16(i);
     xq = clamp16(q);
   }
 
   int length() const { return int(bits_.size()); }
 
+  // AGC gain code in force at sample n, switching at the step's own sample
+  int gain_code(uint64_t n) const {
+    int steps = 0;
+    for (const auto& step : link_.gain_steps) {
+      if (double(n) >= sample_of(step.symbol)) {
+        steps = step.steps;
+      }
+    }
+    return link_.gain_code + steps;
+  }
+
  private:
   // Tap sample of a burst time, as a real number
   double sample_of(double time) const {
     return time * kSamplesPerSymbol / (1.0 + link_.clock_ppm * 1e-6) - link_.timing_phase +
            double(burst_sample_);
+  }
+
+  // Amplitude gain of the stream at sample n against the burst start. Through the
+  // halfbands each step spreads over the filter's step response.
+  double stream_gain(uint64_t n) const {
+    double gain = 1.0;
+    int steps = 0;
+    for (const auto& step : link_.gain_steps) {
+      const double offset = sample_of(step.symbol) - double(n);
+      double share = offset <= 0.0 ? 1.0 : 0.0;
+      if (response_) {
+        const int decimation = response_->decimation();
+        share = response_->below(response_->centre() - int(std::ceil(offset * decimation)));
+      }
+      gain += (step_amplitude(step.steps) - step_amplitude(steps)) * share;
+      steps = step.steps;
+    }
+    return gain;
   }
 
   double level(int symbol) const {

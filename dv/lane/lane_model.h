@@ -36,6 +36,7 @@ struct Tap {
   bool track_valid = false;
   int xi = 0;
   int xq = 0;
+  int gain = 48;  // AGC gain in force at the tracking sample, 0.5 dB steps
 };
 
 struct Event {

@@ -25,6 +25,7 @@ module tb_lane
     input logic                        tap_track_valid,
     input logic signed [    TAP_W-1:0] tap_track_i,
     input logic signed [    TAP_W-1:0] tap_track_q,
+    input logic        [   GAIN_W-1:0] tap_gain,
 
     // Timing search events
     output logic                 tsrch_valid,
@@ -88,6 +89,7 @@ module tb_lane
     taps.track_valid            = tap_track_valid;
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
+    taps.gain                   = tap_gain;
   end
 
   wr_tsrch u_tsrch (

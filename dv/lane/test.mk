@@ -40,3 +40,11 @@ lane_r1_late_F       := dv/lane/tb_lane.f
 lane_r1_late_CPP     := dv/lane/lane.cpp
 lane_r1_late_ARGS    := +seed=1 +mode=r1_late
 lane_r1_late_TIMEOUT := 900
+
+# AGC gain steps in the middle of the frame, through the DDC's halfbands
+TESTS += lane_gain_steps
+lane_gain_steps_TOP     := tb_lane
+lane_gain_steps_F       := dv/lane/tb_lane.f
+lane_gain_steps_CPP     := dv/lane/lane.cpp
+lane_gain_steps_ARGS    := +seed=1 +mode=gain +ddc=1
+lane_gain_steps_TIMEOUT := 900

@@ -25,6 +25,7 @@ module tb_trk
     input logic                        tap_track_valid,
     input logic signed [    TAP_W-1:0] tap_track_i,
     input logic signed [    TAP_W-1:0] tap_track_q,
+    input logic        [   GAIN_W-1:0] tap_gain,
 
     // Tracker events
     output logic                 trk_valid,
@@ -77,6 +78,7 @@ module tb_trk
     taps.track_valid            = tap_track_valid;
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
+    taps.gain                   = tap_gain;
   end
 
   wr_trk u_trk (
