@@ -233,6 +233,16 @@ constexpr int kEdgeLoss = 9;          // added per transition beside a symbol, i
 constexpr int kMomentHoldoff = 48;     // symbols before the moments start
 constexpr int kLockWindow = 32;       // symbols per lock window
 constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
+constexpr int kGainStepMax = 16;      // largest gain change applied at one sample, in 0.5 dB steps
+constexpr int kGainFraction = 14;     // fraction bits of the gain ratio
+constexpr int kPromptW = 22;
+constexpr int kAmpW = 22;
+
+// Amplitude ratio of a gain change, 10^(delta / 40) with 14 fraction bits, for
+// delta = -16 to 16
+inline int64_t gain_ratio_entry(int delta) {
+  return std::llround(std::pow(10.0, delta / 40.0) * (1 << kGainFraction));
+}
 
 // Quarter-wave cosine, 32767 cos(2 pi j / 1024) for j = 0 to 256
 inline int cosine_entry(int j) {
@@ -294,6 +304,7 @@ class TrkModel {
     }
     if (ch.fresh) {
       ch.ctx = Context();
+      ch.ctx.gain = tap.gain;
       ch.ctx.last = 15;
       ch.ctx.count = (15 - ((params_.tentative_offset - 0) & 15)) & 31;
     }
@@ -358,6 +369,7 @@ class TrkModel {
     int fail_count = 0;
     bool locked = false;
     bool lol_sent = false;
+    int gain = 48;  // AGC gain that the raw sums and the amplitude are in
   };
   struct Channel {
     bool armed = false;
@@ -554,6 +566,18 @@ class TrkModel {
       c.pi = pi;
       c.pq = pq;
       c.count += 1;
+      // Bring the prompt and the amplitude to a new AGC gain. A symbol end leaves
+      // the change to the next sample.
+      if (tap.gain != c.gain) {
+        const int delta = std::max(-kGainStepMax, std::min(kGainStepMax, tap.gain - c.gain));
+        const int64_t ratio = gain_ratio_entry(delta);
+        // The prompt saturates one bit short of its width, so the samples still to come cannot
+        // carry it over
+        c.pi = saturate(floor_shift(c.pi * ratio, kGainFraction), kPromptW - 1);
+        c.pq = saturate(floor_shift(c.pq * ratio, kGainFraction), kPromptW - 1);
+        c.amp = std::min(floor_shift(c.amp * ratio, kGainFraction), (int64_t(1) << kAmpW) - 1);
+        c.gain = tap.gain;
+      }
     }
     c.phase = phase_next;
     c.freq = freq_next;

@@ -37,7 +37,11 @@ struct Channel {
 class TrkTest {
  public:
   TrkTest(VerilatedContext* context, Vtb_trk* top, Bench& bench)
-      : context_(context), top_(top), bench_(bench), random_(bench.seed()) {}
+      : context_(context),
+        top_(top),
+        bench_(bench),
+        random_(bench.seed()),
+        gain_random_(bench.seed() + 0x6a1) {}
 
   int run() {
     rounds_ = int(plusarg(context_, "rounds", 12000));
@@ -67,6 +71,7 @@ class TrkTest {
       const int reset_period = long_share_ > 0 ? 25000 : 2500;
       const bool reset_round = (round % reset_period) == reset_period - 800;
       const int reset_after = reset_round ? random_.range(0, kChannels - 1) : -1;
+      step_gain();
       int used = 0;
       for (int c = 0; c < kChannels && bench_.running(); ++c) {
         issue_slot(c, round);
@@ -335,6 +340,17 @@ class TrkTest {
     }
   }
 
+  // Move the AGC gain of every channel: a step now and then, and rare jumps past the
+  // largest change that the tracker applies at once
+  void step_gain() {
+    if (gain_random_.range(0, 511) == 0) {
+      gain_ += gain_random_.range(-40, 40);
+    } else if (gain_random_.range(0, 7) == 0) {
+      gain_ += gain_random_.coin() ? 1 : -1;
+    }
+    gain_ = std::max(0, std::min(127, gain_));
+  }
+
   void issue_slot(int c, int round) {
     Channel& ch = channels_[c];
     advance(ch);
@@ -349,6 +365,7 @@ class TrkTest {
     tap.timing_offset = ch.state == kTrack || ch.state == kFrame ? ch.offset : random_.range(0, 15);
     tap.stamp = uint64_t(round) * 15625ull + uint64_t(c) * 340ull;
     tap.track_valid = (ch.slot_count % ch.decimation) == 0;
+    tap.gain = gain_;
     if (tap.track_valid) {
       ch.generator.sample(ch.stream, tap.xi, tap.xq);
       ++ch.stream;
@@ -400,6 +417,8 @@ class TrkTest {
   Vtb_trk* top_;
   Bench& bench_;
   Random random_;
+  Random gain_random_;
+  int gain_ = 48;
   TrkModel model_;
   Channel channels_[kChannels];
   std::deque<Symbol> expected_symbols_;

@@ -2,6 +2,7 @@
 wr_trk_pkg.sv
 wr_trk_cosine_rom.sv
 wr_trk_recip_rom.sv
+wr_trk_gain_rom.sv
 wr_trk_rotator.sv
 wr_trk_recip.sv
 wr_trk_scale.sv
@@ -10,4 +11,5 @@ wr_trk_loop.sv
 wr_trk_lock.sv
 wr_trk_moments.sv
 wr_trk_esn0.sv
+wr_trk_gain.sv
 wr_trk.sv

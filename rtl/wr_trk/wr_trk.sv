@@ -31,6 +31,7 @@ module wr_trk
   tag_t                             s1_tag;
   logic signed  [        TAP_W-1:0] s1_sample_i;
   logic signed  [        TAP_W-1:0] s1_sample_q;
+  logic         [       GAIN_W-1:0] sample_gain        [1:7];
   oscillator_t                      oscillator_read;
   oscillator_t                      s1_oscillator;
 
@@ -87,6 +88,10 @@ module wr_trk
   tag_t                             s7_tag;
   oscillator_t                      s7_oscillator;
   symbol_ctx_t                      s7_ctx;
+  symbol_ctx_t                      s7_ctx_gained;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
+  logic         [        AMP_W-1:0] s7_gained_amp;
   moments_t                         s7_moments;
   late_work_t                       s7_work;
 
@@ -211,6 +216,7 @@ module wr_trk
       s1_timing_offset <= taps.token.timing_offset;
       s1_sample_i <= taps.track_i;
       s1_sample_q <= taps.track_q;
+      sample_gain[1] <= taps.gain;
     end
   end
 
@@ -324,6 +330,7 @@ module wr_trk
       s3_ctx       = '0;
       s3_ctx.count = COUNT_W'(NOMINAL_LAST - TENTATIVE_OFFSET);
       s3_ctx.last  = COUNT_W'(NOMINAL_LAST);
+      s3_ctx.gain  = sample_gain[3];
       s3_moments   = '0;
     end
     if (s3_retime) begin
@@ -395,7 +402,7 @@ module wr_trk
     s7_work.boundary_valid <= s6_work.boundary_valid;
     s8_tag                 <= s7_tag;
     s8_oscillator          <= s7_oscillator;
-    s8_ctx                 <= s7_ctx;
+    s8_ctx                 <= s7_ctx_gained;
     s8_moments             <= s7_moments;
     s8_work                <= s7_work;
     s9_tag                 <= s8_tag;
@@ -406,6 +413,35 @@ module wr_trk
     s9_norm_i              <= norm_i;
     s9_norm_q              <= norm_q;
     s9_norm_boundary       <= norm_boundary;
+  end
+
+  // Stages 4 to 7: bring the prompt and the amplitude to a new AGC gain
+  always_ff @(posedge clk) begin
+    sample_gain[2:7] <= sample_gain[1:6];
+  end
+
+  wr_trk_gain u_gain (
+      .clk            (clk),
+      .s4_sample_gain (sample_gain[4]),
+      .s4_context_gain(s4_symbol.gain),
+      .s5_prompt_i    (s5_ctx.prompt_i),
+      .s5_prompt_q    (s5_ctx.prompt_q),
+      .s5_amp         (s5_ctx.amp),
+      .s7_prompt_i    (s7_gained_prompt_i),
+      .s7_prompt_q    (s7_gained_prompt_q),
+      .s7_amp         (s7_gained_amp)
+  );
+
+  // A symbol's last sample leaves the change to the next sample, so the amplitude update at
+  // stage 9 never meets a rescale
+  always_comb begin
+    s7_ctx_gained = s7_ctx;
+    if (sample_gain[7] != s7_ctx.gain && s7_ctx.count != '0) begin
+      s7_ctx_gained.prompt_i = s7_gained_prompt_i;
+      s7_ctx_gained.prompt_q = s7_gained_prompt_q;
+      s7_ctx_gained.amp      = s7_gained_amp;
+      s7_ctx_gained.gain     = sample_gain[7];
+    end
   end
 
   // Stage 5: reciprocal of the amplitude

@@ -95,6 +95,7 @@ package wr_trk_pkg;
     logic [3:0]                     fail_count;
     logic                           locked;
     logic                           lol_sent;
+    logic [GAIN_W-1:0]              gain;
   } symbol_ctx_t;
 
   // Es/N0 moments, one word per channel

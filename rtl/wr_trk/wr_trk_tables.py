@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Generate the tracker's cosine and reciprocal tables.
+"""Generate the tracker's cosine, reciprocal and gain-ratio tables.
 
 Run from the repository root:  python3 rtl/wr_trk/wr_trk_tables.py
-Writes rtl/wr_trk/wr_trk_cosine_rom.sv and rtl/wr_trk/wr_trk_recip_rom.sv.
+Writes rtl/wr_trk/wr_trk_cosine_rom.sv, rtl/wr_trk/wr_trk_recip_rom.sv and
+rtl/wr_trk/wr_trk_gain_rom.sv.
 """
 
 import math
@@ -13,6 +14,8 @@ COSINE_STEPS = 1024
 COSINE_ENTRIES = COSINE_STEPS // 4 + 1
 RECIP_ENTRIES = 64
 RECIP_SCALE = 2**21
+GAIN_STEP_MAX = 16
+GAIN_FRACTION = 14
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -26,6 +29,12 @@ def cosine_table():
 def recip_table():
     """Mantissa reciprocals, 2^21 / (64 + j) rounded, for j = 0 to 63."""
     return [(2 * RECIP_SCALE // (RECIP_ENTRIES + j) + 1) // 2 for j in range(RECIP_ENTRIES)]
+
+
+def gain_table():
+    """Amplitude ratios of gain changes, 10^(d / 40) x 2^14 rounded, for d = -16 to 16."""
+    return [round(10.0 ** (delta / 40.0) * 2**GAIN_FRACTION)
+            for delta in range(-GAIN_STEP_MAX, GAIN_STEP_MAX + 1)]
 
 
 def write_rom(path, title, module, index_w, value_w, values):
@@ -58,13 +67,17 @@ def write_rom(path, title, module, index_w, value_w, values):
 def main():
     cosine = cosine_table()
     recip = recip_table()
+    gain = gain_table()
     assert cosine[0] == COSINE_AMPLITUDE and cosine[-1] == 0
     assert max(recip) == 2**15 and min(recip) > 2**14
+    assert gain[GAIN_STEP_MAX] == 2**GAIN_FRACTION and max(gain) < 2**16
     write_rom(os.path.join(HERE, "wr_trk_cosine_rom.sv"), "Quarter-wave cosine table",
               "wr_trk_cosine_rom", 9, 16, cosine)
     write_rom(os.path.join(HERE, "wr_trk_recip_rom.sv"), "Reciprocal mantissa table",
               "wr_trk_recip_rom", 6, 16, recip)
-    print(f"wrote {COSINE_ENTRIES} cosine and {RECIP_ENTRIES} reciprocal entries")
+    write_rom(os.path.join(HERE, "wr_trk_gain_rom.sv"), "Gain-change ratio table",
+              "wr_trk_gain_rom", 6, 16, gain)
+    print(f"wrote {COSINE_ENTRIES} cosine, {RECIP_ENTRIES} reciprocal and {len(gain)} gain entries")
 
 
 if __name__ == "__main__":
