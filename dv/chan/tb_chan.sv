@@ -11,10 +11,12 @@ module tb_chan
     input  logic signed [     SAMPLE_W-1:0] in_q,
     input  logic                            in_frame_end,
     input  logic        [      STAMP_W-1:0] in_stamp,
+    input  logic        [       GAIN_W-1:0] in_gain,
     output logic                            done,
     output logic                            bank,
     output logic        [      FRAME_W-1:0] frame,
     output logic        [      STAMP_W-1:0] stamp,
+    output logic        [       GAIN_W-1:0] gain,
     input  logic                            rd_en,
     input  logic                            rd_bank,
     input  logic        [    CHANNEL_W-1:0] rd_channel,
@@ -30,12 +32,14 @@ module tb_chan
   assign samples.q         = in_q;
   assign samples.frame_end = in_frame_end;
   assign samples.stamp     = in_stamp;
+  assign samples.gain      = in_gain;
   assign in_ready          = samples.ready;
 
   assign done              = frames.done;
   assign bank              = frames.bank;
   assign frame             = frames.frame;
   assign stamp             = frames.stamp;
+  assign gain              = frames.gain;
   assign frames.rd_en      = rd_en;
   assign frames.rd_bank    = rd_bank;
   assign frames.rd_channel = rd_channel;

@@ -21,6 +21,7 @@ module tb_front
     output logic                            bank,
     output logic        [      FRAME_W-1:0] frame,
     output logic        [      STAMP_W-1:0] stamp,
+    output logic        [       GAIN_W-1:0] gain,
     input  logic                            rd_en,
     input  logic                            rd_bank,
     input  logic        [    CHANNEL_W-1:0] rd_channel,
@@ -44,6 +45,7 @@ module tb_front
   assign bank                   = frames.bank;
   assign frame                  = frames.frame;
   assign stamp                  = frames.stamp;
+  assign gain                   = frames.gain;
   assign frames.rd_en           = rd_en;
   assign frames.rd_bank         = rd_bank;
   assign frames.rd_channel      = rd_channel;

@@ -183,6 +183,9 @@ class ChanTest {
     return (static_cast<uint64_t>(segment_) << 56) | (0x5a5ull << 40) | (index * 977 + 13);
   }
 
+  // A gain that changes inside frames as well as between them
+  static unsigned gain_of(uint64_t index) { return static_cast<unsigned>((index * 5 / 37) & 127); }
+
   bool cycle() {
     // Offer the next sample and hold it until taken
     const bool offering = dut_->rst_n ? offer_ && accepted_ < limit_ : offer_ && stream_ != nullptr;
@@ -193,6 +196,7 @@ class ChanTest {
       dut_->in_q = stream_->q[index];
       dut_->in_frame_end = (index % kFrameSamples) == kFrameSamples - 1;
       dut_->in_stamp = stamp_of(index);
+      dut_->in_gain = gain_of(index);
     }
 
     // Read the channel outputs after each done pulse
@@ -261,6 +265,11 @@ class ChanTest {
         bench_->error("frame %llu stamp 0x%llx, expected 0x%llx", (unsigned long long)expected,
                       (unsigned long long)dut_->stamp,
                       (unsigned long long)frame_end_stamps_[expected]);
+      }
+      const unsigned gain = gain_of(expected * kFrameSamples + kFrameSamples - 1);
+      if (dut_->gain != gain) {
+        bench_->error("frame %llu gain %u, expected %u", (unsigned long long)expected, dut_->gain,
+                      gain);
       }
       const uint64_t latency = bench_->cycles() - frame_end_cycles_[expected];
       latency_min_ = std::min(latency_min_, latency);

@@ -96,6 +96,7 @@ module tb_ctx
   assign frames.bank = frame_bank;
   assign frames.frame = frame_number;
   assign frames.stamp = '0;
+  assign frames.gain = GAIN_RESET;
   assign frames.rd_i = '0;
   assign frames.rd_q = '0;
   assign frames.rd_en = 1'b0;
@@ -185,6 +186,6 @@ module tb_ctx
   // Ports the unit does not drive or read
   logic unused_tb;
   assign unused_tb = ^{frames.rd_en, frames.rd_bank, frames.rd_channel, frames.rd_i, frames.rd_q,
-      shadow_write_channel};
+      frames.gain, shadow_write_channel};
 
 endmodule

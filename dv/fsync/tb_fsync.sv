@@ -80,6 +80,7 @@ module tb_fsync
     taps.token.cfg.rate      = tap_rate;
     taps.token.coded_length  = tap_coded_length;
     taps.stamp               = '0;
+    taps.gain                = GAIN_RESET;
     taps.search_valid        = 1'b0;
     taps.search_i            = '0;
     taps.search_q            = '0;
@@ -137,8 +138,8 @@ module tb_fsync
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_lane = ^{
-    taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q, taps.track_valid,
-    taps.track_i, taps.track_q, symbols.symbol.locked
+    taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q,
+    taps.track_valid, taps.track_i, taps.track_q, symbols.symbol.locked
   };
 
   wr_fsync u_fsync (

@@ -188,7 +188,7 @@ def check_segment(check, segment, inputs, outputs, drops, reset_cycle, edges):
         if block_end:
             steps.append(model.step - before)
         frame_end = index % FRAME_SAMPLES == FRAME_SAMPLES - 1
-        expected.append((cycle, out_i, out_q, frame_end, timebase))
+        expected.append((cycle, out_i, out_q, frame_end, timebase, before))
         previous_cycle = cycle
     check_settled(check, segment, inputs, phase_start, len(inputs), model)
     check_dc(check, segment, inputs, phase_start, len(inputs), referred)
@@ -218,7 +218,7 @@ def check_segment(check, segment, inputs, outputs, drops, reset_cycle, edges):
         if edge in pops:
             entry = queue.popleft()
             popped += 1
-            _, cycle, out_i, out_q, frame_end, stamp = pops[edge]
+            _, cycle, out_i, out_q, frame_end, stamp, gain = pops[edge]
             want = (entry[1], entry[2], 1 if entry[3] else 0)
             if (out_i, out_q, frame_end) != want:
                 check.fail(f"segment {segment} output at cycle {cycle}: "
@@ -226,6 +226,9 @@ def check_segment(check, segment, inputs, outputs, drops, reset_cycle, edges):
             if entry[3] and stamp != entry[4]:
                 check.fail(f"segment {segment} frame end at cycle {cycle}: stamp {stamp}, "
                            f"model {entry[4]}")
+            if gain != entry[5]:
+                check.fail(f"segment {segment} output at cycle {cycle}: gain {gain}, "
+                           f"model {entry[5]}")
     observed_drops = [row[1] for row in drops]
     if observed_drops != predicted_drops:
         check.fail(f"segment {segment}: overflow pulses at {observed_drops[:8]}, "

@@ -14,6 +14,7 @@ module tb_ingress
     output logic signed [SAMPLE_W-1:0] samples_q,
     output logic                       samples_frame_end,
     output logic        [ STAMP_W-1:0] samples_stamp,
+    output logic        [  GAIN_W-1:0] samples_gain,
     input  logic        [        15:0] gain_target,
     input  logic                       agc_freeze,
     input  logic        [         3:0] power_log2,
@@ -32,6 +33,7 @@ module tb_ingress
   assign samples_q              = samples.q;
   assign samples_frame_end      = samples.frame_end;
   assign samples_stamp          = samples.stamp;
+  assign samples_gain           = samples.gain;
   assign samples.ready          = samples_ready;
 
   assign global_cfg.gain_target = gain_target;

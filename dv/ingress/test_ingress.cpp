@@ -197,9 +197,10 @@ class IngressTest {
       ++accepted_;
     }
     if (dut_->rst_n && dut_->samples_valid && dut_->samples_ready) {
-      std::fprintf(outputs_, "%d %llu %d %d %u %llu\n", segment_, (unsigned long long)now,
+      std::fprintf(outputs_, "%d %llu %d %d %u %llu %u\n", segment_, (unsigned long long)now,
                    sign_extend(dut_->samples_i, 16), sign_extend(dut_->samples_q, 16),
-                   dut_->samples_frame_end, (unsigned long long)dut_->samples_stamp);
+                   dut_->samples_frame_end, (unsigned long long)dut_->samples_stamp,
+                   dut_->samples_gain);
       ++pop_count_;
     }
     if (dut_->rst_n && dut_->overflow_event) {

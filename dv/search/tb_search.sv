@@ -68,6 +68,7 @@ module tb_search
 
   assign taps.valid        = tap_valid;
   assign taps.stamp        = tap_stamp;
+  assign taps.gain         = GAIN_RESET;
   assign taps.search_valid = search_valid;
   assign taps.search_i     = search_i;
   assign taps.search_q     = search_q;
@@ -80,7 +81,7 @@ module tb_search
   logic unused_taps;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_taps = ^{taps.track_valid, taps.track_i, taps.track_q, taps.token};
+  assign unused_taps = ^{taps.track_valid, taps.track_i, taps.track_q, taps.token, taps.gain};
 
   wr_acqbuf u_acqbuf (
       .clk    (clk),

@@ -60,6 +60,7 @@ module tb_tsrch
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
     taps.stamp                  = tap_stamp;
+    taps.gain                   = GAIN_RESET;
     taps.search_valid           = 1'b0;
     taps.search_i               = '0;
     taps.search_q               = '0;
@@ -79,7 +80,9 @@ module tb_tsrch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q};
+  assign unused_lane = ^{
+    taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q
+  };
 
   // Flatten the outputs
   assign tsrch_events.ready = tsrch_ready;

@@ -65,6 +65,7 @@ module tb_vit
     taps.token.channel = tap_channel;
     taps.token.epoch   = tap_epoch;
     taps.stamp         = '0;
+    taps.gain          = GAIN_RESET;
     taps.search_valid  = 1'b0;
     taps.search_i      = '0;
     taps.search_q      = '0;
@@ -119,8 +120,8 @@ module tb_vit
   logic unused_taps;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_taps = ^{
-    taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q, taps.track_valid,
-    taps.track_i, taps.track_q
+    taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q,
+    taps.track_valid, taps.track_i, taps.track_q
   };
 
   wr_vit u_vit (
