@@ -249,7 +249,7 @@ Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flop
      - 2,048 flops
    * - ``wr_trk``
      - Symbol state
-     - 32 x 214
+     - 32 x 221 (214 when this table was made)
      - Dual
      - 7 macros ``2P_256x32``, 32 of the 256 words used
    * - ``wr_trk``
@@ -299,6 +299,38 @@ The other nine rows and the slack by corner of those nine units come from the ea
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
 Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
+
+After these runs ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` gained the AGC gain that travels with the samples to the tracker.
+They were synthesized again with ``make synth DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f``, and each meets the 12.5 ns clock by the synthesis estimate (0.09 to 0.36 ns to spare), but they were not laid out or proved equivalent again, so their rows below and in the equivalence table still describe the RTL before the change.
+
+.. list-table:: Synthesis after the gain change (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, layout row
+     - Cells now
+     - Registers, layout row
+     - Registers now
+   * - ``wr_ingress``
+     - 12,861
+     - 13,063
+     - 1,677
+     - 1,768
+   * - ``wr_chan``
+     - 35,042
+     - 35,073
+     - 5,633
+     - 5,661
+   * - ``wr_ddc``
+     - 22,941
+     - 24,770
+     - 3,169
+     - 3,382
+   * - ``wr_trk``
+     - 58,776
+     - 64,272
+     - 12,364
+     - 12,682
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1

@@ -106,6 +106,8 @@ The block accepts one sample per transfer at up to the nominal 1.024 MS/s, with 
 An eight-entry FIFO follows the port.
 A sample that arrives while the FIFO is full is dropped, counted in OVERFLOWS, and sets the overflow bit of IRQ_STATUS.
 The DC remover, power meter and AGC act on the whole stream.
+Each channel's tracker follows every AGC step as it reaches the channel through the filters, so a burst in progress keeps its lock and its Es/N0 estimate while the gain moves, whether the host changes GAIN_TARGET or the input power changes.
+This holds for power blocks of 1,024 samples or more (POWER_LOG2 of 10 or more, the reset value).
 
 The stream is split into 32 channels 32 kHz apart.
 Channel k is centred at (k + 1/2) x 32 kHz from the stream's 0 Hz for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.

@@ -42,10 +42,11 @@ Frames, slots and tokens
 ------------------------
 
 ``wr_chan`` finishes one frame of 32 channel samples every 16 input samples (1,250 cycles at the nominal input rate).
-It then pulses ``frames.done`` for one cycle with the frame's bank, number and stamp.
+It then pulses ``frames.done`` for one cycle with the frame's bank, number, stamp and gain.
 Frame numbers count from 0 after reset and wrap at 2^16.
 The stamp is the timebase value latched by ``wr_ingress`` when it accepted the last input sample of the frame (the sample with ``frame_end`` set).
 On the sample stream ``stamp`` is meaningful only with ``frame_end``.
+Every sample on the stream carries ``gain``, the AGC gain step (0 to 127, 0.5 dB each) that ``wr_ingress`` applied to it, and the frame's ``gain`` is that of its last sample.
 The bank named in the pulse holds the frame's 32 outputs, unchanged until the outputs of the next-but-one frame are written in the 32 cycles before its pulse.
 A read (``rd_en`` with bank and channel) returns ``rd_i`` and ``rd_q`` on the next cycle.
 
@@ -80,7 +81,10 @@ Token fields:
 Taps
 ----
 
-``wr_ddc`` ends every slot with exactly one ``taps.valid`` pulse, in token order, carrying the token and the frame stamp.
+``wr_ddc`` ends every slot with exactly one ``taps.valid`` pulse, in token order, carrying the token, the frame stamp and ``gain``.
+``gain`` is the AGC gain step in force at the centre of the channel's tracking tap sample.
+It is the gain of the frame D frames before the slot's frame, where D is 12 for the channelizer plus the cascade's delay in frames (485, 293, 197, 149, 29 and 9 for r = 0 to 5).
+It is exact while the gain changes at most once in 64 frames (power blocks of 1,024 samples or more).
 ``search_valid`` is set when stage 4 produced an output in the slot (4 kS/s, every 16th frame of the channel).
 ``track_valid`` is set when stage 7 - r produced an output (16 samples per symbol).
 Both taps are complex 16-bit values.
@@ -232,9 +236,10 @@ In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_
 ``frame`` is the frame number of the slot that ended the symbol.
 ``esn0`` reads 0 until 48 symbols after the start of TRACK.
 ``locked`` is the result of the last 32-symbol lock window.
+``wr_trk`` brings its raw-unit state to each new ``gain`` as it arrives, so the soft values, the loops and the Es/N0 estimate do not see an AGC step.
 
 Only the top module ``wr_trk`` sits on ``wr_tap_if``, ``wr_symbol_if`` and ``wr_event_if``.
-Inside the unit the symbol accumulation, the carrier and timing loops, the lock detector, the Es/N0 moments and the Es/N0 ratio are the modules ``wr_trk_accum``, ``wr_trk_loop``, ``wr_trk_lock``, ``wr_trk_moments`` and ``wr_trk_esn0``, which talk on named ports and are described with the unit.
+Inside the unit the symbol accumulation, the carrier and timing loops, the lock detector, the Es/N0 moments, the Es/N0 ratio and the gain change are the modules ``wr_trk_accum``, ``wr_trk_loop``, ``wr_trk_lock``, ``wr_trk_moments``, ``wr_trk_esn0`` and ``wr_trk_gain``, which talk on named ports and are described with the unit.
 
 Frame sync and decoder jobs
 ---------------------------

@@ -314,6 +314,9 @@ Requirements and findings
    * - R1 at the late detection phases of a hit held for a spread peak (detecting window ending 64 to 81 symbols after the preamble start, 3 dB), measured without a target. Over seeds 1 to 3 (the test runs seed 1), 0.79 to 0.86 of the bursts at 62.5 symbols/s and 0.39 to 0.41 at 1,000 symbols/s were in TRACK 4 symbols before the sync word and then found it.
      - ``lane_r1_late``
      -
+   * - AGC steps in the middle of a burst (+6 dB, -6 dB, and -20 dB and back, 0.5 dB per 1 ms) keep every burst's lock, decode and Es/N0 within 1.5 dB, below the top level at 62.5 and 1,000 symbols/s through the DDC's filters.
+     - ``lane_gain_steps``
+     -
    * - R2 DC and channels 0 and 31
      - ``top_dc_edges``
      -

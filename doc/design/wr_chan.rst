@@ -33,6 +33,7 @@ The radio's DC lies 16 kHz from the centres of channels 0 and 31, in their trans
 
 The frame stamp is the ``samples.stamp`` of the frame's last sample, which ``wr_ingress`` latched when it accepted that sample.
 A narrowband signal in a frame's output is therefore the input as it was 187,011.7 ns before the stamp.
+The frame's ``frames.gain`` is likewise the ``samples.gain`` of its last sample, the AGC gain step that ``wr_ingress`` applied to it.
 
 Prototype
 ---------
@@ -105,7 +106,7 @@ Output buffer and frame announcement
 ------------------------------------
 
 The output buffer holds two banks of 32 words of 36 bits (I in 17:0, Q in 35:18).
-Frame m is written to bank m modulo 2 in the 32 cycles just before its ``frames.done`` pulse, which carries the bank, the frame number (from 0 after reset, wrapping at 2^16) and the stamp.
+Frame m is written to bank m modulo 2 in the 32 cycles just before its ``frames.done`` pulse, which carries the bank, the frame number (from 0 after reset, wrapping at 2^16), the stamp and the gain.
 A bank is thus unchanged from its pulse until the 32 cycles before the pulse two frames later, some 2,400 cycles at the nominal input rate.
 A read with ``rd_en`` returns ``rd_i`` and ``rd_q`` in the next cycle.
 
@@ -248,3 +249,5 @@ Tests
      - Noise at the nominal rate, at a sample every cycle and with random gaps, with a reset during a filter pass and one during the FFT, each followed by a sample in the first cycle out of reset. Outputs against the model per segment, frame numbers restarting at 0.
    * - ``chan_intake``
      - ``wr_ingress`` feeding ``wr_chan`` at 1.024 MS/s with +/-39 cycles of jitter and a burst of eight every 37 frames, and a reset in mid-stream. No overflow (queue peak 6 of 8), stamps equal to the timebase at each frame's last transfer, and outputs against the ingress and channelizer models.
+
+``chan_mask``, ``chan_dc`` and ``chan_flow`` give every input sample a gain that changes inside frames as well as between them, and check that every frame carries the gain of its last sample.

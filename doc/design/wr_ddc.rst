@@ -2,7 +2,7 @@ wr_ddc
 ======
 
 The DDC is one engine shared by the 32 channels.
-For every slot token it reads the channel's sample from the channelizer's frame buffer, mixes it with the channel's NCO, runs the halfband stages that fire on this input, writes the channel's context back and sends one ``taps.valid`` pulse with the token, the frame stamp and the two taps.
+For every slot token it reads the channel's sample from the channelizer's frame buffer, mixes it with the channel's NCO, runs the halfband stages that fire on this input, writes the channel's context back and sends one ``taps.valid`` pulse with the token, the frame stamp, the AGC gain at the tracking tap and the two taps.
 The channel's state lives in three memories, so a slot touches no other channel's words.
 
 Seven halfband decimators take the channel from 64 kS/s down to 500 S/s.
@@ -268,6 +268,38 @@ Add the channelizer's own delay to get the chain delay of ``wr_pkg::chain_delay_
 
 The measured figures come from the phase of a tone at Rs/4 (62.5 Hz at the search tap) and differ from the exact ones by the other tones of the channel, at most 0.03 frames.
 
+Gain at the tracking tap
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame arrives with ``frames.gain``, the AGC gain step of its last input sample.
+An AGC step reaches a tracking tap sample smeared over the filters' response, and its centre arrives after the chain's group delay.
+``taps.gain`` is therefore the gain of the frame D frames before the slot's frame, where D is the channelizer's 12 frames (191.5 input samples, rounded) plus the cascade delay of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code r
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - D (frames)
+     - 497
+     - 305
+     - 209
+     - 161
+     - 41
+     - 21
+
+``wr_ddc_gain`` keeps the last eight gain changes with the frame that brought each, on ``clk`` like the stamps, and the gain in force before the oldest of them.
+A change older than 512 frames, or pushed out by a ninth, folds into that base gain.
+For a slot it answers with the newest change that is at least D frames older than the slot's frame, or the base gain.
+The answer is exact while the gain changes at most once in 64 frames, which the AGC guarantees with power blocks of 1,024 samples or more.
+With shorter blocks a run of more than eight steps within 512 frames can reach a channel below 250 symbols/s too early.
+Reset clears the history to the reset gain of 48.
+
 Numeric formats
 ---------------
 
@@ -440,7 +472,8 @@ Verification
 ------------
 
 The tests in ``dv/ddc`` drive ``tb_ddc`` from one C++ harness that models the frame buffer and the scheduler.
-Every tap pulse is compared field by field with the token, with the frame stamp, and bit for bit with a C++ model of the cascade (``dv/ddc/ddc_model.h``), written in direct form from the formats above.
+Every tap pulse is compared field by field with the token, with the frame stamp, with the gain that the harness's own history of frame gains gives for the slot, and bit for bit with a C++ model of the cascade (``dv/ddc/ddc_model.h``), written in direct form from the formats above.
+The harness steps the frame gain by one every 64 to 127 frames in every test.
 The model clears a channel on the same first-slot rule and knows nothing of partial sums, delay-line layout or counts.
 
 .. list-table::

@@ -15,6 +15,7 @@ Bits 15:12 and 31:28 are ignored, because they only repeat the sign.
 Accepted samples are counted from reset, and every 16th one carries ``frame_end``.
 For such a sample the timebase is latched in the cycle of its transfer, and that value leaves with the sample as ``samples.stamp``.
 ``samples.stamp`` has no meaning on other samples.
+Every sample also leaves with ``samples.gain``, the gain step g (below) that multiplied it, so that the channels can follow a step with exactly the samples it applies to.
 A sample dropped at the queue still counts, so the frame count follows the stream, not the queue.
 
 Pipeline
@@ -126,7 +127,7 @@ Freezing holds g, and the power meter keeps running.
 Queue and overflow
 ------------------
 
-A ``wr_fifo`` of eight entries of 97 bits (I, Q, ``frame_end`` and the stamp) decouples the pipeline from ``wr_chan``.
+A ``wr_fifo`` of eight entries of 104 bits (I, Q, ``frame_end``, the stamp and the gain step) decouples the pipeline from ``wr_chan``.
 A sample that reaches the queue while it holds eight entries is dropped, even if an entry leaves in the same cycle, and ``overflow_event`` is high for one cycle, seven cycles after that sample's transfer.
 ``wr_regs`` keeps the sticky flag, the count and the interrupt.
 
@@ -140,7 +141,7 @@ Storage
      - Depth x width
      - Port type
    * - Queue
-     - 8 x 97
+     - 8 x 104
      - Flops (``wr_fifo``)
 
 Synthesized alone at the slow corner, the unit takes about 12,400 cells (182,600 um^2, 1,631 flops) and meets the 12.5 ns clock.
@@ -164,6 +165,6 @@ Tests
    * - Test
      - What it checks
    * - ``ingress_model``
-     - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
+     - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, gain step, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
    * - ``ingress_flow``
      - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.

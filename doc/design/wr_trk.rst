@@ -17,7 +17,7 @@ Burst life
    * - Slot
      - Action
    * - ``first`` in TIMING
-     - Start the channel: phase and frequency zero, a tentative boundary at offset 15, everything else cleared. Only the carrier loop runs, and no symbol is sent.
+     - Start the channel: phase and frequency zero, a tentative boundary at offset 15, the gain of the slot's sample, everything else cleared. Only the carrier loop runs, and no symbol is sent.
    * - ``first`` in TRACK
      - Adopt ``timing_offset``. The symbol in progress ends at the next sample whose n mod 16 equals the offset and is dropped. The timing accumulator, the lock windows, the loss-of-lock report and the Es/N0 moments restart. The carrier loop and the amplitude carry on.
    * - ``first`` in FRAME
@@ -126,6 +126,74 @@ At 20 dB they read 0.45 dB low, because the timing loop wanders further on the s
 At the other points the mean error stays within 0.2 dB.
 The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes, and leaves the worst of some 660 bursts at 1.4 dB.
 
+AGC gain steps
+--------------
+
+The AGC moves the gain of the whole stream by 0.5 dB steps, at most one per power block (1 ms at the reset block length), and the host's GAIN_TARGET or a strong signal in another channel can move it by 20 dB within a burst.
+Every value the tracker keeps in raw tap units would then see a step: the prompt sums of the symbol in progress and the amplitude average, which the 2^-4 average takes some 16 symbols to follow.
+Until it has, every normalised value is off by the step, and the Es/N0 moments, averaging up to 1,024 symbols, keep that error for the rest of the frame.
+Without a correction ``lane_gain_steps`` (below) decodes every burst without a loss of lock, but reads Es/N0 up to 5.6 dB low after a 6 dB step and 11.6 dB low after the 20 dB dip at 1,000 symbols/s and 20 dB.
+
+The tracker therefore brings its raw state to each new gain as the samples bring it.
+``taps.gain`` is the gain step in force at the centre of the tap sample, aligned by ``wr_ddc`` to the chain's group delay for the rate, and the symbol state holds the gain its sums are in.
+
+* A sample whose gain differs from the state's, and that does not end a symbol, rescales the prompt (both rails) and the amplitude average by 10^(d / 40) after the sample is added, where d is the difference in steps, and the state takes the new gain.
+* The ratio comes from a 33-entry table of round(2^14 x 10^(d / 40)) for d = -16 to 16. A larger difference is applied as 16 steps (8 dB), and the amplitude average follows the rest as it would without the correction.
+* The products are rounded down. The prompt saturates at +/-2^20, one bit short of its field, so the samples still to come in the symbol cannot overflow it, and the amplitude saturates at 2^22 - 1.
+* A sample that ends a symbol leaves the change to the next sample, so the amplitude update of the symbol never meets a rescale.
+
+The sample on which the change is applied counts in the old gain, an error of 1/16 of a step in one symbol.
+The early, late and boundary sums stay in raw units, because a step between their samples only bends one timing error by a share of a step, which the slip accumulator absorbs.
+
+Limiting how fast the gain moves was the other choice.
+A ramp of x per symbol leaves the amplitude average about 16 x behind, so at 20 dB, where the normalised amplitude spreads by 7 %, the ramp would have to stay well below one 0.5 dB step in 16 symbols.
+The gain is common to all channels, so the slowest rate would set the limit, and at 31.25 symbols/s even one step per 16 symbols takes 20 s for 20 dB.
+The AGC could then no longer follow a strong signal that comes and goes.
+The correction costs three two-stage multipliers (17 x 22, 17 x 22 and 17 x 23 bits), the table, 7 bits of symbol state per channel and the gain history in ``wr_ddc``.
+
+``lane_gain_steps`` passes bursts through the DDC's halfbands and applies the AGC's steps to signal and noise alike, spread by the same filter response, so the true Es/N0 does not change.
+Each burst runs one profile inside its frame, at least 32 symbols from either end: 12 steps up (+6 dB), 12 steps down (-6 dB), or 40 steps down and 40 back up (-20 dB and back), one step per 1 ms, beside bursts without steps.
+It runs 8 bursts of 16 to 64 bytes for every rate, profile and Es/N0 of 3, 7.8, 12 and 20 dB, and checks that every burst that found its sync word decodes without a loss of lock, that every Es/N0 is within 1.5 dB, every frequency within 2 Hz + 1 % of the symbol rate, and the uncoded BER at 7.8 dB at most 1e-3.
+The table gives the worst Es/N0 error at 20 dB, where the steps cost most, with ``make run-lane_gain_steps`` before and after the correction.
+The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's arguments with ``lane_gain_steps_TIMEOUT=2400``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - 62.5 symbols/s, before
+     - 62.5 symbols/s, after
+     - 1,000 symbols/s, before
+     - 1,000 symbols/s, after
+     - 31.25 symbols/s, after
+   * - No steps
+     - -1.13 dB
+     - -1.13 dB
+     - -0.57 dB
+     - -0.57 dB
+     - -1.16 dB
+   * - +6 dB
+     - -5.58 dB
+     - -0.95 dB
+     - -5.60 dB
+     - -0.70 dB
+     - -0.94 dB
+   * - -6 dB
+     - -4.73 dB
+     - -1.15 dB
+     - -3.85 dB
+     - -0.72 dB
+     - -1.04 dB
+   * - -20 dB and back
+     - -4.12 dB
+     - -1.00 dB
+     - -11.61 dB
+     - -0.86 dB
+     - -0.75 dB
+
+Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
+After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
+
 Channel settings
 ----------------
 
@@ -199,13 +267,15 @@ Pipeline and cycle budget
    * - 3
      - Start or retime the channel as its state leaves the RAM.
    * - 4
-     - Add the rotated sample to the prompt, early and late sums; find the symbol end.
+     - Add the rotated sample to the prompt, early and late sums; find the symbol end. Look up the ratio of a gain change.
+   * - 5, 6
+     - Rescale the prompt and the amplitude for a gain change (two stages).
    * - 5
      - Reciprocal of the amplitude; square the first moment.
    * - 6, 7
      - Normalise the prompt and the boundary sum (two stages).
    * - 7
-     - Variance of v and its reciprocal; scale the squared mean by 33/32.
+     - Variance of v and its reciprocal; scale the squared mean by 33/32. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
      - Saturate the normalised values.
    * - 9
@@ -252,6 +322,9 @@ The work of the stages is shared with the modules below, which take the types an
    * - ``wr_trk_esn0``
      - 5 to 10
      - Variance of v, its reciprocal and the Es/N0 ratio.
+   * - ``wr_trk_gain``
+     - 4 to 7
+     - Ratio of a gain change and the rescaled prompt and amplitude.
 
 ``wr_trk_accum``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
 ``wr_trk_loop`` changes no lock field, so ``wr_trk_lock`` takes the loop's next state and adds its own fields to it.
@@ -271,9 +344,9 @@ Memories
      - ``wr_ram_2p``, read and write port (flops)
      - Loop phase and frequency.
    * - Symbol state
-     - 32 x 214
+     - 32 x 221
      - ``wr_ram_2p``, read and write port
-     - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows.
+     - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows, and the gain step that the sums and the amplitude are in.
    * - Moments
      - 32 x 89
      - ``wr_ram_2p``, read and write port (flops)
@@ -283,7 +356,7 @@ Memories
      - ``wr_fifo``
      - Events waiting for ``wr_ctx``.
 
-``wr_trk_tables.py`` generates the cosine and reciprocal tables (``wr_trk_cosine_rom.sv``, ``wr_trk_recip_rom.sv``).
+``wr_trk_tables.py`` generates the cosine, reciprocal and gain-ratio tables (``wr_trk_cosine_rom.sv``, ``wr_trk_recip_rom.sv``, ``wr_trk_gain_rom.sv``).
 Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
@@ -291,9 +364,10 @@ A channel reports loss of lock once per burst, so the event queue of 32 entries 
 Verification
 ------------
 
-``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme gains, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
+``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
 Both estimate tests check every burst against the 1.5 dB tolerance and, at every point, the mean error plus three standard deviations against the same tolerance.
+``lane_gain_steps`` runs AGC steps in the middle of the frame, as described under AGC gain steps.
