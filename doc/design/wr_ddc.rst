@@ -472,8 +472,8 @@ Verification
 ------------
 
 The tests in ``dv/ddc`` drive ``tb_ddc`` from one C++ harness that models the frame buffer and the scheduler.
-Every tap pulse is compared field by field with the token, with the frame stamp, with the gain that the harness's own history of frame gains gives for the slot, and bit for bit with a C++ model of the cascade (``dv/ddc/ddc_model.h``), written in direct form from the formats above.
-The harness steps the frame gain by one every 64 to 127 frames in every test.
+Every tap pulse is compared field by field with the token, with the frame stamp, with the gain that the harness's own model of the gain history gives for the slot, and bit for bit with a C++ model of the cascade (``dv/ddc/ddc_model.h``), written in direct form from the formats above.
+In every test the harness steps the frame gain by one every 64 to 127 frames, and in frames 512 to 599 of every 1,024 every 2 to 5 frames, which overfills the history.
 The model clears a channel on the same first-slot rule and knows nothing of partial sums, delay-line layout or counts.
 
 .. list-table::

@@ -30,6 +30,7 @@ constexpr int kResetCycles = 20;
 
 // AGC gain after reset, and the chain delay to the centre of a tracking sample by rate, in frames
 constexpr int kGainReset = 48;
+constexpr size_t kGainHistory = 8;
 constexpr int kGainDelayFrames[6] = {497, 305, 209, 161, 41, 21};
 
 // Deterministic per-(channel, frame) random numbers
@@ -158,7 +159,7 @@ class Harness {
     in_flight_.clear();
     initialized_.fill(false);
     back_to_back_ = false;
-    announced_gain_.clear();
+    gain_history_ = GainHistory();
     dut_->rst_n = 1;
   }
 
@@ -177,13 +178,16 @@ class Harness {
     }
     uint64_t stamp = StampOf(frame_index_);
 
-    // Step the AGC gain by one now and then, at most once in 64 frames as with 1,024-sample blocks
+    // Step the AGC gain by one now and then, at most once in 64 frames as with 1,024-sample
+    // blocks, except in a stretch of fast steps every 1,024 frames that overfills the history
     if (frame_number_ >= next_gain_change_) {
       const uint64_t bits = Hash(bench_->seed(), frame_index_, 0, 9);
+      const bool fast = (frame_number_ % 1024) >= 512 && (frame_number_ % 1024) < 600;
       gain_ = std::max(0, std::min(127, gain_ + ((bits & 1) ? 1 : -1)));
-      next_gain_change_ = frame_number_ + 64 + uint32_t((bits >> 1) % 64);
+      next_gain_change_ = frame_number_ + (fast ? 2 + uint32_t((bits >> 1) % 4)
+                                                : 64 + uint32_t((bits >> 1) % 64));
     }
-    announced_gain_[frame_number_] = gain_;
+    gain_history_.Announce(uint16_t(frame_number_), gain_);
 
     for (int channel = 0; channel < kChannels; ++channel) {
       const Slot& slot = plan[channel];
@@ -213,7 +217,7 @@ class Harness {
       token.search_range = int((bits >> 20) & 0x3ff);
       token.misc = uint32_t(Hash(bench_->seed(), frame_index_, channel, 8) & 0x3fffffff);
       token.stamp = stamp;
-      token.gain = GainAt(int64_t(frame_number_) - kGainDelayFrames[std::min(slot.rate, 5)]);
+      token.gain = gain_history_.At(uint16_t(frame_number_), kGainDelayFrames[std::min(slot.rate, 5)]);
       pending_.push_back(token);
     }
     frame_index_map_[uint16_t(frame_number_)] = frame_index_;
@@ -280,13 +284,36 @@ class Harness {
   }
 
  private:
-  // Gain announced with the newest frame at or before a frame since reset, or the reset gain
-  int GainAt(int64_t frame) const {
-    if (frame < 0) return kGainReset;
-    auto next = announced_gain_.upper_bound(uint32_t(frame));
-    if (next == announced_gain_.begin()) return kGainReset;
-    return std::prev(next)->second;
-  }
+  // The DDC's history of gain changes: the newest eight, each with the frame that brought it, and
+  // the gain in force before them. A change older than 512 frames or pushed out folds into the base.
+  struct GainHistory {
+    std::deque<std::pair<uint16_t, int>> changes;  // newest first
+    int base = kGainReset;
+    int newest = kGainReset;
+
+    void Announce(uint16_t frame, int gain) {
+      if (gain != newest) {
+        changes.emplace_front(frame, gain);
+        if (changes.size() > kGainHistory) {
+          base = changes.back().second;
+          changes.pop_back();
+        }
+      }
+      newest = gain;
+      while (!changes.empty() && int16_t(uint16_t(frame - changes.back().first)) >= 512) {
+        base = changes.back().second;
+        changes.pop_back();
+      }
+    }
+
+    // Gain of the newest change at least delay frames older than the frame, or the base
+    int At(uint16_t frame, int delay) const {
+      for (const auto& change : changes) {
+        if (int16_t(uint16_t(frame - change.first)) >= delay) return change.second;
+      }
+      return base;
+    }
+  };
 
   static uint64_t StampOf(uint64_t frame_index) {
     return 0x0000123400000000ULL + frame_index * 15625ULL + (frame_index << 40);
@@ -470,7 +497,7 @@ class Harness {
   uint64_t frame_index_ = 0;
   int gain_ = kGainReset;
   uint32_t next_gain_change_ = 0;
-  std::map<uint32_t, int> announced_gain_;
+  GainHistory gain_history_;
   int max_gap_ = 0;
   int max_lead_ = 0;
   int hold_ = 0;
