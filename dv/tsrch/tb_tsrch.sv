@@ -25,6 +25,7 @@ module tb_tsrch
     input logic                        tap_track_valid,
     input logic signed [    TAP_W-1:0] tap_track_i,
     input logic signed [    TAP_W-1:0] tap_track_q,
+    input logic        [   GAIN_W-1:0] tap_gain,
 
     // Timing search events
     output logic                 tsrch_valid,
@@ -60,7 +61,7 @@ module tb_tsrch
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
     taps.stamp                  = tap_stamp;
-    taps.gain                   = GAIN_RESET;
+    taps.gain                   = tap_gain;
     taps.search_valid           = 1'b0;
     taps.search_i               = '0;
     taps.search_q               = '0;
