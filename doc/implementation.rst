@@ -301,36 +301,58 @@ Slack is the worst over both corners, as ``make pnr`` reports it.
 Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
 
 After these runs ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` gained the AGC gain that travels with the samples to the tracker.
-They were synthesized again with ``make synth DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f``, and each meets the 12.5 ns clock by the synthesis estimate (0.09 to 0.36 ns to spare), but they were not laid out or proved equivalent again, so their rows below and in the equivalence table still describe the RTL before the change.
+Each of the four was laid out again with ``make pnr`` as above and passed every item of the layout check, and each routed netlist was proved equal to its RTL with ``make equiv``.
+The table gives those runs, which supersede the four units' rows below and in the equivalence table.
+The whole block was not laid out again.
 
-.. list-table:: Synthesis after the gain change (``make synth``)
+.. list-table:: Units after the gain change (``make pnr``, ``make equiv``)
    :header-rows: 1
 
    * - Unit
-     - Cells, layout row
-     - Cells now
-     - Registers, layout row
-     - Registers now
+     - Cells
+     - Registers
+     - Die (mm^2)
+     - Utilization
+     - Setup slack (ns)
+     - Hold slack (ns)
+     - DRC, antenna, unrouted
+     - Equivalence
    * - ``wr_ingress``
-     - 12,861
      - 13,063
-     - 1,677
      - 1,768
+     - 0.54
+     - 0.43
+     - 2.87
+     - 0.197
+     - 0, 0, 0
+     - Equal, 26 s
    * - ``wr_chan``
-     - 35,042
      - 35,073
-     - 5,633
      - 5,661
+     - 1.68
+     - 0.42
+     - 4.04
+     - 0.172
+     - 0, 0, 0
+     - Equal, 42 s
    * - ``wr_ddc``
-     - 22,941
      - 24,770
-     - 3,169
      - 3,382
+     - 2.52
+     - 0.41
+     - 4.26
+     - 0.161
+     - 0, 0, 0
+     - Equal, 141 s
    * - ``wr_trk``
-     - 58,776
      - 64,272
-     - 12,364
      - 12,682
+     - 4.58
+     - 0.43
+     - 3.48
+     - 0.163
+     - 0, 0, 0
+     - Equal, 203 s
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1

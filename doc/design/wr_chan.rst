@@ -220,7 +220,7 @@ Storage
      - 32 x 44
      - Flops, one write port per butterfly word and two read ports
 
-Synthesized alone at the slow corner, the unit takes about 35,000 cells (633,400 um^2 including the 512 x 32 history macro, 5,633 flops) and meets the 12.5 ns clock.
+Synthesized alone at the slow corner (``make synth DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f``), the unit takes 35,073 cells (635,052 um^2 including the 512 x 32 history macro, 5,661 registers) and meets the 12.5 ns clock.
 
 Assertions
 ----------

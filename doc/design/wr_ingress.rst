@@ -144,7 +144,7 @@ Storage
      - 8 x 104
      - Flops (``wr_fifo``)
 
-Synthesized alone at the slow corner, the unit takes about 12,400 cells (182,600 um^2, 1,631 flops) and meets the 12.5 ns clock.
+Synthesized alone at the slow corner (``make synth DESIGN=wr_ingress DESIGN_LIST=syn/blocks/wr_ingress.f``), the unit takes 13,063 cells (195,008 um^2, 1,768 registers) and meets the 12.5 ns clock.
 
 Assertions
 ----------
