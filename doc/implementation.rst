@@ -249,7 +249,7 @@ Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flop
      - 2,048 flops
    * - ``wr_trk``
      - Symbol state
-     - 32 x 214
+     - 32 x 221 (214 when this table was made)
      - Dual
      - 7 macros ``2P_256x32``, 32 of the 256 words used
    * - ``wr_trk``
@@ -299,6 +299,60 @@ The other nine rows and the slack by corner of those nine units come from the ea
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
 Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
+
+After these runs ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` gained the AGC gain that travels with the samples to the tracker.
+Each of the four was laid out again with ``make pnr`` as above and passed every item of the layout check, and each routed netlist was proved equal to its RTL with ``make equiv``.
+The table gives those runs, which supersede the four units' rows below and in the equivalence table.
+The whole block was not laid out again.
+
+.. list-table:: Units after the gain change (``make pnr``, ``make equiv``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Die (mm^2)
+     - Utilization
+     - Setup slack (ns)
+     - Hold slack (ns)
+     - DRC, antenna, unrouted
+     - Equivalence
+   * - ``wr_ingress``
+     - 13,063
+     - 1,768
+     - 0.54
+     - 0.43
+     - 2.87
+     - 0.197
+     - 0, 0, 0
+     - Equal, 26 s
+   * - ``wr_chan``
+     - 35,073
+     - 5,661
+     - 1.68
+     - 0.42
+     - 4.04
+     - 0.172
+     - 0, 0, 0
+     - Equal, 42 s
+   * - ``wr_ddc``
+     - 24,770
+     - 3,382
+     - 2.52
+     - 0.41
+     - 4.26
+     - 0.161
+     - 0, 0, 0
+     - Equal, 141 s
+   * - ``wr_trk``
+     - 64,272
+     - 12,682
+     - 4.58
+     - 0.43
+     - 3.48
+     - 0.163
+     - 0, 0, 0
+     - Equal, 203 s
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1

@@ -28,6 +28,11 @@ constexpr int kFrameBudget = 1100;
 constexpr int kFramePeriod = 1250;
 constexpr int kResetCycles = 20;
 
+// AGC gain after reset, and the chain delay to the centre of a tracking sample by rate, in frames
+constexpr int kGainReset = 48;
+constexpr size_t kGainHistory = 8;
+constexpr int kGainDelayFrames[6] = {497, 305, 209, 161, 41, 21};
+
 // Deterministic per-(channel, frame) random numbers
 uint64_t Mix(uint64_t value) {
   value += 0x9e3779b97f4a7c15ULL;
@@ -107,6 +112,7 @@ struct Token {
   int search_range = 0;
   uint32_t misc = 0;
   uint64_t stamp = 0;
+  int gain = 0;
   uint64_t accept_cycle = 0;
   ddc::SlotResult expected;
 };
@@ -153,6 +159,7 @@ class Harness {
     in_flight_.clear();
     initialized_.fill(false);
     back_to_back_ = false;
+    gain_history_ = GainHistory();
     dut_->rst_n = 1;
   }
 
@@ -170,6 +177,18 @@ class Harness {
       frame_data_[bank][channel] = stimulus_[channel].At(frame_index_);
     }
     uint64_t stamp = StampOf(frame_index_);
+
+    // Step the AGC gain by one now and then, at most once in 64 frames as with 1,024-sample
+    // blocks, except in a stretch of fast steps every 1,024 frames that overfills the history
+    if (frame_number_ >= next_gain_change_) {
+      const uint64_t bits = Hash(bench_->seed(), frame_index_, 0, 9);
+      const bool fast = (frame_number_ % 1024) >= 512 && (frame_number_ % 1024) < 600;
+      gain_ = std::max(0, std::min(127, gain_ + ((bits & 1) ? 1 : -1)));
+      next_gain_change_ = frame_number_ + (fast ? 2 + uint32_t((bits >> 1) % 4)
+                                                : 64 + uint32_t((bits >> 1) % 64));
+    }
+    gain_history_.Announce(uint16_t(frame_number_), gain_);
+
     for (int channel = 0; channel < kChannels; ++channel) {
       const Slot& slot = plan[channel];
       if (!slot.on) continue;
@@ -198,6 +217,7 @@ class Harness {
       token.search_range = int((bits >> 20) & 0x3ff);
       token.misc = uint32_t(Hash(bench_->seed(), frame_index_, channel, 8) & 0x3fffffff);
       token.stamp = stamp;
+      token.gain = gain_history_.At(uint16_t(frame_number_), kGainDelayFrames[std::min(slot.rate, 5)]);
       pending_.push_back(token);
     }
     frame_index_map_[uint16_t(frame_number_)] = frame_index_;
@@ -207,6 +227,7 @@ class Harness {
     dut_->done_bank = bank;
     dut_->done_frame = uint16_t(frame_number_);
     dut_->done_stamp = stamp;
+    dut_->done_gain = gain_;
     uint64_t done_cycle = bench_->cycles();
     uint64_t engine_start = engine_edges_;
     hold_ = max_lead_ > 0 ? int(bench_->draw(max_lead_ + 1)) : 0;
@@ -263,6 +284,37 @@ class Harness {
   }
 
  private:
+  // The DDC's history of gain changes: the newest eight, each with the frame that brought it, and
+  // the gain in force before them. A change older than 512 frames or pushed out folds into the base.
+  struct GainHistory {
+    std::deque<std::pair<uint16_t, int>> changes;  // newest first
+    int base = kGainReset;
+    int newest = kGainReset;
+
+    void Announce(uint16_t frame, int gain) {
+      if (gain != newest) {
+        changes.emplace_front(frame, gain);
+        if (changes.size() > kGainHistory) {
+          base = changes.back().second;
+          changes.pop_back();
+        }
+      }
+      newest = gain;
+      while (!changes.empty() && int16_t(uint16_t(frame - changes.back().first)) >= 512) {
+        base = changes.back().second;
+        changes.pop_back();
+      }
+    }
+
+    // Gain of the newest change at least delay frames older than the frame, or the base
+    int At(uint16_t frame, int delay) const {
+      for (const auto& change : changes) {
+        if (int16_t(uint16_t(frame - change.first)) >= delay) return change.second;
+      }
+      return base;
+    }
+  };
+
   static uint64_t StampOf(uint64_t frame_index) {
     return 0x0000123400000000ULL + frame_index * 15625ULL + (frame_index << 40);
   }
@@ -392,6 +444,7 @@ class Harness {
     Expect(dut_->taps_search_range, token.search_range, what, "search_range");
     Expect(dut_->taps_misc, token.misc, what, "cfg");
     Expect(dut_->taps_stamp, token.stamp, what, "stamp");
+    Expect(dut_->taps_gain, token.gain, what, "gain");
     const ddc::SlotResult& expected = token.expected;
     Expect(dut_->search_valid, expected.search_valid, what, "search_valid");
     Expect(dut_->track_valid, expected.track_valid, what, "track_valid");
@@ -442,6 +495,9 @@ class Harness {
   ddc::Sample frame_data_[2][kChannels];
   uint32_t frame_number_ = 0;
   uint64_t frame_index_ = 0;
+  int gain_ = kGainReset;
+  uint32_t next_gain_change_ = 0;
+  GainHistory gain_history_;
   int max_gap_ = 0;
   int max_lead_ = 0;
   int hold_ = 0;

@@ -25,6 +25,7 @@ module tb_tsrch
     input logic                        tap_track_valid,
     input logic signed [    TAP_W-1:0] tap_track_i,
     input logic signed [    TAP_W-1:0] tap_track_q,
+    input logic        [   GAIN_W-1:0] tap_gain,
 
     // Timing search events
     output logic                 tsrch_valid,
@@ -60,6 +61,7 @@ module tb_tsrch
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
     taps.stamp                  = tap_stamp;
+    taps.gain                   = tap_gain;
     taps.search_valid           = 1'b0;
     taps.search_i               = '0;
     taps.search_q               = '0;
@@ -79,7 +81,9 @@ module tb_tsrch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q};
+  assign unused_lane = ^{
+    taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q
+  };
 
   // Flatten the outputs
   assign tsrch_events.ready = tsrch_ready;
