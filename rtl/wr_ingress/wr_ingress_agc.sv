@@ -40,9 +40,12 @@ module wr_ingress_agc
   localparam int unsigned BLOCK_COUNT_W = 15;
   localparam int unsigned THRESHOLD_W = 34;
 
-  // Blocks in a row beyond the dead band before a step inside the fast band
-  localparam int unsigned CONFIRM_BLOCKS = 8;
-  localparam int unsigned RUN_W = $clog2(CONFIRM_BLOCKS);
+  // Power blocks averaged for a step inside the fast band
+  localparam int unsigned WINDOW_BLOCKS = 16;
+  localparam int unsigned WINDOW_LOG2 = $clog2(WINDOW_BLOCKS);
+  localparam int unsigned FILL_W = $clog2(WINDOW_BLOCKS + 1);
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned WINDOW_SUM_W = THRESHOLD_W + WINDOW_LOG2;
 
   localparam logic signed [SCALED_W-1:0] SAMPLE_MAX = SCALED_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SAMPLE_MIN = -SCALED_W'(1 << (SAMPLE_W - 1));
@@ -82,9 +85,15 @@ module wr_ingress_agc
   logic [THRESHOLD_W-1:0] target_fast_low;
   logic far_above;
   logic far_below;
-  logic run_confirmed;
-  logic [RUN_W-1:0] run_count;
-  logic run_high;
+  logic window_full;
+  logic window_above;
+  logic window_below;
+  logic window_clear;
+  logic [POWER_W-1:0] block_power;
+  logic [WINDOW_SUM_W-1:0] window_base;
+  logic [FILL_W-1:0] window_fill_base;
+  logic [WINDOW_SUM_W-1:0] window_sum;
+  logic [FILL_W-1:0] window_fill;
 
   // Gain multiply
   wr_mult #(
@@ -214,6 +223,8 @@ module wr_ingress_agc
   end
 
   // Publish the block mean
+  assign block_power = POWER_W'(block_sum >> block_log2);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       power_level  <= '0;
@@ -221,8 +232,26 @@ module wr_ingress_agc
     end else begin
       level_update <= block_done;
       if (block_done) begin
-        power_level <= 32'(block_sum >> block_log2);
+        power_level <= block_power;
       end
+    end
+  end
+
+  // Sum the block means since the last window end, step or frozen block. A clear in the same cycle
+  // as a block end belongs to the block before, so the new block opens the next window.
+  assign window_base      = window_clear ? '0 : window_sum;
+  assign window_fill_base = window_clear ? '0 : window_fill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_sum  <= '0;
+      window_fill <= '0;
+    end else if (block_done) begin
+      window_sum  <= window_base + WINDOW_SUM_W'(block_power);
+      window_fill <= window_fill_base + 1'b1;
+    end else if (window_clear) begin
+      window_sum  <= '0;
+      window_fill <= '0;
     end
   end
 
@@ -246,45 +275,30 @@ module wr_ingress_agc
     end
   end
 
-  // A block power just outside the dead band is mostly the meter's own noise, so a step inside the
-  // fast band waits for a run of blocks on one side. Outside the fast band one block decides, which
-  // keeps the pull-in after reset or a target change fast.
+  // One block beyond the fast band steps at once, which keeps the pull-in after reset or a target
+  // change fast. Inside it a single block near the dead band's edge is mostly the meter's own
+  // noise, so the mean of a whole window decides, and a window closes whether it steps or not.
   assign far_above = THRESHOLD_W'(power_level) > target_fast_high;
   assign far_below = THRESHOLD_W'(power_level) < target_fast_low;
-  assign run_confirmed = (run_count == RUN_W'(CONFIRM_BLOCKS - 1));
+  assign window_full = (window_fill == FILL_W'(WINDOW_BLOCKS));
+  assign window_above = window_full && (window_sum > (WINDOW_SUM_W'(target_high) << WINDOW_LOG2));
+  assign window_below = window_full && (window_sum < (WINDOW_SUM_W'(target_low) << WINDOW_LOG2));
+  assign window_clear = level_update && (agc_freeze || far_above || far_below || window_full);
 
   // Step the gain once per block at most
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_step <= GAIN_STEP_RESET;
-      run_count <= '0;
-      run_high  <= 1'b0;
     end else if (level_update && !agc_freeze) begin
-      if (THRESHOLD_W'(power_level) > target_high) begin
-        if (far_above || (run_high && run_confirmed)) begin
-          run_count <= '0;
-          if (gain_step != '0) begin
-            gain_step <= gain_step - 1'b1;
-          end
-        end else begin
-          run_count <= run_high ? run_count + 1'b1 : RUN_W'(1);
-          run_high  <= 1'b1;
+      if (far_above || (window_above && !far_below)) begin
+        if (gain_step != '0) begin
+          gain_step <= gain_step - 1'b1;
         end
-      end else if (THRESHOLD_W'(power_level) < target_low) begin
-        if (far_below || (!run_high && run_confirmed)) begin
-          run_count <= '0;
-          if (gain_step != GAIN_STEP_MAX) begin
-            gain_step <= gain_step + 1'b1;
-          end
-        end else begin
-          run_count <= run_high ? RUN_W'(1) : run_count + 1'b1;
-          run_high  <= 1'b0;
+      end else if (far_below || window_below) begin
+        if (gain_step != GAIN_STEP_MAX) begin
+          gain_step <= gain_step + 1'b1;
         end
-      end else begin
-        run_count <= '0;
       end
-    end else if (level_update) begin
-      run_count <= '0;
     end
   end
 
