@@ -18,6 +18,7 @@ bind wr_ingress wr_ingress_checker #(
     .overflow_event   (overflow_event),
     .level_update     (u_agc.level_update),
     .agc_freeze       (global_cfg.agc_freeze),
+    .gain_target      (global_cfg.gain_target),
     .gain_level       (gain_level),
     .power_level      (power_level)
 );

@@ -20,6 +20,7 @@ module wr_ingress_checker
     input logic                    overflow_event,
     input logic                    level_update,
     input logic                    agc_freeze,
+    input logic [            15:0] gain_target,
     input logic [            15:0] gain_level,
     input logic [            31:0] power_level
 );
@@ -72,5 +73,47 @@ module wr_ingress_checker
   ) + 16'd1 || gain_level == $past(
       gain_level
   ) - 16'd1));
+
+  // Count the blocks of the AGC's window independently of the unit
+  localparam int unsigned WINDOW_BLOCKS = 16;
+  localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_BLOCKS);
+  localparam logic [WINDOW_COUNT_W-1:0] WINDOW_LAST = WINDOW_COUNT_W'(WINDOW_BLOCKS - 1);
+  localparam int unsigned PRODUCT_W = 64;
+
+  logic [15:0] target_used;
+  logic [PRODUCT_W-1:0] fast_high;
+  logic [PRODUCT_W-1:0] fast_low;
+  logic inside_fast;
+  logic [WINDOW_COUNT_W-1:0] window_blocks;
+  logic window_end;
+
+  // Follow the unit's thresholds, which take the target one cycle late
+  always_ff @(posedge clk) begin
+    target_used <= gain_target;
+  end
+
+  assign fast_high   = PRODUCT_W'(target_used) * PRODUCT_W'(82432);
+  assign fast_low    = PRODUCT_W'(target_used) * PRODUCT_W'(52224);
+  assign inside_fast = PRODUCT_W'(power_level) <= fast_high && PRODUCT_W'(power_level) >= fast_low;
+  assign window_end  = (window_blocks == WINDOW_LAST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_blocks <= '0;
+    end else if (level_update) begin
+      if (agc_freeze || !inside_fast || window_end) begin
+        window_blocks <= '0;
+      end else begin
+        window_blocks <= window_blocks + 1'b1;
+      end
+    end
+  end
+
+  // Inside the fast band the gain steps only at the end of a window
+  a_slow_step_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_update && inside_fast && !window_end |=> $stable(
+      gain_level
+  ));
 
 endmodule
