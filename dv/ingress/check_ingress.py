@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
 """Check the ingress outputs, drops, power meter and AGC against a bit-exact model.
 
-Usage: check_ingress.py RUN_DIR [--band-edges]
+Usage: check_ingress.py RUN_DIR [--band-edges | --settle]
 
-With --band-edges the run must hold blocks whose power lies exactly on each edge of the dead band,
-where the gain holds.
+With --band-edges the run must hold windows of 16 blocks whose mean power lies exactly on each edge
+of the dead band, where the gain holds.
+
+With --settle the run is the AGC's settling case: blocks.txt holds every power block of each trial,
+the gain after each block must follow the AGC rule applied to the power seen, and after the walk
+back the median of five blocks must come inside the dead band, and stay there for 24 blocks with
+the gain held, within the settling limit.
 """
 
 import math
@@ -26,6 +31,10 @@ SETTLED_LIMIT_DB = 0.5
 DC_PHASE_SAMPLES = 800
 DC_PRESENT = 100.0
 DC_RESIDUE_LIMIT = 40.0
+BAND_DB = 0.37
+MEDIAN_BLOCKS = 5
+SETTLE_LIMIT_BLOCKS = 96
+HOLD_BLOCKS = 24
 
 
 def gain_entry(step):
@@ -42,7 +51,7 @@ def gain_entry(step):
 GAIN_TABLE = [gain_entry(step) for step in range(GAIN_STEPS)]
 
 
-CONFIRM_BLOCKS = 8
+WINDOW_BLOCKS = 16
 
 
 def thresholds(target):
@@ -55,6 +64,36 @@ def thresholds(target):
     return high, low, fast_high, fast_low
 
 
+class Agc:
+    """A step at once beyond the fast band, inside it on the mean of each window of 16 blocks."""
+
+    def __init__(self):
+        self.window = []
+        self.edges = {"upper": 0, "lower": 0}
+
+    def block(self, power, step, target, freeze):
+        """The gain step after a block of this power."""
+        high, low, fast_high, fast_low = thresholds(target)
+        self.window.append(power)
+        full = len(self.window) == WINDOW_BLOCKS
+        total = sum(self.window)
+        if freeze or power > fast_high or power < fast_low or full:
+            self.window = []
+        if freeze:
+            return step
+        if power > fast_high:
+            return max(step - 1, 0)
+        if power < fast_low:
+            return min(step + 1, GAIN_STEPS - 1)
+        if full and total in (WINDOW_BLOCKS * high, WINDOW_BLOCKS * low):
+            self.edges["upper" if total == WINDOW_BLOCKS * high else "lower"] += 1
+        if full and total > WINDOW_BLOCKS * high:
+            return max(step - 1, 0)
+        if full and total < WINDOW_BLOCKS * low:
+            return min(step + 1, GAIN_STEPS - 1)
+        return step
+
+
 class Model:
     """The ingress datapath, one accepted sample at a time."""
 
@@ -65,9 +104,8 @@ class Model:
         self.sum = 0
         self.count = 0
         self.history = []
-        self.edges = {"upper": 0, "lower": 0}
-        self.run = 0
-        self.run_high = False
+        self.agc = Agc()
+        self.edges = self.agc.edges
 
     def remove_dc(self, rail, sample, shift):
         if shift == 0:
@@ -96,37 +134,11 @@ class Model:
             self.count = 0
             self.power = total >> power_log2
             self.history.append(self.power)
-            high, low = thresholds(target)[:2]
-            if not freeze and self.power in (high, low):
-                self.edges["upper" if self.power == high else "lower"] += 1
-            if freeze:
-                self.run = 0
-            else:
-                self.agc(target)
+            self.step = self.agc.block(self.power, self.step, target, freeze)
         else:
             self.sum += energy
             self.count += 1
         return out_i, out_q, block_end
-
-
-    def agc(self, target):
-        """A step beyond the fast band at once, inside it after eight blocks in a row on one side."""
-        high, low, fast_high, fast_low = thresholds(target)
-        above = self.power > high
-        below = self.power < low
-        same_side = self.run > 0 and self.run_high == above
-        confirmed = same_side and self.run == CONFIRM_BLOCKS - 1
-        if self.power > fast_high or (above and confirmed):
-            self.run = 0
-            self.step = max(self.step - 1, 0)
-        elif self.power < fast_low or (below and confirmed):
-            self.run = 0
-            self.step = min(self.step + 1, GAIN_STEPS - 1)
-        elif above or below:
-            self.run = self.run + 1 if same_side else 1
-            self.run_high = above
-        else:
-            self.run = 0
 
 
 def read_rows(path):
@@ -277,16 +289,106 @@ def check_settled(check, segment, inputs, start, end, model):
                  f"gain step {model.step}")
 
 
+def check_settle(check, run_dir):
+    """Replay the AGC on each trial's block powers and measure the settling after the walk back."""
+    trials = {}
+    with open(os.path.join(run_dir, "blocks.txt"), encoding="ascii") as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            trial, side, kind, phase, block, power, gain, target = words
+            trials.setdefault(int(trial), []).append(
+                (int(side), kind, phase, int(block), int(power), int(gain), int(target)))
+    check.expect(len(trials) > 0, f"{len(trials)} trials in blocks.txt")
+    times = []
+    spread = []
+    spread_dof = 0
+    for trial, rows in sorted(trials.items()):
+        agc = Agc()
+        step = GAIN_RESET
+        mismatches = 0
+        for _, _, _, block, power, gain, target in rows:
+            step = agc.block(power, step, target, False)
+            if gain != step and mismatches == 0:
+                check.fail(f"trial {trial} block {block}: gain {gain} after power {power}, "
+                           f"model {step}")
+                mismatches += 1
+            step = gain
+        kind = rows[0][1]
+        back = [row[2:] for row in rows if row[2] == "back"]
+        # The gain logged with a block applies from the next block on
+        arrival = next((index + 1 for index, row in enumerate(back) if row[3] == GAIN_RESET), None)
+        if arrival is None or arrival + MEDIAN_BLOCKS > len(back):
+            check.fail(f"trial {trial}: the walk back never reached gain {GAIN_RESET}")
+            continue
+        levels = [10 * math.log10(max(row[2], 1) / (row[4] << 16)) for row in back]
+        medians = [None] * len(back)
+        for index in range(MEDIAN_BLOCKS - 1, len(back)):
+            medians[index] = sorted(levels[index - MEDIAN_BLOCKS + 1:index + 1])[MEDIAN_BLOCKS // 2]
+        first_levels = levels[arrival:arrival + MEDIAN_BLOCKS]
+        edge = sum(first_levels) / MEDIAN_BLOCKS
+        if kind == "noise":
+            spread.extend(level - edge for level in first_levels)
+            spread_dof += MEDIAN_BLOCKS - 1
+
+        # Settled from the first block after which the median stays inside and the gain holds
+        settled = None
+        for index in range(arrival, len(back) - HOLD_BLOCKS):
+            run = range(index, index + HOLD_BLOCKS + 1)
+            if all(medians[at] is not None and abs(medians[at]) <= BAND_DB
+                   and back[at][3] == back[index - 1][3] for at in run):
+                settled = index
+                break
+        if settled is None:
+            check.fail(f"trial {trial}: first five blocks at {edge:+.2f} dB, median of "
+                       f"{MEDIAN_BLOCKS} blocks not settled inside +/-{BAND_DB} dB in "
+                       f"{len(back) - arrival} blocks after the walk back, gain {back[-1][3]}")
+            if kind == "noise":
+                times.append(math.inf)
+            continue
+        blocks = settled - arrival + 1
+        if kind == "tone":
+            # A steady power outside the band steps at the end of the first window
+            first = next((index for index in range(arrival, len(back))
+                          if back[index][3] != GAIN_RESET), len(back))
+            check.expect(first - arrival + 1 <= WINDOW_BLOCKS,
+                         f"trial {trial}: tone at {edge:+.2f} dB stepped after "
+                         f"{first - arrival + 1} blocks (limit {WINDOW_BLOCKS}), median inside "
+                         f"+/-{BAND_DB} dB with the gain held from {blocks} blocks on")
+            continue
+        times.append(blocks)
+        check.expect(blocks <= SETTLE_LIMIT_BLOCKS,
+                     f"trial {trial}: first five blocks at {edge:+.2f} dB, median inside "
+                     f"+/-{BAND_DB} dB with the gain held at {back[settled][3]} from {blocks} "
+                     f"blocks after the walk back on (limit {SETTLE_LIMIT_BLOCKS})")
+    times.sort()
+    if times:
+        print(f"settling of noise after the walk back over {len(times)} trials: median "
+              f"{times[len(times) // 2]} blocks, worst {times[-1]} blocks")
+    if spread:
+        deviation = math.sqrt(sum(value * value for value in spread) / spread_dof)
+        print(f"block-to-block spread of the noise power at the edge: {deviation:.2f} dB RMS")
+
+
 def main():
     arguments = sys.argv[1:]
     band_edges = "--band-edges" in arguments
     if band_edges:
         arguments.remove("--band-edges")
+    settle = "--settle" in arguments
+    if settle:
+        arguments.remove("--settle")
     if len(arguments) != 1:
         sys.exit(__doc__)
     run_dir = arguments[0]
     print(f"check_ingress in {run_dir}")
     check = Checker()
+
+    if settle:
+        check_settle(check, run_dir)
+        finish(check)
+        return
 
     # Gain steps of 0.5 dB
     worst = max(abs(20 * math.log10((GAIN_TABLE[s + 1][0] << GAIN_TABLE[s + 1][1]) /
@@ -309,10 +411,14 @@ def main():
                                  resets.get(segment, math.inf), edges)
         if not balanced:
             check.fail(f"segment {segment}: samples in and out do not balance")
-    print(f"blocks exactly on the dead band's edges: {edges['upper']} upper, {edges['lower']} lower")
+    print(f"windows exactly on the dead band's edges: {edges['upper']} upper, {edges['lower']} lower")
     if band_edges:
         for edge, count in edges.items():
-            check.expect(count > 0, f"{count} blocks exactly on the {edge} edge")
+            check.expect(count > 0, f"{count} windows exactly on the {edge} edge")
+    finish(check)
+
+
+def finish(check):
     if check.failures:
         print(f"FAIL check_ingress: {check.failures} failed")
         sys.exit(1)

@@ -17,3 +17,12 @@ ingress_flow_CPP     := dv/ingress/test_ingress.cpp
 ingress_flow_ARGS    := +seed=2 +mode=flow
 ingress_flow_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR)
 ingress_flow_TIMEOUT := 300
+
+# AGC settling from just outside the dead band after a walk, against a settling limit and the rule
+TESTS += ingress_agc_settle
+ingress_agc_settle_TOP     := tb_ingress
+ingress_agc_settle_F       := dv/ingress/tb_ingress.f
+ingress_agc_settle_CPP     := dv/ingress/test_ingress.cpp
+ingress_agc_settle_ARGS    := +seed=3 +mode=agc_settle
+ingress_agc_settle_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR) --settle
+ingress_agc_settle_TIMEOUT := 900

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "Vtb_ingress.h"
 #include "tb_util.h"
@@ -18,6 +19,23 @@ constexpr int kResetCycles = 16;
 constexpr int kFifoDepth = 8;
 constexpr unsigned kGainReset = 48;
 constexpr uint64_t kQuietCycles = 20;
+
+// AGC settling: blocks of 1,024 noise samples, four cycles apart. A gain step reaches the next block
+// from its fourth sample on, which moves that block's power by under 0.01 dB.
+constexpr unsigned kSettleLog2 = 10;
+constexpr int kSettleSamples = 1 << kSettleLog2;
+constexpr int kSettleGap = 3;
+constexpr unsigned kSettleTarget = 2048;
+constexpr int kNoiseTrials = 16;
+constexpr int kToneTrials = 2;
+constexpr int kLeadBlocks = 8;
+constexpr int kWalkBlocks = 12;
+constexpr double kWalkDb = 9.0;
+constexpr double kEdgeOffsetDb = 0.39;
+constexpr double kBandDb = 0.37;
+constexpr int kMedianBlocks = 5;
+constexpr int kSettleLimitBlocks = 96;
+constexpr int kHoldBlocks = 24;
 
 struct Config {
   unsigned dc_shift = 10;
@@ -136,7 +154,12 @@ class IngressTest {
 
   void set_signal(const Signal& signal) { signal_ = signal; }
 
+  // Keep the per-sample files off for long runs that only look at the power meter
+  void set_sample_log(bool on) { sample_log_ = on; }
+
   bool samples_valid() const { return dut_->samples_valid; }
+  unsigned power_level() const { return dut_->power_level; }
+  unsigned gain_level() const { return dut_->gain_level; }
   unsigned drops() const { return drop_count_; }
   unsigned pops() const { return pop_count_; }
   uint64_t accepted() const { return accepted_; }
@@ -187,19 +210,23 @@ class IngressTest {
       bench_->error("s_axis_tready %u with rst_n %u", dut_->s_axis_tready, dut_->rst_n);
     }
     const bool taken = dut_->rst_n && dut_->s_axis_tvalid && dut_->s_axis_tready;
-    if (taken) {
+    if (taken && sample_log_) {
       const int i = sign_extend(dut_->s_axis_tdata & 0xfff, 12);
       const int q = sign_extend((dut_->s_axis_tdata >> 16) & 0xfff, 12);
       std::fprintf(inputs_, "%d %llu %d %d %u %u %u %u %llu %u %u\n", segment_,
                    (unsigned long long)now, i, q, config_.dc_shift, config_.power_log2,
                    config_.gain_target, config_.freeze ? 1u : 0u,
                    (unsigned long long)dut_->timebase, dut_->power_level, dut_->gain_level);
+    }
+    if (taken) {
       ++accepted_;
     }
     if (dut_->rst_n && dut_->samples_valid && dut_->samples_ready) {
-      std::fprintf(outputs_, "%d %llu %d %d %u %llu\n", segment_, (unsigned long long)now,
-                   sign_extend(dut_->samples_i, 16), sign_extend(dut_->samples_q, 16),
-                   dut_->samples_frame_end, (unsigned long long)dut_->samples_stamp);
+      if (sample_log_) {
+        std::fprintf(outputs_, "%d %llu %d %d %u %llu\n", segment_, (unsigned long long)now,
+                     sign_extend(dut_->samples_i, 16), sign_extend(dut_->samples_q, 16),
+                     dut_->samples_frame_end, (unsigned long long)dut_->samples_stamp);
+      }
       ++pop_count_;
     }
     if (dut_->rst_n && dut_->overflow_event) {
@@ -226,6 +253,7 @@ class IngressTest {
   Signal signal_;
   double phase_ = 0.0;
   double ready_chance_ = 1.0;
+  bool sample_log_ = true;
   int segment_ = -1;
   uint64_t accepted_ = 0;
   unsigned drop_count_ = 0;
@@ -288,7 +316,8 @@ void run_model(IngressTest& test, tb::Bench& bench) {
 
   // At the reset gain step, input 845 leaves the gain stage as 13392, and 1376 and 1803 as 21808
   // and 28576. Their energies lie exactly on the upper edge of target 2511 (2511 x 71424) and on
-  // the lower edge of target 21479 (21479 x 60160), where the gain must hold.
+  // the lower edge of target 21479 (21479 x 60160), where the gain must hold. Each edge gets two
+  // whole windows of the AGC, so the second edge starts with an empty one.
   bench.progress("single samples exactly on the upper and lower band edges");
   test.reset(false);
   config = Config();
@@ -296,10 +325,10 @@ void run_model(IngressTest& test, tb::Bench& bench) {
   config.power_log2 = 0;
   config.gain_target = 2511;
   test.reconfigure(config);
-  test.send_fixed(0, 845, 12, 16);
+  test.send_fixed(0, 845, 32, 16);
   config.gain_target = 21479;
   test.reconfigure(config);
-  test.send_fixed(1376, 1803, 12, 16);
+  test.send_fixed(1376, 1803, 32, 16);
   test.idle(kQuietCycles);
 
   if (test.drops() != 0) {
@@ -360,6 +389,118 @@ void run_flow(IngressTest& test, tb::Bench& bench) {
   test.idle(kQuietCycles);
 }
 
+
+// Offset of a block's power from GAIN_TARGET x 2^16 in dB
+double offset_db(unsigned power, unsigned target) {
+  return 10.0 * std::log10(std::max(power, 1u) / (static_cast<double>(target) * 65536.0));
+}
+
+double median(std::vector<double> values) {
+  std::sort(values.begin(), values.end());
+  return values[values.size() / 2];
+}
+
+// Each trial starts from reset with noise whose power at the reset gain lies 0.39 dB below or above
+// the target, and the last trials use a tone instead, whose power is the same in every block. An
+// interferer 9 dB stronger (or a fade 9 dB weaker) for 12 blocks walks the gain
+// away, and the walk back ends at the reset gain with the power just outside the dead band. The
+// trial has settled once the median of the last five blocks is inside the band and the gain has
+// held for 25 blocks in a row, and gives up 96 blocks after the walk back. Every block goes to
+// blocks.txt for the checker.
+void run_agc(IngressTest& test, tb::Bench& bench) {
+  FILE* blocks = std::fopen("blocks.txt", "w");
+  if (blocks == nullptr) {
+    bench.error("cannot open blocks.txt in the run folder");
+    return;
+  }
+  test.set_sample_log(false);
+  test.set_ready_chance(1.0);
+  Config config;
+  config.dc_shift = 10;
+  config.power_log2 = kSettleLog2;
+  config.gain_target = kSettleTarget;
+
+  const double gain = std::pow(10.0, kGainReset / 40.0);
+  const double target_power = kSettleTarget * 65536.0;
+  for (int trial = 0; trial < kNoiseTrials + kToneTrials && bench.running(); ++trial) {
+    const int side = trial % 2 == 0 ? -1 : 1;
+    const double level_db = side * kEdgeOffsetDb;
+    const bool tone = trial >= kNoiseTrials;
+    const char* kind = tone ? "tone" : "noise";
+
+    // Rail power in ADC steps, less the rounding of the input
+    const double rail_power = target_power * std::pow(10.0, level_db / 10.0) / (2.0 * gain * gain);
+    const double level = tone ? std::sqrt(2.0 * rail_power - 1.0 / 6.0)
+                              : std::sqrt(rail_power - 1.0 / 12.0);
+    Signal signal;
+    signal.noise = 0.0;
+    signal.tone = 0.0;
+    signal.dc_i = 0.0;
+    signal.dc_q = 0.0;
+    auto set_level = [&](double scale) {
+      (tone ? signal.tone : signal.noise) = level * scale;
+      test.set_signal(signal);
+    };
+
+    test.reset(false);
+    test.reconfigure(config);
+    int block = 0;
+    auto run_block = [&](const char* phase) {
+      test.send(kSettleSamples, kSettleGap, kSettleGap);
+      test.idle(kQuietCycles);
+      std::fprintf(blocks, "%d %d %s %s %d %u %u %u\n", trial, side, kind, phase, block,
+                   test.power_level(), test.gain_level(), kSettleTarget);
+      ++block;
+    };
+
+    // Lead-in at the edge, then the walk away
+    set_level(1.0);
+    for (int n = 0; n < kLeadBlocks && bench.running(); ++n) run_block("lead");
+    set_level(std::pow(10.0, -side * kWalkDb / 20.0));
+    for (int n = 0; n < kWalkBlocks && bench.running(); ++n) run_block("walk");
+
+    // Back at the edge level: walk back, settle and hold
+    set_level(1.0);
+    std::vector<double> levels;
+    bool arrived = false;
+    int settled = -1;
+    int after = 0;
+    int inside = 0;
+    unsigned last_gain = kGainReset;
+    while (bench.running() && after < kSettleLimitBlocks + kHoldBlocks) {
+      run_block("back");
+      levels.push_back(offset_db(test.power_level(), kSettleTarget));
+      // The gain read after a block applies from the next one on
+      if (!arrived) {
+        arrived = test.gain_level() == kGainReset;
+        continue;
+      }
+      ++after;
+      const bool centred =
+          levels.size() >= kMedianBlocks &&
+          std::fabs(median(std::vector<double>(levels.end() - kMedianBlocks, levels.end()))) <=
+              kBandDb;
+      const bool held = test.gain_level() == last_gain;
+      last_gain = test.gain_level();
+      inside = centred && held ? inside + 1 : 0;
+      if (inside == kHoldBlocks + 1) {
+        settled = after - kHoldBlocks;
+        break;
+      }
+    }
+    if (settled < 0) {
+      bench.progress("trial %d, %s at %+.2f dB: median of five blocks not settled inside "
+                     "+/-%.2f dB %d blocks after the walk, gain %u",
+                     trial, kind, level_db, kBandDb, after, test.gain_level());
+    } else {
+      bench.progress("trial %d, %s at %+.2f dB: median of five blocks settled inside +/-%.2f dB "
+                     "in %d blocks after the walk, gain %u",
+                     trial, kind, level_db, kBandDb, settled, test.gain_level());
+    }
+  }
+  std::fclose(blocks);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -369,7 +510,7 @@ int main(int argc, char** argv) {
   const char* match = context->commandArgsPlusMatch("mode=");
   const std::string mode = (match && *match) ? std::string(match).substr(6) : "model";
   const std::string name = "ingress_" + mode;
-  tb::Bench bench(context.get(), name.c_str(), 1500000);
+  tb::Bench bench(context.get(), name.c_str(), mode == "agc_settle" ? 40000000 : 1500000);
   wr::Rng rng(bench.seed());
   IngressTest test(context.get(), dut.get(), &bench, &rng);
 
@@ -377,6 +518,8 @@ int main(int argc, char** argv) {
     run_model(test, bench);
   } else if (mode == "flow") {
     run_flow(test, bench);
+  } else if (mode == "agc_settle") {
+    run_agc(test, bench);
   } else {
     bench.error("unknown mode %s", mode.c_str());
   }
