@@ -95,7 +95,7 @@ AGC
 ``global_cfg.gain_target`` is the wanted ``power_level`` divided by 2^16.
 A target T asks for a mean \|x\|^2 of T x 65,536 at the output, so T = 2,048 puts the RMS of the complex output at 11,585, 9.0 dB below full scale.
 
-At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the new ``power_level`` P with a dead band and a wider fast band:
+At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the new ``power_level`` P with a fast band of about +/-1 dB, and the sum S of a window of 16 blocks with the dead band of about +/-0.37 dB:
 
 .. list-table::
    :header-rows: 1
@@ -106,20 +106,25 @@ At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the
      - One step down, unless g = 0.
    * - P < 52,224 T (-1.0 dB)
      - One step up, unless g = 127.
-   * - P > 71,424 T (+0.37 dB) in this block and the seven before it
+   * - Window full, S > 16 x 71,424 T (mean above +0.37 dB)
      - One step down, unless g = 0.
-   * - P < 60,160 T (-0.37 dB) in this block and the seven before it
+   * - Window full, S < 16 x 60,160 T (mean below -0.37 dB)
      - One step up, unless g = 127.
    * - Otherwise
      - No change.
 
-A run counter keeps the number of blocks in a row on one side of the dead band.
-A block inside the dead band, a block on the other side, a step and a frozen block restart it, and reset clears it.
+The rows are taken in this order, so a block beyond the fast band decides even when it ends a window.
+The window is an accumulator of the block means and a count of up to 16 blocks, updated in the same cycle as ``power_level``, so the gain timing of the pipeline table holds for both bands.
+A step, a frozen block and the end of a full window empty it, and reset clears it.
+A block that ends in the same cycle as one of these opens the next window.
+The window is not emptied by a change of target, and its sum is compared with the target in force at its end.
 
-The dead band is 0.74 dB wide, wider than a step, and the run of eight blocks keeps the meter's own noise from moving the gain.
-Over noise-like input the block power of the default 1,024 samples varies by about 0.14 dB RMS, while the gain nearest the target can leave the power only 0.12 dB inside the dead band, so a rule of one block would step the gain back and forth every few blocks.
-With the run of eight, even that case moves the gain about once in ten minutes.
-A change of target moves the gain one step per block while the power is more than 1 dB off, and then one step per eight blocks until it is inside the new dead band, so a large change never reaches the channels as a jump.
+The dead band is 0.74 dB wide, wider than a step, and the mean of 16 blocks keeps the meter's own noise from moving the gain.
+Over noise-like input the block power of the default 1,024 samples varies by about 0.13 dB RMS, and the mean of a window by about 0.034 dB.
+The gain nearest the target can leave the power only 0.12 dB inside the dead band, which is 3.5 times the spread of the mean, so a gain held there is seldom stepped.
+A power that stays outside the dead band, even by a few hundredths of a dB, is stepped at the end of the first window whose mean shows it, and a steady power at the end of the first window after the last step.
+An earlier rule that stepped only after eight blocks in a row beyond the dead band could leave a power 0.02 dB outside it for hundreds of blocks, because eight noisy blocks in a row on the far side of the edge are rare.
+A change of target moves the gain one step per block while the power is more than 1 dB off, and then one step per window until it is inside the new dead band, so a large change never reaches the channels as a jump.
 ``gain_level`` shows g in bits 6:0.
 Freezing holds g, and the power meter keeps running.
 
@@ -167,3 +172,5 @@ Tests
      - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
    * - ``ingress_flow``
      - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.
+   * - ``ingress_agc_settle``
+     - 18 trials from reset at target 2,048 with blocks of 1,024 samples, 16 of noise and 2 of a tone. In each, the input puts the power 0.39 dB below or above the target at the reset gain step, and an interferer 9 dB stronger or a fade 9 dB weaker for 12 blocks walks the gain away and back. After every block the gain must match the AGC rule applied to the power read. After the walk back, the median of five blocks must come inside +/-0.37 dB and stay there for 24 more blocks with the gain held, within 96 blocks for noise, and a tone must step the gain within 16 blocks.
