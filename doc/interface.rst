@@ -384,7 +384,7 @@ Global registers:
      - GAIN_TARGET
      - RW
      - 0x00000800
-     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it and moves the gain by at most one 0.5 dB step per power block. A block whose POWER is more than 1 dB off (above 82,432 x GAIN_TARGET or below 52,224 x GAIN_TARGET) steps the gain at once. Otherwise POWER is averaged over windows of 16 blocks, and a window begins with the block after a step, a frozen block or the end of the previous window. At the end of a window the gain steps if the sum of its 16 POWER values is above 16 x 71,424 x GAIN_TARGET or below 16 x 60,160 x GAIN_TARGET (a mean beyond +/-0.37 dB), and holds otherwise. A POWER that stays outside +/-0.37 dB is therefore corrected within 16 blocks of the last step. With noise-like input in blocks of 1,024 samples, whose POWER varies by about 0.13 dB from block to block, a level 0.39 dB outside the band is brought back inside within 96 blocks in at least 99 % of cases, counted until the median of five POWER values is inside and stays there with the gain held.
+     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it and moves the gain by at most one 0.5 dB step per power block. A block whose POWER is more than 1 dB off (above 82,432 x GAIN_TARGET or below 52,224 x GAIN_TARGET) steps the gain at once. Otherwise POWER is averaged over windows of 16 blocks, and a window begins with the block after a step, a frozen block or the end of the previous window. At the end of a window the gain steps if the sum of its 16 POWER values is above 16 x 71,424 x GAIN_TARGET or below 16 x 60,160 x GAIN_TARGET (a mean beyond +/-0.37 dB), and holds otherwise. A POWER that stays outside +/-0.37 dB is therefore corrected within 16 blocks of the last step, frozen block or reset. With noise-like input in blocks of 1,024 samples, whose POWER varies by about 0.13 dB from block to block, a level 0.39 dB outside the band is brought back inside within 96 blocks in at least 99 % of cases, counted until the median of five POWER values is inside and stays inside for 24 more blocks with the gain held.
    * - 0x00C
      - POWER
      - RO

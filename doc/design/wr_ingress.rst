@@ -123,7 +123,7 @@ The dead band is 0.74 dB wide, wider than a step, and the mean of 16 blocks keep
 Over noise-like input the block power of the default 1,024 samples varies by about 0.13 dB RMS, and the mean of a window by about 0.034 dB.
 The gain nearest the target can leave the power only 0.12 dB inside the dead band, which is 3.5 times the spread of the mean, so a gain held there is seldom stepped.
 A power that stays outside the dead band, even by a few hundredths of a dB, is stepped at the end of the first window whose mean shows it, and a steady power at the end of the first window after the last step.
-An earlier rule that stepped only after eight blocks in a row beyond the dead band could leave a power 0.02 dB outside it for hundreds of blocks, because eight noisy blocks in a row on the far side of the edge are rare.
+An earlier rule that stepped only after eight blocks in a row beyond the dead band could leave a power 0.02 dB outside it for hundreds of blocks, because eight noisy blocks in a row on the far side of the edge are rare. On that rule, ``make run-ingress_agc_settle`` found 13 of its 16 noise trials still outside 120 blocks after the walk back. With the window, the same test settles in a median of 18 blocks and at worst 35, and both tone trials step after exactly 16 blocks.
 A change of target moves the gain one step per block while the power is more than 1 dB off, and then one step per window until it is inside the new dead band, so a large change never reaches the channels as a jump.
 ``gain_level`` shows g in bits 6:0.
 Freezing holds g, and the power meter keeps running.
