@@ -295,7 +295,8 @@ Units
 
 Every unit was laid out at full size with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f`` and passed every item of the layout check.
 The rows of ``wr_fft``, ``wr_trk`` and ``wr_ctx`` come from runs after the last changes to their RTL, at commits e7739a3 (``wr_fft``), 5c15e50 (``wr_ctx``) and 9754737 (``wr_trk``), which hold the same RTL.
-The other nine rows and the slack by corner of those nine units come from the earlier runs and were not repeated, because the RTL of those nine units has not changed since.
+The row of ``wr_ingress`` comes from a run after the change of its AGC to windows of 16 blocks, with ``NPROC=2``, and its slack by corner below is that of the earlier layout, because ``syn/report_corners.tcl`` was not run again.
+The other eight rows and the slack by corner of those eight units come from the earlier runs and were not repeated, because the RTL of those eight units has not changed since.
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
 Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
@@ -315,15 +316,15 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - DRC, antenna, unrouted
      - Run time (s)
    * - ``wr_ingress``
-     - 12,861
-     - 1,677
+     - 13,232
+     - 1,716
      - 0
-     - 0.52
-     - 0.42
-     - 2.76
-     - 0.191
+     - 0.53
+     - 0.43
+     - 2.88
+     - 0.198
      - 0, 0, 0
-     - 160
+     - 130
    * - ``wr_acqbuf``
      - 15,260
      - 3,213
@@ -435,7 +436,7 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 0, 0, 0
      - 275
 
-The units sum to 413,853 cells, about 11,000 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+The units sum to 414,224 cells, about 11,600 more than ``wr_top`` (whose synthesis predates the AGC change), mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
 
 ``syn/report_corners.tcl`` splits the slack by corner.
 The open timer reads the routed netlist with the layout's parasitics. Its setup figures are up to 0.52 ns below those of ``make pnr``, so it is the more cautious of the two.
@@ -541,7 +542,7 @@ Equivalence
 -----------
 
 Each routed netlist was proved equal to its RTL with ``make equiv`` and ``EQUIV_NETLIST`` set to the routed netlist.
-The proofs of ``wr_fft``, ``wr_trk`` and ``wr_ctx`` ran on the layouts listed above, and the other nine on the earlier layouts.
+The proofs of ``wr_fft``, ``wr_trk``, ``wr_ctx`` and ``wr_ingress`` ran on the layouts listed above, and the other eight on the earlier layouts.
 The SRAM macros are compared at their pins.
 
 .. list-table:: Equivalence of the routed netlists (``make equiv``)
@@ -553,7 +554,7 @@ The SRAM macros are compared at their pins.
      - Design
      - Result
    * - ``wr_ingress``
-     - Equal, 31 s
+     - Equal, 40 s
      - ``wr_chan``
      - Equal, 26 s
    * - ``wr_acqbuf``

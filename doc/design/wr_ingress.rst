@@ -148,7 +148,7 @@ Storage
      - 8 x 97
      - Flops (``wr_fifo``)
 
-Synthesized alone at the slow corner, the unit takes about 12,400 cells (182,600 um^2, 1,631 flops) and meets the 12.5 ns clock.
+Synthesized alone at the slow corner by ``make pnr``, the unit takes about 13,200 cells (193,300 um^2, 1,716 flops) and meets the 12.5 ns clock.
 
 Assertions
 ----------
