@@ -33,7 +33,7 @@ The ports, registers, record format and commit rules are in `doc/interface.rst`,
 make ci
 ```
 
-`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 30 mutants, the coverage run and every test, and ends with the line `N passed, N failed`.
+`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 31 mutants, the coverage run and every test, and ends with the line `N passed, N failed`.
 `.ci/run` installs what the checks need and calls `make ci`.
 Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make formal`, `make test-top-full`, `make synth`, `make pnr` and `make equiv`.
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
