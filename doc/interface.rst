@@ -289,6 +289,7 @@ Interrupt coalescing
 
 A ring raises its record bit in IRQ_STATUS when COALESCE_COUNT records have been written since it was last raised, or when COALESCE_TIMEOUT cycles have passed since the first record not yet signalled was written.
 A COALESCE_TIMEOUT of 0 turns the timeout off.
+A COALESCE_COUNT of 0 acts as 1, so every record raises the ring's record bit.
 
 Channel settings, commit and abort
 ----------------------------------
