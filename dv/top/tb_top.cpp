@@ -186,6 +186,20 @@ class Env {
   void axi_error(int ring, bool start, uint8_t response);
   void register_test();
 
+  // Global settings under traffic
+  void set_gain_target(uint32_t target);
+  void poll_power(size_t watch);
+  void check_power(size_t watch);
+  void set_timebase_step(uint32_t ns, uint32_t fraction);
+  void set_coalescing(int ring, int count, uint32_t timeout);
+  void coalesce_advance(int ring, uint64_t cycle);
+  void coalesce_raise(int ring, uint64_t cycle);
+  void coalesce_record(int ring, uint64_t cycle);
+  void coalesce_check(uint32_t status, uint64_t read_cycle);
+  void coalesce_cleared(uint32_t status, uint64_t clear_cycle);
+  void coalesce_schedule();
+  void global_summary();
+
   // Records
   void host_service();
   void drain(int ring, const Region& region, uint16_t from, uint16_t to, uint64_t cycle);
@@ -250,7 +264,42 @@ class Env {
   std::vector<double> adoption_latency_;
   std::map<std::string, uint64_t> covers_;
   double wall_ = 0.0;
+
+  // AGC settling after a gain step or an interferer edge
+  struct PowerWatch {
+    double since = 0.0;
+    double settle = 0.0;
+    std::string cause;
+    double first_inside = -1.0;
+    int outside_after = 0;
+    int polls = 0;
+  };
+  std::vector<PowerWatch> power_watches_;
+  uint32_t gain_target_ = WR_GAIN_TARGET_RESET;
+
+  // Record interrupts of each ring against the coalescing in force
+  struct Coalescing {
+    bool checked = false;
+    int count = 1;
+    uint32_t timeout = 0;
+    uint64_t pending = 0;
+    uint64_t first = 0;
+    uint64_t window_start = 0;
+    std::vector<uint64_t> raises;
+    uint64_t records = 0;
+    uint64_t checks = 0;
+    uint64_t raises_checked = 0;
+    uint64_t ambiguous = 0;
+  };
+  Coalescing coalescing_[4];
+  bool exact_ = false;
+  std::vector<double> step_changes_;
+  double timebase_worst_ = 0.0;
 };
+
+// Cycles between a record's header response and its record bit, either way. The host
+// answers irq_records after 20 cycles, so a wider slack would leave those reads undecided.
+constexpr uint64_t kIrqSlack = 16;
 
 // Clocking
 
@@ -944,6 +993,214 @@ void Env::register_test() {
   bench_.progress("register test done");
 }
 
+// Global settings under traffic
+
+// A GAIN_TARGET write while channels hold lock; the power checks follow as planned events
+void Env::set_gain_target(uint32_t target) {
+  const double step = 10.0 * std::log10(static_cast<double>(target) / static_cast<double>(gain_target_));
+  write(WR_GAIN_TARGET, target);
+  gain_target_ = target;
+  cover("gain_target_step");
+  bench_.progress("GAIN_TARGET 0x%04x at %.6f s, a step of %+.2f dB, GAIN %u", target, air(), step,
+                  read(WR_GAIN) & 0x7F);
+}
+
+void Env::poll_power(size_t watch) {
+  PowerWatch& power = power_watches_[watch];
+  const double target = static_cast<double>(gain_target_) * 65536.0;
+  const double level = 10.0 * std::log10(std::max(1.0, static_cast<double>(read(WR_POWER))) / target);
+  ++power.polls;
+  if (std::fabs(level) <= 0.37) {
+    if (power.first_inside < 0.0) power.first_inside = air();
+  } else if (power.first_inside >= 0.0) {
+    ++power.outside_after;
+  }
+}
+
+// The median of five power blocks must be within 0.37 dB of the target once the settling allowed has passed
+void Env::check_power(size_t watch) {
+  PowerWatch& power = power_watches_[watch];
+  const double target = static_cast<double>(gain_target_) * 65536.0;
+  const uint32_t ctrl = read(WR_CTRL);
+  const double block = std::ldexp(1.0, static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT));
+  std::vector<double> levels;
+  for (int reading = 0; reading < 5 && bench_.running(); ++reading) {
+    levels.push_back(10.0 * std::log10(std::max(1.0, static_cast<double>(read(WR_POWER))) / target));
+    idle(static_cast<uint64_t>(block * wr::StreamSource::kCyclesPerSample) + 100);
+  }
+  if (levels.size() < 5) return;
+  std::sort(levels.begin(), levels.end());
+  const uint32_t gain = read(WR_GAIN) & 0x7F;
+  if (power.first_inside >= 0.0)
+    bench_.progress("AGC after %s at %.3f s: first power block within 0.37 dB after %.1f ms (%d of %d polls "
+                    "outside after it), median %+.2f dB after %.1f ms, GAIN %u (%.1f dB)",
+                    power.cause.c_str(), power.since, (power.first_inside - power.since) * 1e3, power.outside_after,
+                    power.polls, levels[2], power.settle * 1e3, gain, gain / 2.0);
+  else
+    bench_.progress("AGC after %s at %.3f s: no power block within 0.37 dB in %d polls, median %+.2f dB after %.1f ms, "
+                    "GAIN %u (%.1f dB)",
+                    power.cause.c_str(), power.since, power.polls, levels[2], power.settle * 1e3, gain, gain / 2.0);
+  cover("power_settled_check");
+  if (std::fabs(levels[2]) > 0.37)
+    fail("POWER is %+.2f dB from GAIN_TARGET x 2^16 %.1f ms after %s at %.3f s, more than 0.37 dB", levels[2],
+         power.settle * 1e3, power.cause.c_str(), power.since);
+}
+
+// TB_STEP_NS and TB_STEP_FRAC are separate writes, and each step is in force from the cycle after its write
+void Env::set_timebase_step(uint32_t ns, uint32_t fraction) {
+  const uint32_t old_ns = read(WR_TB_STEP_NS);
+  const uint32_t old_fraction = read(WR_TB_STEP_FRAC);
+  const wr::ApbResult first = apb(true, WR_TB_STEP_NS, ns);
+  if (first.error) fail("write of TB_STEP_NS returned PSLVERR");
+  timebase_.set_step(first.done_cycle + 1, ns, old_fraction);
+  const wr::ApbResult second = apb(true, WR_TB_STEP_FRAC, fraction);
+  if (second.error) fail("write of TB_STEP_FRAC returned PSLVERR");
+  timebase_.set_step(second.done_cycle + 1, ns, fraction);
+  step_changes_.push_back(air());
+  cover("timebase_step_change");
+
+  // Read the timebase at once and again 1 ms later against the model
+  auto now = [this](uint64_t& at) {
+    const uint32_t low = read(WR_TB_NOW_LO);
+    at = cycle_;
+    return low | (static_cast<uint64_t>(read(WR_TB_NOW_HI)) << 32);
+  };
+  const double slack = 4.0 * std::max(timebase_.step(), 12.5) + 1.0;
+  for (int reading = 0; reading < 2 && bench_.running(); ++reading) {
+    uint64_t at = 0;
+    const uint64_t value = now(at);
+    const double error = static_cast<double>(value) - timebase_.value(at);
+    timebase_worst_ = std::max(timebase_worst_, std::fabs(error));
+    if (std::fabs(error) > slack)
+      fail("TB_NOW %" PRIu64 " ns, %.1f ns from the timebase under step %u + 0x%08x / 2^32", value, error, ns,
+           fraction);
+    if (reading == 0) idle(80000);
+  }
+  bench_.progress("timebase step %u + 0x%08x / 2^32 ns (was %u + 0x%08x) at %.6f s, TB_NOW within %.1f ns of the model",
+                  ns, fraction, old_ns, old_fraction, air(), timebase_worst_);
+}
+
+// Coalescing model: a ring raises its record bit once max(COALESCE_COUNT, 1) records are written
+// since it last raised it, or COALESCE_TIMEOUT cycles after the first record not yet signalled
+void Env::set_coalescing(int ring, int count, uint32_t timeout) {
+  const wr::ApbResult first = apb(true, ring_register(ring, WR_RING_COALESCE_COUNT), static_cast<uint32_t>(count));
+  if (first.error) fail("ring %d: write of COALESCE_COUNT returned PSLVERR", ring);
+  Coalescing& model = coalescing_[ring];
+  coalesce_advance(ring, first.done_cycle + 1);
+  model.count = count;
+  if (model.pending >= static_cast<uint64_t>(std::max(count, 1))) coalesce_raise(ring, first.done_cycle + 1);
+  const wr::ApbResult second = apb(true, ring_register(ring, WR_RING_COALESCE_TIMEOUT), timeout);
+  if (second.error) fail("ring %d: write of COALESCE_TIMEOUT returned PSLVERR", ring);
+  coalesce_advance(ring, second.done_cycle + 1);
+  model.timeout = timeout;
+  coalesce_advance(ring, second.done_cycle + 1);
+  rings_[ring].coalesce_count = count;
+  rings_[ring].coalesce_timeout = timeout;
+  cover("coalescing_change");
+  bench_.progress("ring %d: COALESCE_COUNT %d and COALESCE_TIMEOUT %u at %.6f s, %" PRIu64 " records not yet signalled",
+                  ring, count, timeout, air(), model.pending);
+  coalesce_schedule();
+}
+
+void Env::coalesce_advance(int ring, uint64_t cycle) {
+  Coalescing& model = coalescing_[ring];
+  if (model.timeout > 0 && model.pending > 0 && cycle >= model.first + model.timeout)
+    coalesce_raise(ring, model.first + model.timeout);
+}
+
+void Env::coalesce_raise(int ring, uint64_t cycle) {
+  Coalescing& model = coalescing_[ring];
+  model.raises.push_back(cycle);
+  model.pending = 0;
+}
+
+void Env::coalesce_record(int ring, uint64_t cycle) {
+  Coalescing& model = coalescing_[ring];
+  if (!model.checked) return;
+  coalesce_advance(ring, cycle);
+  ++model.records;
+  if (model.pending++ == 0) model.first = cycle;
+  if (model.pending >= static_cast<uint64_t>(std::max(model.count, 1))) coalesce_raise(ring, cycle);
+
+  // Read IRQ_STATUS soon after every record, so that each record is checked on its own
+  next_host_ = std::min(next_host_, cycle + 2 * kIrqSlack);
+}
+
+// A bit read at read_cycle shows the raises since the last clear of that bit; raises
+// within kIrqSlack of either end may or may not show, so the read decides nothing then
+void Env::coalesce_check(uint32_t status, uint64_t read_cycle) {
+  for (int ring = 0; ring < 4; ++ring) {
+    Coalescing& model = coalescing_[ring];
+    if (!model.checked) continue;
+    coalesce_advance(ring, read_cycle);
+    bool expected = false;
+    bool unsure = false;
+    for (uint64_t raise : model.raises) {
+      if (raise + kIrqSlack > model.window_start && raise <= model.window_start + kIrqSlack) unsure = true;
+      if (raise + kIrqSlack > read_cycle) unsure = true;
+      if (raise > model.window_start && raise <= read_cycle) expected = true;
+    }
+    const bool set = (status & WR_IRQ_RING_RECORDS(ring)) != 0;
+    if (unsure) {
+      ++model.ambiguous;
+      continue;
+    }
+    if (expected) ++model.raises_checked;
+    ++model.checks;
+    if (set != expected)
+      fail("ring %d: record bit of IRQ_STATUS %s at %.6f s, expected %s under COALESCE_COUNT %d and "
+           "COALESCE_TIMEOUT %u (%" PRIu64 " records not yet signalled)",
+           ring, set ? "set" : "clear", air(), expected ? "set" : "clear", model.count, model.timeout, model.pending);
+  }
+
+  // A raise old enough to show that does not show was taken by the last clear
+  for (int ring = 0; ring < 4; ++ring) {
+    Coalescing& model = coalescing_[ring];
+    if (!model.checked || (status & WR_IRQ_RING_RECORDS(ring)) != 0) continue;
+    model.raises.erase(std::remove_if(model.raises.begin(), model.raises.end(),
+                                      [read_cycle](uint64_t raise) { return raise + kIrqSlack <= read_cycle; }),
+                       model.raises.end());
+  }
+}
+
+void Env::coalesce_cleared(uint32_t status, uint64_t clear_cycle) {
+  for (int ring = 0; ring < 4; ++ring) {
+    Coalescing& model = coalescing_[ring];
+    if (!model.checked || (status & WR_IRQ_RING_RECORDS(ring)) == 0) continue;
+    model.window_start = clear_cycle;
+    model.raises.erase(std::remove_if(model.raises.begin(), model.raises.end(),
+                                      [clear_cycle](uint64_t raise) { return raise + kIrqSlack <= clear_cycle; }),
+                       model.raises.end());
+  }
+}
+
+// A timeout that falls due gets its own service
+void Env::coalesce_schedule() {
+  for (const Coalescing& model : coalescing_)
+    if (model.checked && model.timeout > 0 && model.pending > 0)
+      next_host_ = std::min(next_host_, model.first + model.timeout + 2 * kIrqSlack);
+}
+
+void Env::global_summary() {
+  for (int ring = 0; ring < 4; ++ring) {
+    const Coalescing& model = coalescing_[ring];
+    if (!model.checked) continue;
+    bench_.progress("ring %d coalescing: %" PRIu64 " records, %" PRIu64 " reads of IRQ_STATUS checked (%" PRIu64
+                    " expecting the bit set), %" PRIu64 " left undecided within %" PRIu64 " cycles of a raise",
+                    ring, model.records, model.checks, model.raises_checked, model.ambiguous, kIrqSlack);
+    if (model.records > 0 && model.checks == 0) fail("ring %d: no read of IRQ_STATUS could check its coalescing", ring);
+  }
+  if (!step_changes_.empty()) {
+    int after = 0;
+    for (int channel = 0; channel < wr::kChannels; ++channel)
+      for (const wr::ExpectedBurst& burst : scoreboard_.bursts(channel))
+        if (burst.decoded && burst.sync_end > step_changes_.front()) ++after;
+    bench_.progress("timebase: %zu step changes, %d decoded bursts with their sync word after the first, TB_NOW within "
+                    "%.1f ns of the model",
+                    step_changes_.size(), after, timebase_worst_);
+  }
+}
+
 // Records
 
 int Env::region_of(uint64_t address, Region* region) const {
@@ -1004,6 +1261,7 @@ void Env::check_response(const wr::AxiBurst& burst) {
   for (uint64_t word = first_word; word < first_word + burst.beats.size() && word < 4; ++word)
     header_responded_[slot] |= static_cast<uint8_t>(1u << word);
   if (header_responded_[slot] == 0xF) {
+    if (!header_done_.count(slot)) coalesce_record(region_of(burst.address, nullptr), burst.response_cycle);
     header_done_[slot] = burst.response_cycle;
     filled_.insert(slot);
   }
@@ -1073,6 +1331,9 @@ void Env::drain(int ring, const Region& region, uint16_t from, uint16_t to, uint
     if (record.in_progress()) cover("record_in_progress");
     if (host.moving) cover("record_drained_at_ring_switch");
     scoreboard_.observe(record, air());
+    if (exact_ && record.status() != WR_RS_DECODED && record.status() != WR_RS_ABORTED)
+      fail("%s record in a case that allows only decoded ones: %s", wr::status_name(record.status()),
+           record.describe().c_str());
   }
 }
 
@@ -1084,6 +1345,7 @@ void Env::host_service() {
 
   const bool irq_high = irq_high_run_ >= 4;
   const uint32_t status = read(WR_IRQ_STATUS);
+  coalesce_check(status, cycle_);
   irq_seen_ |= status;
   if (irq_high && (status & irq_enable_ & WR_IRQ_RECORDS_MASK) == 0)
     fail("irq_records high while no enabled record bit is set (IRQ_STATUS 0x%08x)", status);
@@ -1095,6 +1357,7 @@ void Env::host_service() {
   if (records_due && !top_->irq_records) fail("irq_records low with IRQ_STATUS 0x%08x enabled", status);
   if (events_due && !top_->irq_events) fail("irq_events low with IRQ_STATUS 0x%08x enabled", status);
   if (status & WR_IRQ_RECORDS_MASK) write(WR_IRQ_STATUS, status & WR_IRQ_RECORDS_MASK);
+  coalesce_cleared(status, cycle_);
 
   for (int ring = 0; ring < 4 && bench_.running(); ++ring) {
     HostRing& host = rings_[ring];
@@ -1113,6 +1376,7 @@ void Env::host_service() {
     host.consumer = producer;
     write(ring_register(ring, WR_RING_CONSUMER), producer);
   }
+  coalesce_schedule();
   in_host_ = false;
 }
 
@@ -1157,6 +1421,20 @@ bool Env::plan() {
   for (wr::ChannelSettings& settings : initial_) settings.threshold = kDefaultThreshold;
 
   std::set<int> touched;
+
+  // A power check polls POWER every millisecond of the settling allowed, then takes a median
+  auto plan_power = [this](double since, double settle, const std::string& cause) {
+    const size_t watch = power_watches_.size();
+    PowerWatch power;
+    power.since = since;
+    power.settle = settle;
+    power.cause = cause;
+    power_watches_.push_back(power);
+    for (int poll = 1; poll < static_cast<int>(settle * 1000.0); ++poll)
+      add_event(since + 0.001 * poll, "power_poll", false, [this, watch] { poll_power(watch); });
+    add_event(since + settle, "power_check", false, [this, watch] { check_power(watch); });
+  };
+
   try {
     for (const wr::Directive& directive : file_.directives()) {
       const std::string& name = directive.name;
@@ -1179,6 +1457,7 @@ bool Env::plan() {
         registers_ = true;
       } else if (name == "isolation") {
       } else if (name == "expect") {
+        if (directive.has("exact")) exact_ = directive.integer("exact", 0) != 0;
         if (directive.has("missed")) missed_allowed_ = directive.text("missed") == "any";
         if (directive.has("spurious")) scoreboard_.set_spurious_allowed(directive.integer("spurious", 0) != 0);
         if (directive.has("drops")) {
@@ -1306,6 +1585,27 @@ bool Env::plan() {
         const auto response = static_cast<uint8_t>(directive.integer("resp", 2));
         add_event(directive.number("from", 0.1), name, false, [this, ring, response] { axi_error(ring, true, response); });
         add_event(directive.number("to", 0.2), name, false, [this, ring, response] { axi_error(ring, false, response); });
+      } else if (name == "gain") {
+        const auto target = static_cast<uint32_t>(directive.integer("target", WR_GAIN_TARGET_RESET));
+        const double at = directive.number("at", 0.1);
+        add_event(at, name, false, [this, target] { set_gain_target(target); });
+        plan_power(at, directive.number("settle", 0.04), format("GAIN_TARGET 0x%04x", target));
+      } else if (name == "power_check") {
+        plan_power(directive.number("since", 0.1), directive.number("settle", 0.04),
+                   directive.text("cause", "a change"));
+      } else if (name == "timebase") {
+        const auto ns = static_cast<uint32_t>(directive.integer("ns", WR_TB_STEP_NS_RESET));
+        const auto fraction = static_cast<uint32_t>(directive.integer("frac", WR_TB_STEP_FRAC_RESET));
+        add_event(directive.number("at", 0.1), name, false, [this, ns, fraction] { set_timebase_step(ns, fraction); });
+      } else if (name == "coalesce") {
+        const int ring = static_cast<int>(directive.integer("ring", 0));
+        coalescing_[ring].checked = true;
+        if (directive.has("at")) {
+          const int count = static_cast<int>(directive.integer("count", 1));
+          const auto timeout = static_cast<uint32_t>(directive.integer("timeout", 0));
+          add_event(directive.number("at", 0.1), name, false,
+                    [this, ring, count, timeout] { set_coalescing(ring, count, timeout); });
+        }
       } else {
         fail("%s line %d: unknown directive %s", file_.path().c_str(), directive.line, name.c_str());
         return false;
@@ -1350,6 +1650,20 @@ bool Env::plan() {
 
   // A burst near a disturbance has no exact expectation
   scoreboard_.settle(0.12, 0.03);
+  for (int ring = 0; ring < 4; ++ring) {
+    coalescing_[ring].count = rings_[ring].coalesce_count;
+    coalescing_[ring].timeout = rings_[ring].coalesce_timeout;
+  }
+
+  // A case that allows only decoded records has no host action near any burst
+  if (exact_)
+    for (int channel = 0; channel < wr::kChannels; ++channel)
+      for (const wr::ExpectedBurst& burst : scoreboard_.bursts(channel))
+        if (!burst.certain) {
+          fail("%s: burst on channel %d at %.3f s is disturbed in a case that allows only decoded records",
+               file_.path().c_str(), channel, burst.spec.start);
+          return false;
+        }
   scoreboard_.stamp_of = [this](uint64_t sample) { return timebase_.value(source_.accept_cycle(sample)); };
   source_.set_drop_in_reset(true);
   bench_.progress("%s: %zu bursts, %zu host events, %.3f s of air", file_.path().c_str(), generator_.bursts().size(),
@@ -1418,7 +1732,7 @@ void Env::final_checks() {
   // With one record per interrupt, every ring that wrote records has raised its bit
   irq_seen_ |= read(WR_IRQ_STATUS);
   for (int ring = 0; ring < 4; ++ring)
-    if (rings_[ring].coalesce_count == 1 && rings_[ring].records_since_reset > 0 &&
+    if (rings_[ring].coalesce_count <= 1 && rings_[ring].records_since_reset > 0 &&
         (irq_seen_ & WR_IRQ_RING_RECORDS(ring)) == 0)
       fail("ring %d: %" PRIu64 " records since the last reset, but its record bit of IRQ_STATUS was never set", ring,
            rings_[ring].records_since_reset);
@@ -1476,6 +1790,7 @@ void Env::final_checks() {
       if (found == covers_.end() || found->second == 0)
         fail("%s line %d: cover point %s was not hit", file_.path().c_str(), directive->line, point.c_str());
     }
+  global_summary();
   if (!adoption_latency_.empty()) {
     const double worst = *std::max_element(adoption_latency_.begin(), adoption_latency_.end());
     bench_.progress("summary: %zu adoptions, the slowest %.3f ms after its COMMIT", adoption_latency_.size(), worst * 1e3);
