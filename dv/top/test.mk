@@ -28,7 +28,8 @@ endef
 
 TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 corners:500 \
                 strong_bursts:480 adjacent:460 dc_edges:460 reset_random:670 disable_busy:510 commit_idle:300 \
-                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860
+                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860 \
+                global_settings:700 agc_interferer:600
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060
 
 $(foreach item,$(TOP_CI_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
