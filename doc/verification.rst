@@ -95,6 +95,16 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
    * - ``expect_cover NAME ...``
      - Cover points that the run must hit, checked at its end.
+   * - ``expect exact=1``
+     - Only decoded and aborted records are allowed. Any other record fails the run, and so does a burst that a commit, abort or reset would make uncertain.
+   * - ``gain at= target= settle=``
+     - A GAIN_TARGET write, then the AGC check of the new target after ``settle`` seconds.
+   * - ``power_check since= settle= cause=``
+     - The AGC check after a change of the input, such as an interferer switching.
+   * - ``timebase at= ns= frac=``
+     - Writes of TB_STEP_NS and then TB_STEP_FRAC. The timebase model takes each step from the cycle after its write, so the stamps of later sync words are checked under it.
+   * - ``coalesce ring= at= count= timeout=``
+     - Checks the ring's record bit against the coalescing model for the whole run. With ``at``, the ring's COALESCE_COUNT and COALESCE_TIMEOUT are written at that time.
 
 Checks
 ------
@@ -127,6 +137,12 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
      - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
+   * - AGC steps
+     - After a ``gain`` or ``power_check`` directive, POWER is read every millisecond, and once the settling allowed has passed the median of five POWER readings must be within 0.37 dB of GAIN_TARGET x 2^16. The log gives the first power block within 0.37 dB and the gain.
+   * - Timebase steps
+     - TB_NOW right after a step change and 1 ms later within four steps of the timebase model.
+   * - Coalescing
+     - For the rings that a ``coalesce`` directive names, the host reads IRQ_STATUS 32 cycles after every record's header response and whenever a timeout falls due. The ring's record bit must be set exactly when the model raised it since the host last cleared it. A raise within 16 cycles of the read or of the last clear leaves that read undecided, and the log counts such reads.
    * - Watchdog
      - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
 
@@ -136,12 +152,28 @@ The rest of a burst cut by a reset may give a decoded record or header-only reco
 Such records are noted in the log.
 A channel demodulates one burst at a time, so the harness refuses a case whose bursts on one channel overlap on the air (with 5 ms to spare), the rest of a cut burst included.
 
+Global settings under lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gain target, the ring addresses, the coalescing and the timebase step can change at any time without touching a channel, so the harness never counts such a change as a disturbance.
+In a case with ``expect exact=1`` every burst must then decode exactly, and a LOST_LOCK, NO_SYNC or other header-only record fails the run.
+
+The AGC check waits for the slowest settling that the description of GAIN_TARGET allows.
+That is one gain step of 0.5 dB per power block while POWER is more than 1 dB off, and then at most two more steps, each after eight blocks in a row outside +/-0.37 dB.
+A change of D dB therefore settles within ceil(2 (D - 1)) + 18 blocks, and the cases add two blocks for the power meter's delay.
+At the reset value of POWER_LOG2 a block is 1,024 samples (1 ms), so a 6.02 dB step is allowed 40 ms (31 blocks needed), and the steps of about 24 dB of the interferer case and of the settling from reset are allowed 70 ms (66 blocks needed).
+
+In ``make run-top_global_settings`` (seed 1) the first power block within 0.37 dB came 20 ms after the 6.02 dB step up and 21 ms after the step down, because the AGC walks its gain by 0.5 dB a block.
+All 24 bursts decoded, 19 of them with their sync word after the first timebase step, and the worst stamp error was 0.067 symbol against the 1/8 symbol allowed.
+TB_NOW stayed within 13.4 ns of the model, and each ring's record bit followed the coalescing in force, with a bit for every record of the rings whose COALESCE_COUNT was 0.
+The case fails on the Es/N0 of bursts whose frames span the step down, and ``make run-top_agc_interferer`` fails on a burst that the switching interferer loses, on the Es/N0 and on the AGC's settling after the switch-off (see the known issues).
+
 Tests
 -----
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 9.4 s of air takes over an hour of processor time.
+With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 10.6 s of air takes over an hour of processor time.
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -228,6 +260,14 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_isolation``
      - Reduced isolation target: 32 channels, two 8-byte bursts each, 20 commits and 2 aborts on channels 20 to 31, and an abort of channel 17 while its frame decodes beside channel 18's; compared with a run without them.
      - 2 x 0.90
+     - CI
+   * - ``top_global_settings``
+     - 24 channels with one 8-byte burst each at 12 to 16 dB, in two groups 0.12 s apart. While they track and decode, GAIN_TARGET steps up and then down by 6.02 dB, the timebase step changes by +1 % and then to 0.8 % below nominal, rings 0 and 2 change their coalescing (ring 2 to a count of 0) and ring 1 moves. Ring 3 runs with a COALESCE_COUNT of 0. Only decoded records are allowed.
+     - 0.67
+     - CI
+   * - ``top_agc_interferer``
+     - A carrier 40 dB above the bursts on channel 14, on from 0.22 s to 0.36 s, while six channels at 12 to 14 dB track and decode. Ring 0 runs with a COALESCE_COUNT of 0. Only decoded records are allowed.
+     - 0.57
      - CI
    * - ``top_capacity_full``
      - Capacity target: four bursts of 8 to 64 bytes back to back on all 32 channels, AXI stalled on half the cycles.
@@ -338,6 +378,15 @@ Requirements and findings
    * - D5 stalled bus ends in drops
      - ``top_capacity``, ``top_ring_full_pps``
      - ``ring_drops``
+   * - Global settings change without dropping a lock: gain target, ring address, coalescing and timebase step
+     - ``top_global_settings``
+     - ``gain_target_step``, ``timebase_step_change``, ``coalescing_change``, ``ring_switch``, ``power_settled_check``
+   * - The AGC steps on its own under lock when a strong interferer switches
+     - ``top_agc_interferer``
+     - ``power_settled_check``
+   * - A COALESCE_COUNT of 0 acts as 1
+     - ``top_global_settings`` (rings 2 and 3), ``top_agc_interferer`` (ring 0)
+     -
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
@@ -353,3 +402,4 @@ Each is a place where the specification should say more.
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
 * Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses carriers as the strong neighbours.
 * The AXI memory is reset together with the block, so a write response outstanding at reset is dropped with it.
+* A change of COALESCE_COUNT or COALESCE_TIMEOUT is in force from the next cycle, so when the new count is at or below the number of records not yet signalled, or the new timeout has already passed since the first of them, the model raises the record bit in that cycle.

@@ -62,7 +62,7 @@ Each figure names the make target that measured it.
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block at 1,000 symbols/s from the C++ burst generator and check every record against the reference model.
-They cover one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, AXI error responses, a reset in traffic, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
+They cover one burst, all 32 channels at once, back-to-back bursts, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that makes the AGC step, AXI error responses, a reset in traffic, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
 The full-size isolation, capacity and payload-length runs (`make test-top-full`) are outside CI, and each ran once, as the known issues say.
 
 Synthesis of the whole block (`make synth`) gives about 402,600 cells and a timing estimate of +0.18 ns at the slow corner.
@@ -78,6 +78,8 @@ The synthesized netlist passed `top_axi_error` and `top_registers` and leaves re
 At the time of writing it holds these:
 
 - `top_reset_random` puts new bursts on channels whose earlier bursts, cut by a reset, are still on the air, and the harness refuses it because a channel demodulates one burst at a time. A second lane per channel is later work, and `top_reset_traffic` covers the reset in traffic.
+- `top_global_settings` decodes every burst through the gain, timebase, coalescing and ring changes, but bursts whose frames span a 6 dB gain step report an Es/N0 up to 2.4 dB low.
+- In `top_agc_interferer` a carrier 40 dB above the bursts switches on and the AGC walks 24 dB down at 0.5 dB a millisecond: one of six bursts is lost, the others report an Es/N0 8 to 9 dB low, and POWER is still 0.39 dB off 70 ms after the carrier switches off.
 - At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
