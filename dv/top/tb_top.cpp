@@ -271,6 +271,7 @@ class Env {
     double settle = 0.0;
     std::string cause;
     double first_inside = -1.0;
+    double last_outside = -1.0;
     int outside_after = 0;
     int polls = 0;
   };
@@ -1012,8 +1013,9 @@ void Env::poll_power(size_t watch) {
   ++power.polls;
   if (std::fabs(level) <= 0.37) {
     if (power.first_inside < 0.0) power.first_inside = air();
-  } else if (power.first_inside >= 0.0) {
-    ++power.outside_after;
+  } else {
+    power.last_outside = air();
+    if (power.first_inside >= 0.0) ++power.outside_after;
   }
 }
 
@@ -1032,9 +1034,11 @@ void Env::check_power(size_t watch) {
   std::sort(levels.begin(), levels.end());
   const uint32_t gain = read(WR_GAIN) & 0x7F;
   if (power.first_inside >= 0.0)
-    bench_.progress("AGC after %s at %.3f s: first power block within 0.37 dB after %.1f ms (%d of %d polls "
-                    "outside after it), median %+.2f dB after %.1f ms, GAIN %u (%.1f dB)",
-                    power.cause.c_str(), power.since, (power.first_inside - power.since) * 1e3, power.outside_after,
+    bench_.progress("AGC after %s at %.3f s: first power block within 0.37 dB after %.1f ms, last one outside after "
+                    "%.1f ms (%d of %d polls outside after the first within), median %+.2f dB after %.1f ms, GAIN %u "
+                    "(%.1f dB)",
+                    power.cause.c_str(), power.since, (power.first_inside - power.since) * 1e3,
+                    power.last_outside < 0.0 ? 0.0 : (power.last_outside - power.since) * 1e3, power.outside_after,
                     power.polls, levels[2], power.settle * 1e3, gain, gain / 2.0);
   else
     bench_.progress("AGC after %s at %.3f s: no power block within 0.37 dB in %d polls, median %+.2f dB after %.1f ms, "
