@@ -138,7 +138,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - AGC
      - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
    * - AGC steps
-     - After a ``gain`` or ``power_check`` directive, POWER is read every millisecond, and once the settling allowed has passed the median of five POWER readings must be within 0.37 dB of GAIN_TARGET x 2^16. The log gives the first power block within 0.37 dB and the gain.
+     - After a ``gain`` or ``power_check`` directive, POWER is read every millisecond, and once the settling allowed has passed the median of five POWER readings must be within 0.37 dB of GAIN_TARGET x 2^16. The log gives the first power block within 0.37 dB, the last one outside it and the gain.
    * - Timebase steps
      - TB_NOW right after a step change and 1 ms later within four steps of the timebase model.
    * - Coalescing
@@ -164,6 +164,7 @@ A change of D dB therefore settles within ceil(2 (D - 1)) + 18 blocks, and the c
 At the reset value of POWER_LOG2 a block is 1,024 samples (1 ms), so a 6.02 dB step is allowed 40 ms (31 blocks needed), and the steps of about 24 dB of the interferer case and of the settling from reset are allowed 70 ms (66 blocks needed).
 
 In ``make run-top_global_settings`` (seed 1) the first power block within 0.37 dB came 20 ms after the 6.02 dB step up and 21 ms after the step down, because the AGC walks its gain by 0.5 dB a block.
+After the step down, single blocks still fell outside 0.37 dB until 39 ms, while the median at 40 ms was +0.30 dB.
 All 24 bursts decoded, 19 of them with their sync word after the first timebase step, and the worst stamp error was 0.067 symbol against the 1/8 symbol allowed.
 TB_NOW stayed within 13.4 ns of the model, and each ring's record bit followed the coalescing in force, with a bit for every record of the rings whose COALESCE_COUNT was 0.
 The case fails on the Es/N0 of bursts whose frames span the step down, and ``make run-top_agc_interferer`` fails on a burst that the switching interferer loses, on the Es/N0 and on the AGC's settling after the switch-off (see the known issues).
