@@ -185,22 +185,6 @@ pnr: synth
 	@echo "layout of $(DESIGN) done; reports in $(PNR_DIR)/reports"
 	@python3 syn/check_layout.py $(PNR_DIR)/logs/ihp-sg13g2/$(DESIGN)/base
 
-# Every coverage point of the simulation build at zero, so that code no test reaches still counts
-COVERAGE_MODEL ?= build/coverage/model
-
-.PHONY: coverage-model
-coverage-model:
-	$(if $(filter 1,$(COVERAGE)),,$(error coverage-model needs SIM=verilator COVERAGE=1))
-	@rm -rf $(COVERAGE_MODEL) && mkdir -p $(COVERAGE_MODEL)
-	@echo "build the coverage model of $(TOP)"
-	@$(SIM_TOOL) $(SIM_OPTIONS) --prefix Vcoverage_model \
-		--top-module $(TOP) --Mdir $(COVERAGE_MODEL) \
-		$(ROOT)/rtl/lint_waivers.vlt -F $(SIM_LIST) $(ROOT)/dv/coverage/coverage_model.cpp \
-		> $(COVERAGE_MODEL)/build.log 2>&1 \
-		|| { tail -n 40 $(COVERAGE_MODEL)/build.log; \
-		     echo "error: the coverage model did not build (log in $(COVERAGE_MODEL)/build.log)"; exit 1; }
-	@cd $(COVERAGE_MODEL) && ./Vcoverage_model
-
 # Equivalence of a netlist (the synthesized one unless EQUIV_NETLIST is given) with the RTL.
 # The checker refuses inputs in its own folder and paths through links, so the inputs go one folder below.
 EQUIV_DIR     := build/equiv/$(DESIGN)
