@@ -31,6 +31,17 @@ include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
+# Coverage builds of tests with the same testbench, sources and flags are shared, named after the first test.
+# Other builds stay apart, because the default simulator relinks a folder on every build, which could replace
+# a binary just as another test starts it, while Verilator skips a folder that is up to date.
+ifeq ($(COVERAGE),1)
+build_key   = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $($(1)_FLAGS) $($(1)_CFLAGS)))
+first_alike = $(firstword $(foreach other,$(TESTS),$(if $(filter $(call build_key,$(1)),$(call build_key,$(other))),$(other))))
+BUILD_KEYS := $(foreach test,$(TESTS),$(call build_key,$(test)))
+$(foreach test,$(TESTS),$(if $($(test)_BUILD),,$(if $(word 2,$(filter $(call build_key,$(test)),$(BUILD_KEYS))),\
+	$(eval $(test)_BUILD := $(call first_alike,$(test))))))
+endif
+
 .PHONY: help ci lint lint-rtl lint-tests test list-tests clean
 
 help:
@@ -80,12 +91,16 @@ lint-tests: $(addprefix lint-test-,$(LINT_TESTS))
 # Tests that make test runs, such as TEST_FILTER="top_% regs_map"
 TEST_FILTER ?= %
 TEST_NAMES   = $(filter $(TEST_FILTER),$(TESTS))
+KNOWN_ISSUES ?= dv/known_issues.txt
 
-# Each test goes to the runner as NAME:TIME_LIMIT, with :BUILD for a shared build
+# Each test goes to the runner as NAME:TIME_LIMIT, with :BUILD for a shared build.
+# The runner writes its verdicts to TEST_RESULTS if given, and takes those of TAKEN_TESTS from TAKE_RESULTS of an earlier run.
 test:
 	@test -n "$(TEST_NAMES)" || { echo "error: no test matches $(TEST_FILTER)"; exit 1; }
 	@python3 dv/run_tests.py --sim $(SIM) --jobs $(NPROC) \
-		--known-issues dv/known_issues.txt --run-root $(RUN_ROOT) \
+		--known-issues $(KNOWN_ISSUES) --run-root $(RUN_ROOT) \
+		$(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
+		$(if $(TAKE_RESULTS),--take $(TAKE_RESULTS) --taken $(subst $(space),$(comma),$(strip $(TAKEN_TESTS)))) \
 		$(foreach test,$(TEST_NAMES),$(test):$(call test_timeout,$(test))$(if $($(test)_BUILD),:$($(test)_BUILD)))
 
 list-tests:

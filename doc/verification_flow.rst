@@ -12,7 +12,7 @@ Two make targets judge the tests themselves.
    * - Command
      - Effect
    * - ``make coverage``
-     - Every unit test and the chosen top-level cases under Verilator with coverage, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - Every unit test and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
@@ -25,10 +25,9 @@ Two make targets judge the tests themselves.
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage/coverage.py``.
-It builds every unit test and a few top-level cases with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user``, runs them and merges their data into one report.
+``make coverage`` hands every unit test and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
 Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
-Tests with the same testbench, sources and flags share one build, so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
+Tests with the same testbench, sources and flags share one build (see Test runner), so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +38,7 @@ Tests with the same testbench, sources and flags share one build, so every chose
    * - ``COVERAGE_TOP_CASES``
      - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
    * - ``COVERAGE_JOBS``
-     - Builds and runs at once, one per core by default.
+     - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
      - Factor on every test's time limit (3), because instrumented builds run at about half the speed and the tests run side by side.
    * - ``COVERAGE_MIN``
@@ -47,20 +46,19 @@ Tests with the same testbench, sources and flags share one build, so every chose
    * - ``COVERAGE_DIR``
      - Output folder, ``build/coverage`` by default. Pass your own folder when other runs share the machine.
 
-The build of ``tb_top`` starts first with half the cores, because every top-level run waits for it.
-After it, the longest runs start first.
-A test fails the target when its build fails, when it prints FAIL or no verdict, exits with an error, runs past its scaled time limit, fails its check, or writes no ``coverage.dat``.
-Each such failure is printed with the test's name and the reason.
-A test on the known-issues list fails the target all the same, and its message says that it is listed.
+A test fails the target for the same reasons as in ``make test``, and also when it writes no ``coverage.dat``.
+The known-issues list does not apply, so a listed test that fails also fails the target.
 Every harness writes ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set).
+The script still judges the data of the tests that passed, so one failing test does not hide the figures.
 
 The coverage file of a top-level run holds every point of the design, reached or not, because ``tb_top`` compiles the whole simulation file list.
-Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target refuses to run without a top-level case.
-``verilator_coverage`` merges the files of the chosen tests into ``build/coverage/merged.dat``.
+Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target fails without a top-level case.
+``verilator_coverage`` merges the files of the chosen tests into ``merged.dat``, writes its lines as lcov data into ``merged.info`` and annotates the sources.
+The script reads the line counts from ``merged.info`` and the branch arms and cover properties from ``merged.dat``.
 
-The figures cover the design files of the shipped file list ``rtl/wr_top.f`` that lie in ``rtl/common/`` or ``rtl/wr_*/``.
-Checkers, binds, testbenches and generated constant tables (files whose first lines say they are generated) are left out.
-Points are merged over instances and tests by file, line, column and kind, so a line reached in any instance in any test counts as reached.
+The figures cover the design files in ``rtl/common/`` and ``rtl/wr_*/``, which are the files of the shipped file list ``rtl/wr_top.f`` outside ``rtl/top/``.
+Checkers, binds, formal property files (``*_props.sv``), testbenches and generated constant tables (files whose first lines say they are generated) are left out.
+Points are merged over instances and tests, so a line or branch reached in any instance in any test counts as reached.
 
 Top-level cases
 ~~~~~~~~~~~~~~~
@@ -115,9 +113,16 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
 Lines
 ~~~~~
 
-Every line coverage point of Verilator lists the source lines of its block.
-A line is measured when some point lists it, and covered when at least one of those points was hit.
+Every line coverage point of Verilator names its own line and lists the source lines of its block.
+``verilator_coverage`` gives each line the highest count of the points that name it either way, over every instance and test, and writes it to ``merged.info`` (``DA`` records) and ``annotated/``.
+A line is measured when some point names it, and covered when its count is above zero.
 Continuous assignments carry no line point, so they count only through the branches of a conditional operator.
+
+The line of an ``if`` condition is also the own line of the ``else`` point of that ``if``, so it counts as reached whenever the condition was evaluated.
+``annotated/`` marks such a line ``~`` while its ``then`` arm was never taken.
+A rule that counted a line only through the blocks that list it would count that line as missed.
+On the data of one run of ``make coverage``, that rule gives 3,501 of 3,516 lines (99.6 %) and the rule of ``verilator_coverage`` 3,507 (99.7 %).
+The six lines hold the condition of an ``if`` or ``else if`` whose ``then`` arm counts no hit, four of them ahead of a ``return`` in a function (see below), and the measured lines and the branch figure are the same under both rules.
 
 Verilator 5.052 counts no hit for a ``return`` inside an ``if`` arm of a function, because the function leaves before the arm's count.
 Such arms count as missed even when they are taken.
@@ -149,7 +154,7 @@ The report marks such a point ``other`` and does not fail on it.
 Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
 A name on that line that is not a cover point of the plan fails the target.
 
-Every ``cover property`` and every covergroup bin of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
+Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
 
 Exclusions
 ~~~~~~~~~~
@@ -182,15 +187,15 @@ It fails below ``COVERAGE_MIN`` percent of lines or of branches.
    * - ``report.txt``
      - The printed report, with every line never reached and every branch arm never taken.
    * - ``annotated/``
-     - The measured files with the count of each line, from ``verilator_coverage --annotate``. A ``%`` marks a line that was never reached.
+     - The measured files with the count of each line, from ``verilator_coverage --annotate``. A ``%`` marks a line that was never reached and a ``~`` a line of which only some points were hit.
    * - ``merged.dat``
-     - Every point of the chosen tests.
-   * - ``shipped.dat``, ``shipped.info``
-     - The points of the measured files, merged over instances, as Verilator data and as lcov data.
-   * - ``logs/``
-     - The build logs.
-   * - ``run/<test>/``
-     - Each test's run folder, with ``sim.log`` and ``coverage.dat``.
+     - Every point of the chosen tests, with file names relative to the root of the tree. ``raw.dat`` holds the same points before the names were made relative.
+   * - ``merged.info``
+     - The count of every line of every file with coverage points, as lcov data.
+   * - ``results.tsv``
+     - The verdict of every test, as the test runner wrote it.
+   * - ``run/``
+     - Each test's run folder (``run/<test>/``), with ``sim.log`` and ``coverage.dat``, and the runner's logs of each build and test.
 
 Run time
 ~~~~~~~~
@@ -326,10 +331,15 @@ Test runner
 ``make test`` hands every declared test with its time limit to ``dv/run_tests.py``, which runs up to one test per core.
 Tests start in order of their time limits, longest first, so that the long top-level cases do not end up running alone at the end.
 ``TEST_FILTER`` picks tests by name, with ``%`` as a wildcard (``make test TEST_FILTER="top_% regs_map"``).
+``TEST_RESULTS`` names a file into which the runner writes every verdict, one test a line, and ``make coverage`` writes ``build/coverage/results.tsv`` this way.
+With ``TAKE_RESULTS`` set to such a file, the tests of ``TAKEN_TESTS`` that it holds are not run, and their verdicts count in the summary as if they had run, with the note ``verdict from`` and the file.
+A test that the file does not hold runs as usual.
 
 Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
 ``make test`` therefore builds it once, and ``make coverage`` once more with coverage.
+With ``COVERAGE=1``, tests that declare no build name but have the same testbench, sources and flags share the build of the first of them, such as ``lane_ber`` for the six lane tests.
+Other builds of the unit tests stay apart, because the default simulator relinks a folder on every build, which could replace a binary just as another test starts it, while Verilator leaves a folder that is up to date alone.
 The runner builds each shared folder first, with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
 If the shared build fails, each of its tests fails with that reason.
 

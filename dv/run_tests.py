@@ -159,10 +159,34 @@ def run_test(name, limit, build, options):
     }
 
 
+def read_results(path, names):
+    """Results of the named tests in a file of write_results, if it exists."""
+    results = []
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                name, verdict, seconds, log, reason = line.rstrip("\n").split("\t")
+                if name in names:
+                    results.append({"name": name, "passed": verdict == "pass", "reason": reason,
+                                    "seconds": float(seconds), "cycles": None, "from": path,
+                                    "log": log if log and os.path.exists(log) else None})
+    return results
+
+
+def write_results(path, results):
+    with open(path, "w", encoding="utf-8") as handle:
+        for result in results:
+            verdict = "pass" if result["passed"] else "fail"
+            handle.write(f"{result['name']}\t{verdict}\t{result['seconds']:.1f}\t{result['log'] or ''}\t"
+                         f"{result['reason']}\n")
+
+
 def report(result, known):
     figures = f"{result['seconds']:7.1f} s"
     if result["cycles"] is not None:
         figures += f"  {result['cycles']:,} cycles"
+    if result.get("from"):
+        figures += f"  verdict from {result['from']}"
     name = result["name"]
     if result["passed"]:
         say(f"pass  {name:<28} {figures}")
@@ -258,6 +282,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
     parser.add_argument("--run-root", default=os.path.join("build", "run"))
+    parser.add_argument("--results", help="file to write every verdict into, one test a line")
+    parser.add_argument("--take", help="verdicts of an earlier run, written by --results")
+    parser.add_argument("--taken", default="",
+                        help="tests, separated by commas, whose verdict --take gives if it holds one")
     options = parser.parse_args()
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -277,7 +305,16 @@ def main():
     say(f"running {len(tests)} tests, {jobs} at a time, longest time limit first, simulator {options.sim}"
         + (f", shared builds {' '.join(shared)}" if shared else ""))
 
-    results = schedule(tests, jobs, options, known)
+    # Take the verdicts of an earlier run on the same build, such as the coverage run's top-level cases
+    names = {name for name, _, _ in tests}
+    taken = read_results(options.take, names & set(options.taken.split(","))) if options.take else []
+    for result in taken:
+        report(result, known)
+    tests = [test for test in tests if test[0] not in {result["name"] for result in taken}]
+
+    results = taken + schedule(tests, jobs, options, known)
+    if options.results:
+        write_results(options.results, results)
 
     # Summarize
     passed = failed = 0

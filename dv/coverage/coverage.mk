@@ -3,31 +3,30 @@
 COVERAGE_DIR ?= build/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(NPROC)
-COVERAGE_BUILD_JOBS ?= 0
 
 # Builds with coverage run about half as fast, and the tests run side by side
 COVERAGE_TIME_SCALE ?= 3
 
-# Top-level cases of the coverage run, which share one build of tb_top
+# Every unit test, and top-level cases that share one build of tb_top
 COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actions
+COVERAGE_TESTS = $(filter-out top_%,$(TESTS)) $(COVERAGE_TOP_CASES)
 
-COVERAGE_RUN = python3 dv/coverage/coverage.py --makefile $(firstword $(MAKEFILE_LIST)) \
-	--least $(COVERAGE_MIN) --time-scale $(COVERAGE_TIME_SCALE) --jobs $(COVERAGE_JOBS) \
-	--build-jobs $(COVERAGE_BUILD_JOBS) --top-cases "$(COVERAGE_TOP_CASES)" --out $(COVERAGE_DIR)
+# Verdicts of the coverage run
+COVERAGE_RESULTS = $(COVERAGE_DIR)/results.tsv
 
-.PHONY: coverage coverage-report coverage-tests
+.PHONY: coverage coverage-report
+
+# Run the tests, then judge their data even after a failure.
+# The known-issues list does not apply, so a listed test that fails also fails coverage.
 coverage:
-	@$(COVERAGE_RUN)
+	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_RESULTS)
+	@status=0; \
+	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 NPROC=$(COVERAGE_JOBS) \
+		SIM_ROOT=$(COVERAGE_DIR)/sim RUN_ROOT=$(COVERAGE_DIR)/run TIMEOUT_SCALE=$(COVERAGE_TIME_SCALE) \
+		KNOWN_ISSUES=/dev/null TEST_RESULTS=$(COVERAGE_RESULTS) TEST_FILTER="$(COVERAGE_TESTS)" || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
 # The report again from the data of the last run
 coverage-report:
-	@$(COVERAGE_RUN) --no-run
-
-# One line a test for the coverage runner: the fields of its declaration, separated by tabs
-coverage_tab := $(subst x,	,x)
-
-coverage-tests:
-	$(if $(filter 1,$(COVERAGE)),,$(error coverage-tests needs SIM=verilator COVERAGE=1))
-	$(info run options$(coverage_tab)$(SIM_RUN_OPTIONS))
-	$(foreach test,$(TESTS),$(info test$(coverage_tab)$(test)$(coverage_tab)$($(test)_TOP)$(coverage_tab)$($(test)_F)$(coverage_tab)$($(test)_CPP)$(coverage_tab)$($(test)_FLAGS)$(coverage_tab)$($(test)_CFLAGS)$(coverage_tab)$($(test)_ARGS)$(coverage_tab)$($(test)_POST)$(coverage_tab)$(call test_timeout,$(test))$(coverage_tab)$(call sim_binary,$(test))))
-	@true
+	@python3 dv/coverage/coverage.py --out $(COVERAGE_DIR) --least $(COVERAGE_MIN) $(COVERAGE_TESTS)
