@@ -62,6 +62,7 @@ help:
 
 # Continuous integration
 # Every step runs even after a failure, and the tests run last, so that their summary is the last line.
+# The tests take the verdicts of the coverage run's top-level cases instead of running them again.
 CI_STEPS := elab formal mutants coverage
 
 ci:
@@ -75,7 +76,8 @@ ci:
 		fi; \
 		echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
 	done; \
-	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory test $(if $(filter coverage,$(CI_STEPS)),TAKE_RESULTS=$(COVERAGE_RESULTS) TAKEN_TESTS="$(COVERAGE_SHARED)") \
+		|| status=1; \
 	exit $$status
 
 lint: lint-rtl lint-tests

@@ -316,7 +316,7 @@ Every step runs even after an earlier one has failed, and the tests run last, so
    * - ``coverage``
      - Line, branch and cover point coverage of the unit tests and four top-level cases, at least 90 % of lines and branches.
    * - ``test``
-     - Every declared test.
+     - Every declared test. The top-level cases of the coverage run are not run again, and their verdicts from that run count instead.
 
 In a fresh clone every proof of a survivor runs in full, because there is no earlier proof to reuse.
 A proof that cannot run, for example because eqy is missing, leaves its mutant a survivor and fails the step.
@@ -333,7 +333,8 @@ Tests start in order of their time limits, longest first, so that the long top-l
 ``TEST_FILTER`` picks tests by name, with ``%`` as a wildcard (``make test TEST_FILTER="top_% regs_map"``).
 ``TEST_RESULTS`` names a file into which the runner writes every verdict, one test a line, and ``make coverage`` writes ``build/coverage/results.tsv`` this way.
 With ``TAKE_RESULTS`` set to such a file, the tests of ``TAKEN_TESTS`` that it holds are not run, and their verdicts count in the summary as if they had run, with the note ``verdict from`` and the file.
-A test that the file does not hold runs as usual.
+``make ci`` takes the verdicts of the coverage run's top-level cases this way, because they run there on the same harness, case and seed, only with coverage added and a longer time limit.
+A failure there counts as a failure of ``make test`` too, and a test that the file does not hold runs as usual.
 
 Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.

@@ -11,8 +11,9 @@ COVERAGE_TIME_SCALE ?= 3
 COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actions
 COVERAGE_TESTS = $(filter-out top_%,$(TESTS)) $(COVERAGE_TOP_CASES)
 
-# Verdicts of the coverage run
+# Verdicts of the coverage run, and the tests that make test runs on Verilator too, whose verdicts CI takes from it
 COVERAGE_RESULTS = $(COVERAGE_DIR)/results.tsv
+COVERAGE_SHARED  = $(foreach test,$(COVERAGE_TESTS),$(if $(filter verilator,$($(test)_SIM)),$(test)))
 
 .PHONY: coverage coverage-report
 
