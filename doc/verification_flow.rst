@@ -201,10 +201,10 @@ Run time
 ~~~~~~~~
 
 With coverage, ``tb_top`` simulates at about 0.1 to 0.15 million cycles a second.
-The longest path of the run is the build of ``tb_top`` (2 to 5 minutes, by the load) followed by ``top_burst_abort`` (5 to 7 minutes), and the unit tests and the other top-level cases run beside them.
-The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
-On 8 cores shared with other work and limited to 3 jobs, a run took 13 minutes and reached 99.6 % of the lines and 98.7 % of the branches.
-In the last CI run, on 8 free cores, it took 668 s with the same figures.
+The runner builds the shared folders first, ``tb_top`` among them (2 to 8 minutes, by the load), and then starts the longest time limits first, so ``top_burst_abort`` (5 to 10 minutes) starts as soon as the builds are done.
+The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is about 10 minutes.
+On 2 cores (``taskset -c 2,3 make coverage COVERAGE_JOBS=2``) of a machine loaded by other work, a run took 34 minutes and reached 3,507 of 3,516 lines (99.7 %) and 1,327 of 1,345 branches (98.7 %), with 21 of the 24 cover points of the plan hit and the other three measured outside the run.
+The CI runs of the Continuous integration section counted lines only through the blocks that list them, and reached 99.6 % of the lines (3,501) and 98.7 % of the branches on the same tests.
 
 Mutants
 -------

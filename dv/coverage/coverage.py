@@ -19,7 +19,7 @@ ELSEWHERE = "Measured outside the coverage run:"
 # Points that mark one arm of an if, case or conditional operator
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-# Design files of the shipped build, by unit; checkers and binds are left out
+# Design files of the shipped build by unit, without checkers, binds and property files
 DESIGN_FILE = re.compile(r"rtl/(common|wr_\w+)/.*(?<!_checker)(?<!_bind)(?<!_props)\.sv")
 
 
@@ -158,7 +158,7 @@ def compress(numbers):
 
 
 def verilator_coverage(*arguments):
-    """Run verilator_coverage in the root; return a failure or None."""
+    """Run verilator_coverage in the root, returning a failure or None."""
     result = subprocess.run(["verilator_coverage", *map(str, arguments)], cwd=ROOT,
                             stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True, check=False)
     if result.returncode:

@@ -57,7 +57,7 @@ Each figure names the make target that measured it.
 | Channelizer passband ripple and stopband | 0.5 dB, 60 dB | 0.0009 dB, 74.4 dB | `make run-chan_mask` |
 | Bursts reaching the sync word in TRACK, every block length and detection phase, 3 dB | the design review's R1 case | 0.973 to 1.000 | `make run-lane_r1` |
 | Decode of a 128-byte frame | at most 8,000 cycles | 5,572 cycles | `make run-vit_control` |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of lines, 98.7 % of branches | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.7 % of branches | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
