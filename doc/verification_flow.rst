@@ -63,7 +63,7 @@ Points are merged over instances and tests, so a line or branch reached in any i
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-Without the exclusions, the unit tests alone reach 98.7 % of the lines and 96.9 % of the branches.
+Without the exclusions, the unit tests alone reach 99.0 % of the lines (98.7 % when lines count only through the blocks that list them, see Lines) and 96.9 % of the branches.
 The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
 The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
 ``top_selftest`` holds no RTL and is not run.
