@@ -352,33 +352,48 @@ The runner therefore gives the tests of a shared folder the same ``BUILD_JOBS`` 
 Run time
 ~~~~~~~~
 
-CI aims at half an hour on 8 cores.
+CI aims at half an hour on 8 cores, and a CI machine may stop a run after 120 minutes.
 A ``.ci/run`` of a clean clone with an empty ``HOME``, on 8 cores with nothing else running, took 31.5 minutes and ended with ``81 passed, 0 failed`` and one known failing test.
+A ``.ci/run`` of a clean clone of the same tree restricted to 2 cores (``taskset -c 0,1``) took 5,122 s (85.4 minutes) with the same verdicts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 36
+   :widths: 40 15 15 30
 
    * - Step
-     - Time
+     - 8 cores
+     - 2 cores
      - Make target
    * - Lint
      - 4 s
+     - 8 s
      - ``make lint``
    * - Elaboration checks
+     - 1 s
      - 1 s
      - ``make elab``
    * - Proofs
      - 12 s
+     - 15 s
      - ``make formal``
    * - Mutants, with all three proofs from scratch
      - 261 s
+     - 692 s
      - ``make mutants``
    * - Coverage
      - 668 s
+     - 1,422 s
      - ``make coverage``
-   * - Tests, with one shared build of ``tb_top`` (102 s)
+   * - Tests, with one shared build of ``tb_top`` (102 s and 95 s)
      - about 945 s
+     - about 2,980 s
      - ``make test``
 
-The longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
+On 8 cores the longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
+On 2 cores the tests took 5,848 s of processor time, 4,837 s of it in the top-level cases and 1,011 s in the unit tests.
+The longest were ``top_isolation`` (821 s, 72.4 million cycles and its reference run), ``top_reset_traffic`` (497 s) and ``top_back_to_back`` (374 s).
+
+Both runs ran the four top-level cases of the coverage run again in the tests, which cost 387 s of processor time on 2 cores (``top_burst_abort`` 254 s).
+``make ci`` takes their verdicts from the coverage run instead (see Test runner), which should save about 3 minutes on 2 cores, about 82 minutes in all, though no full CI run has measured it yet.
+A further top-level case of 0.5 to 1.8 s of air adds 40 to 144 million cycles, which is 4 to 14 minutes of processor time, or 2 to 7 minutes on 2 cores.
+Taking the verdicts of the unit tests from the coverage run as well would save about 8 minutes more on 2 cores, but those tests would then run in CI only on Verilator.
