@@ -12,7 +12,7 @@ Two make targets judge the tests themselves.
    * - Command
      - Effect
    * - ``make coverage``
-     - Every unit test and the chosen top-level cases under Verilator with coverage, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - Every unit test and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
@@ -25,10 +25,9 @@ Two make targets judge the tests themselves.
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage/coverage.py``.
-It builds every unit test and a few top-level cases with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user``, runs them and merges their data into one report.
+``make coverage`` hands every unit test and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
 Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
-Tests with the same testbench, sources and flags share one build, so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
+Tests with the same testbench, sources and flags share one build (see Test runner), so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +38,7 @@ Tests with the same testbench, sources and flags share one build, so every chose
    * - ``COVERAGE_TOP_CASES``
      - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
    * - ``COVERAGE_JOBS``
-     - Builds and runs at once, one per core by default.
+     - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
      - Factor on every test's time limit (3), because instrumented builds run at about half the speed and the tests run side by side.
    * - ``COVERAGE_MIN``
@@ -47,25 +46,24 @@ Tests with the same testbench, sources and flags share one build, so every chose
    * - ``COVERAGE_DIR``
      - Output folder, ``build/coverage`` by default. Pass your own folder when other runs share the machine.
 
-The build of ``tb_top`` starts first with half the cores, because every top-level run waits for it.
-After it, the longest runs start first.
-A test fails the target when its build fails, when it prints FAIL or no verdict, exits with an error, runs past its scaled time limit, fails its check, or writes no ``coverage.dat``.
-Each such failure is printed with the test's name and the reason.
-A test on the known-issues list fails the target all the same, and its message says that it is listed.
+A test fails the target for the same reasons as in ``make test``, and also when it writes no ``coverage.dat``.
+The known-issues list does not apply, so a listed test that fails also fails the target.
 Every harness writes ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set).
+The script still judges the data of the tests that passed, so one failing test does not hide the figures.
 
 The coverage file of a top-level run holds every point of the design, reached or not, because ``tb_top`` compiles the whole simulation file list.
-Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target refuses to run without a top-level case.
-``verilator_coverage`` merges the files of the chosen tests into ``build/coverage/merged.dat``.
+Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target fails without a top-level case.
+``verilator_coverage`` merges the files of the chosen tests into ``merged.dat``, writes its lines as lcov data into ``merged.info`` and annotates the sources.
+The script reads the line counts from ``merged.info`` and the branch arms and cover properties from ``merged.dat``.
 
-The figures cover the design files of the shipped file list ``rtl/wr_top.f`` that lie in ``rtl/common/`` or ``rtl/wr_*/``.
-Checkers, binds, testbenches and generated constant tables (files whose first lines say they are generated) are left out.
-Points are merged over instances and tests by file, line, column and kind, so a line reached in any instance in any test counts as reached.
+The figures cover the design files in ``rtl/common/`` and ``rtl/wr_*/``, which are the files of the shipped file list ``rtl/wr_top.f`` outside ``rtl/top/``.
+Checkers, binds, formal property files (``*_props.sv``), testbenches and generated constant tables (files whose first lines say they are generated) are left out.
+Points are merged over instances and tests, so a line or branch reached in any instance in any test counts as reached.
 
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-Without the exclusions, the unit tests alone reach 98.7 % of the lines and 96.9 % of the branches.
+Without the exclusions, the unit tests alone reach 99.0 % of the lines (98.7 % when lines count only through the blocks that list them, see Lines) and 96.9 % of the branches.
 The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
 The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
 ``top_selftest`` holds no RTL and is not run.
@@ -115,9 +113,16 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
 Lines
 ~~~~~
 
-Every line coverage point of Verilator lists the source lines of its block.
-A line is measured when some point lists it, and covered when at least one of those points was hit.
+Every line coverage point of Verilator names its own line and lists the source lines of its block.
+``verilator_coverage`` gives each line the highest count of the points that name it either way, over every instance and test, and writes it to ``merged.info`` (``DA`` records) and ``annotated/``.
+A line is measured when some point names it, and covered when its count is above zero.
 Continuous assignments carry no line point, so they count only through the branches of a conditional operator.
+
+The line of an ``if`` condition is also the own line of the ``else`` point of that ``if``, so it counts as reached whenever the condition was evaluated.
+``annotated/`` marks such a line ``~`` while its ``then`` arm was never taken.
+A rule that counted a line only through the blocks that list it would count that line as missed.
+On the data of one run of ``make coverage``, that rule gives 3,501 of 3,516 lines (99.6 %) and the rule of ``verilator_coverage`` 3,507 (99.7 %).
+The six lines hold the condition of an ``if`` or ``else if`` whose ``then`` arm counts no hit, four of them ahead of a ``return`` in a function (see below), and the measured lines and the branch figure are the same under both rules.
 
 Verilator 5.052 counts no hit for a ``return`` inside an ``if`` arm of a function, because the function leaves before the arm's count.
 Such arms count as missed even when they are taken.
@@ -149,7 +154,7 @@ The report marks such a point ``other`` and does not fail on it.
 Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
 A name on that line that is not a cover point of the plan fails the target.
 
-Every ``cover property`` and every covergroup bin of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
+Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
 
 Exclusions
 ~~~~~~~~~~
@@ -182,24 +187,24 @@ It fails below ``COVERAGE_MIN`` percent of lines or of branches.
    * - ``report.txt``
      - The printed report, with every line never reached and every branch arm never taken.
    * - ``annotated/``
-     - The measured files with the count of each line, from ``verilator_coverage --annotate``. A ``%`` marks a line that was never reached.
+     - The measured files with the count of each line, from ``verilator_coverage --annotate``. A ``%`` marks a line that was never reached and a ``~`` a line of which only some points were hit.
    * - ``merged.dat``
-     - Every point of the chosen tests.
-   * - ``shipped.dat``, ``shipped.info``
-     - The points of the measured files, merged over instances, as Verilator data and as lcov data.
-   * - ``logs/``
-     - The build logs.
-   * - ``run/<test>/``
-     - Each test's run folder, with ``sim.log`` and ``coverage.dat``.
+     - Every point of the chosen tests, with file names relative to the root of the tree. ``raw.dat`` holds the same points before the names were made relative.
+   * - ``merged.info``
+     - The count of every line of every file with coverage points, as lcov data.
+   * - ``results.tsv``
+     - The verdict of every test, as the test runner wrote it.
+   * - ``run/``
+     - Each test's run folder (``run/<test>/``), with ``sim.log`` and ``coverage.dat``, and the runner's logs of each build and test.
 
 Run time
 ~~~~~~~~
 
 With coverage, ``tb_top`` simulates at about 0.1 to 0.15 million cycles a second.
-The longest path of the run is the build of ``tb_top`` (2 to 5 minutes, by the load) followed by ``top_burst_abort`` (5 to 7 minutes), and the unit tests and the other top-level cases run beside them.
-The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is set by that path, about 10 minutes.
-On 8 cores shared with other work and limited to 3 jobs, a run took 13 minutes and reached 99.6 % of the lines and 98.7 % of the branches.
-In the last CI run, on 8 free cores, it took 668 s with the same figures.
+The runner builds the shared folders first, ``tb_top`` among them (2 to 8 minutes, by the load), and then starts the longest time limits first, so ``top_burst_abort`` (5 to 10 minutes) starts as soon as the builds are done.
+The whole run takes about 43 minutes of processor time, so on 8 free cores its wall time is about 10 minutes.
+On 2 cores (``taskset -c 2,3 make coverage COVERAGE_JOBS=2``) of a machine loaded by other work, a run took 34 minutes and reached 3,507 of 3,516 lines (99.7 %) and 1,327 of 1,345 branches (98.7 %), with 21 of the 24 cover points of the plan hit and the other three measured outside the run.
+The CI runs of the Continuous integration section counted lines only through the blocks that list them, and reached 99.6 % of the lines (3,501) and 98.7 % of the branches on the same tests.
 
 Mutants
 -------
@@ -315,7 +320,7 @@ Every step runs even after an earlier one has failed, and the tests run last, so
    * - ``coverage``
      - Line, branch and cover point coverage of the unit tests and four top-level cases, at least 90 % of lines and branches.
    * - ``test``
-     - Every declared test.
+     - Every declared test. The top-level cases of the coverage run are not run again, and their verdicts from that run count instead.
 
 In a fresh clone every proof of a survivor runs in full, because there is no earlier proof to reuse.
 A proof that cannot run, for example because eqy is missing, leaves its mutant a survivor and fails the step.
@@ -330,10 +335,16 @@ Test runner
 ``make test`` hands every declared test with its time limit to ``dv/run_tests.py``, which runs up to one test per core.
 Tests start in order of their time limits, longest first, so that the long top-level cases do not end up running alone at the end.
 ``TEST_FILTER`` picks tests by name, with ``%`` as a wildcard (``make test TEST_FILTER="top_% regs_map"``).
+``TEST_RESULTS`` names a file into which the runner writes every verdict, one test a line, and ``make coverage`` writes ``build/coverage/results.tsv`` this way.
+With ``TAKE_RESULTS`` set to such a file, the tests of ``TAKEN_TESTS`` that it holds are not run, and their verdicts count in the summary as if they had run, with the note ``verdict from`` and the file.
+``make ci`` takes the verdicts of the coverage run's top-level cases this way, because they run there on the same harness, case and seed, only with coverage added and a longer time limit.
+A failure there counts as a failure of ``make test`` too, and a test that the file does not hold runs as usual.
 
 Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
 ``make test`` therefore builds it once, and ``make coverage`` once more with coverage.
+With ``COVERAGE=1``, tests that declare no build name but have the same testbench, sources and flags share the build of the first of them, such as ``lane_ber`` for the six lane tests.
+Other builds of the unit tests stay apart, because the default simulator relinks a folder on every build, which could replace a binary just as another test starts it, while Verilator leaves a folder that is up to date alone.
 The runner builds each shared folder first, with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
 If the shared build fails, each of its tests fails with that reason.
 
@@ -345,33 +356,48 @@ The runner therefore gives the tests of a shared folder the same ``BUILD_JOBS`` 
 Run time
 ~~~~~~~~
 
-CI aims at half an hour on 8 cores.
+CI aims at half an hour on 8 cores, and a CI machine may stop a run after 120 minutes.
 A ``.ci/run`` of a clean clone with an empty ``HOME``, on 8 cores with nothing else running, took 31.5 minutes and ended with ``81 passed, 0 failed`` and one known failing test.
+A ``.ci/run`` of a clean clone of the same tree restricted to 2 cores (``taskset -c 0,1``) took 5,122 s (85.4 minutes) with the same verdicts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 36
+   :widths: 40 15 15 30
 
    * - Step
-     - Time
+     - 8 cores
+     - 2 cores
      - Make target
    * - Lint
      - 4 s
+     - 8 s
      - ``make lint``
    * - Elaboration checks
+     - 1 s
      - 1 s
      - ``make elab``
    * - Proofs
      - 12 s
+     - 15 s
      - ``make formal``
    * - Mutants, with all three proofs from scratch
      - 261 s
+     - 692 s
      - ``make mutants``
    * - Coverage
      - 668 s
+     - 1,422 s
      - ``make coverage``
-   * - Tests, with one shared build of ``tb_top`` (102 s)
+   * - Tests, with one shared build of ``tb_top`` (102 s and 95 s)
      - about 945 s
+     - about 2,980 s
      - ``make test``
 
-The longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
+On 8 cores the longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
+On 2 cores the tests took 5,848 s of processor time, 4,837 s of it in the top-level cases and 1,011 s in the unit tests.
+The longest were ``top_isolation`` (821 s, 72.4 million cycles and its reference run), ``top_reset_traffic`` (497 s) and ``top_back_to_back`` (374 s).
+
+Both runs ran the four top-level cases of the coverage run again in the tests, which cost 387 s of processor time on 2 cores (``top_burst_abort`` 254 s).
+``make ci`` takes their verdicts from the coverage run instead (see Test runner), which should save about 3 minutes on 2 cores, about 82 minutes in all, though no full CI run has measured it yet.
+A further top-level case of 0.5 to 1.8 s of air adds 40 to 144 million cycles, which is 4 to 14 minutes of processor time, or 2 to 7 minutes on 2 cores.
+Taking the verdicts of the unit tests from the coverage run as well would save about 8 minutes more on 2 cores, but those tests would then run in CI only on Verilator.
