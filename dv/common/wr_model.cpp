@@ -3,6 +3,7 @@
 #include "wr_model.h"
 
 #include <algorithm>
+#include <initializer_list>
 #include <cinttypes>
 #include <cstdarg>
 #include <cmath>
@@ -325,8 +326,10 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
     const double tolerance = 1.0e9 / (8.0 * symbol_rate(spec.rate));
     const double error = static_cast<double>(record.stamp()) - expected;
     const double symbols = error * symbol_rate(spec.rate) * 1.0e-9;
-    accuracy_.stamp_square += symbols * symbols;
-    accuracy_.stamp_worst = std::max(accuracy_.stamp_worst, std::fabs(symbols));
+    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+      accuracy->stamp_square += symbols * symbols;
+      accuracy->stamp_worst = std::max(accuracy->stamp_worst, std::fabs(symbols));
+    }
     if (std::fabs(error) > tolerance)
       fail(format("stamp off by %.0f ns (expected %.0f, tolerance %.0f)", error, expected, tolerance));
   }
@@ -336,9 +339,11 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   const double truth = BurstGenerator::carrier_at(spec, burst.end);
   const double tolerance = 2.0 + 0.01 * symbol_rate(spec.rate);
   const double offset = measured - truth;
-  ++accuracy_.count;
-  accuracy_.frequency_square += offset * offset;
-  accuracy_.frequency_worst = std::max(accuracy_.frequency_worst, std::fabs(offset));
+  for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+    ++accuracy->count;
+    accuracy->frequency_square += offset * offset;
+    accuracy->frequency_worst = std::max(accuracy->frequency_worst, std::fabs(offset));
+  }
   if (std::fabs(offset) > tolerance)
     fail(format("frequency %.2f Hz, expected %.2f Hz at the end of the frame within %.2f Hz", measured, truth,
                 tolerance));
@@ -347,10 +352,12 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   if (spec.esn0_db >= 3.0 && spec.esn0_db <= 20.0) {
     const double estimate = record.esn0() ? 10.0 * std::log10(record.esn0() / 256.0) : -99.0;
     const double difference = estimate - spec.esn0_db;
-    ++accuracy_.esn0_count;
-    accuracy_.esn0_sum += difference;
-    accuracy_.esn0_square += difference * difference;
-    accuracy_.esn0_worst = std::max(accuracy_.esn0_worst, std::fabs(difference));
+    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+      ++accuracy->esn0_count;
+      accuracy->esn0_sum += difference;
+      accuracy->esn0_square += difference * difference;
+      accuracy->esn0_worst = std::max(accuracy->esn0_worst, std::fabs(difference));
+    }
     if (std::fabs(estimate - spec.esn0_db) > 1.5)
       fail(format("Es/N0 %.2f dB, expected %.2f dB within 1.5 dB", estimate, spec.esn0_db));
   }
@@ -402,7 +409,7 @@ void Scoreboard::observe(const Record& record, double now) {
           // no record of the burst follows the ABORTED one
           for (const ChannelAction& action : actions_[channel])
             if (action.abort && action.recorded && action.stage == stage_ && action.time > burst.sync_end + 0.002 &&
-                action.time < burst.end + kDrainSeconds + 0.002)
+                action.time < drain_end(burst.spec.rate, burst.end))
               fail(format("decoded record after the ABORTED record of the abort at %.6f s inside the burst",
                           action.time));
           return;
@@ -483,13 +490,13 @@ void Scoreboard::observe(const Record& record, double now) {
 void Scoreboard::finish(double now, bool final_stage) {
   // An abort between a burst's sync word and the end of its DRAIN either finds the
   // burst's record written, or discards it and sets In progress, never both or neither.
-  // The end of DRAIN is taken 2 ms late for the chain's delay.
+  // The end of DRAIN is taken late by the chain's delay.
   for (int channel = 0; channel < kChannels; ++channel) {
     for (ChannelAction& action : actions_[channel]) {
       if (!action.abort || !action.recorded || action.stage != stage_) continue;
       for (const ExpectedBurst& burst : bursts_[channel]) {
         if (burst.stage != stage_ || action.time <= burst.sync_end) continue;
-        if (action.time >= burst.end + kDrainSeconds + 0.002 || !alone(channel, action, burst)) continue;
+        if (action.time >= drain_end(burst.spec.rate, burst.end) || !alone(channel, action, burst)) continue;
         const bool decoded = burst.matched && burst.decoded;
         if (decoded && action.in_progress)
           error_(format("channel %d abort at %.6f s: the burst has a decoded record and the abort is in progress",

@@ -31,6 +31,18 @@ inline int window_points(int rate) {
 }
 inline double window_hop(int rate) { return window_points(rate) / 2 / 4000.0; }
 
+// Group delay from the input to the tracking tap per rate, s
+inline double chain_delay(int rate) {
+  static const double delay_ns[kRates] = {7765137.0, 4765137.0, 3265137.0, 2515137.0, 640137.0, 327637.0};
+  return delay_ns[rate] * 1.0e-9;
+}
+
+// Air time by which the block has ended DRAIN after a burst. The margin is 2 ms at
+// 1,000 symbols/s and grows with the chain's delay at the lower rates.
+inline double drain_end(int rate, double burst_end) {
+  return burst_end + kDrainSeconds + 0.002 + chain_delay(rate) - chain_delay(kRates - 1);
+}
+
 // Per-channel settings, as written to the shadow bank
 struct ChannelSettings {
   bool enable = (WR_CFG_RESET & WR_CFG_ENABLE) != 0;
@@ -203,6 +215,7 @@ class Scoreboard {
   int missed() const { return missed_; }
   int stage() const { return stage_; }
   const Accuracy& accuracy() const { return accuracy_; }
+  const Accuracy& accuracy(int rate) const { return rate_accuracy_[rate]; }
   const std::vector<Record>& records(int channel) const { return records_[channel]; }
   std::vector<ExpectedBurst>& bursts(int channel) { return bursts_[channel]; }
   bool disturbed(int channel) const { return !disturbances_[channel].empty(); }
@@ -225,6 +238,7 @@ class Scoreboard {
   std::vector<double> disturbances_[kChannels];
   uint64_t lost_aborts_[4] = {};
   Accuracy accuracy_;
+  Accuracy rate_accuracy_[kRates];
   std::vector<Record> records_[kChannels];
   int next_sequence_[kChannels] = {};
   bool seen_[kChannels] = {};
