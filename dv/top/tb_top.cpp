@@ -195,6 +195,8 @@ class Env {
 
   // Plan helpers
   wr::BurstSpec make_burst(const wr::Directive& directive, int channel, double start);
+  bool check_rates() const;
+  void report_rates() const;
   void add_event(double time, const std::string& name, bool disturbance, std::function<void()> action);
 
   VerilatedContext* context_;
@@ -248,6 +250,7 @@ class Env {
   uint64_t response_bursts_ = 0;
   uint64_t records_ = 0;
   std::vector<double> adoption_latency_;
+  std::map<int, std::map<double, int>> planned_rates_;
   std::map<std::string, uint64_t> covers_;
   double wall_ = 0.0;
 };
@@ -1235,12 +1238,16 @@ bool Env::plan() {
         const bool abort = name == "abort" || directive.integer("abort", 0) != 0;
         const SettingsChange change = SettingsChange::from(directive);
         const double at = directive.number("at", 0.1);
+        if (directive.has("rate"))
+          for (int channel : channels) planned_rates_[channel][at] = static_cast<int>(directive.integer("rate", 0));
         for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         add_event(at, name, true, [this, channels, abort, change] { commit(channels, abort, change); });
       } else if (name == "commit_idle") {
         const std::vector<int> channels = directive.channels("channels");
         const SettingsChange change = SettingsChange::from(directive);
         const double at = directive.number("at", 0.1);
+        if (directive.has("rate"))
+          for (int channel : channels) planned_rates_[channel][at] = static_cast<int>(directive.integer("rate", 0));
         for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         add_event(at, name, true, [this, channels, change] { commit_watch(channels, change); });
       } else if (name == "random_commits") {
@@ -1340,6 +1347,7 @@ bool Env::plan() {
       }
   }
   if (overlap) return false;
+  if (!check_rates()) return false;
 
   for (const wr::BurstSpec& burst : generator_.bursts())
     if (wr::BurstGenerator::end_time(burst) > end_time_ - 0.06) {
@@ -1463,6 +1471,7 @@ void Env::final_checks() {
     bench_.progress("accuracy of %d Es/N0 estimates: %+.2f dB mean, %.2f dB RMS, %.2f dB worst", accuracy.esn0_count,
                     accuracy.esn0_sum / accuracy.esn0_count, std::sqrt(accuracy.esn0_square / accuracy.esn0_count),
                     accuracy.esn0_worst);
+  report_rates();
   if (scoreboard_.decoded_after_reset() > 0)
     cover("decoded_after_reset_from_rest", static_cast<uint64_t>(scoreboard_.decoded_after_reset()));
   cover("axi_writes_outstanding_max", static_cast<uint64_t>(memory_.max_outstanding()));
@@ -1482,6 +1491,38 @@ void Env::final_checks() {
   }
   bench_.progress("summary: %.3f s of air in %" PRIu64 " cycles, %.1f s wall, %.2f Mcycles/s", air(), cycle_, wall_,
                   wall_ > 0 ? static_cast<double>(cycle_) / wall_ / 1e6 : 0.0);
+}
+
+// A burst must be sent at the rate that its channel will be set to when it starts,
+// because the channel's rate only changes through the case's own commits
+bool Env::check_rates() const {
+  bool matched = true;
+  for (const wr::BurstSpec& burst : generator_.bursts()) {
+    int rate = initial_[burst.channel].rate;
+    auto changes = planned_rates_.find(burst.channel);
+    if (changes != planned_rates_.end())
+      for (const auto& [time, changed] : changes->second)
+        if (time < burst.start) rate = changed;
+    if (burst.rate != rate) {
+      bench_.error("%s: burst on channel %d at %.3f s is sent at rate %d, but the channel is set to rate %d then",
+                   file_.path().c_str(), burst.channel, burst.start, burst.rate, rate);
+      matched = false;
+    }
+  }
+  return matched;
+}
+
+// Accuracy of the decoded records for each symbol rate against its own tolerances
+void Env::report_rates() const {
+  for (int rate = 0; rate < wr::kRates; ++rate) {
+    const wr::Accuracy& accuracy = scoreboard_.accuracy(rate);
+    if (accuracy.count == 0) continue;
+    const double symbols = wr::symbol_rate(rate);
+    bench_.progress("accuracy at %g symbols/s, %d decoded: frequency %.2f Hz worst (tolerance %.2f Hz), "
+                    "stamp %.4f symbol worst (tolerance 0.125), Es/N0 %.2f dB worst of %d (tolerance 1.5 dB)",
+                    symbols, accuracy.count, accuracy.frequency_worst, 2.0 + 0.01 * symbols, accuracy.stamp_worst,
+                    accuracy.esn0_worst, accuracy.esn0_count);
+  }
 }
 
 void Env::write_records(const std::string& path) const {
