@@ -79,8 +79,8 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - Initial settings of the listed channels: ``enable``, ``rate``, ``block``, ``tolerance``, ``limit``, ``range``, ``threshold`` (ratio), ``sync``, ``kp``, ``ki``, ``tgain``, ``lock``. The default threshold is 24.0.
    * - ``ring N base= size= count= timeout= apply=``
      - Ring placement and coalescing; ``apply=0`` leaves the ring unapplied.
-   * - ``burst channel= at= length= esn0= offset= drift= ppm= ppm_drift= phase= node= sync=``
-     - One burst; unset values are random or nominal.
+   * - ``burst channel= at= rate= length= esn0= offset= drift= ppm= ppm_drift= phase= node= sync=``
+     - One burst; unset values are random or nominal, and the rate is the channel's initial rate. The harness refuses a burst whose rate is not the one that the case's own settings and commits give its channel at the burst's start.
    * - ``train channels= count= first= stagger= gap= ...``
      - Bursts back to back on every listed channel.
    * - ``interferer channel= offset= rate= modulated= esn0= from= to=``
@@ -122,7 +122,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Decoded bursts
      - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
-     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one.
+     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN (taken late by the chain's delay for the burst's rate) leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one.
    * - Counters
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
@@ -229,6 +229,14 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Reduced isolation target: 32 channels, two 8-byte bursts each, 20 commits and 2 aborts on channels 20 to 31, and an abort of channel 17 while its frame decodes beside channel 18's; compared with a run without them.
      - 2 x 0.90
      - CI
+   * - ``top_mixed_rates``
+     - 8- and 12-byte bursts at 250, 500 and 1,000 symbols/s on seven channels at once, 8 to 15 dB, carriers at +1.5 and -1.5 kHz with clocks at +20 and -20 ppm at every rate, and a commit between the two bursts of channel 2 that moves it from 1,000 to 500 symbols/s.
+     - 1.57
+     - CI
+   * - ``top_rates_full``
+     - All six rates at once, two channels a rate: one 8-byte burst on each 31.25 symbols/s channel (threshold 18.0) and trains of 2 to 25 bursts on the faster ones, 8 to 14 dB, +/-1.5 kHz, +/-20 ppm; 104 bursts.
+     - 11.99
+     - full
    * - ``top_capacity_full``
      - Capacity target: four bursts of 8 to 64 bytes back to back on all 32 channels, AXI stalled on half the cycles.
      - 4.95
@@ -243,6 +251,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
 The isolation tests fork a second simulation without the commits and aborts, write its log to ``reference.log`` in the run folder and compare the records of every channel that no commit names, bit for bit and in order.
 
 Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
+The summary also gives, for each symbol rate with decoded records, the worst frequency, stamp and Es/N0 errors next to that rate's tolerances.
 
 Requirements and findings
 -------------------------
@@ -261,8 +270,14 @@ Requirements and findings
      - ``top_payload_lengths`` (full set); 8 and 16 bytes in the CI set
      - ``record_DECODED``
    * - Offsets to +/-1.5 kHz and +/-20 ppm, carrier at half a bin
-     - ``top_corners``, ``top_all_channels``
+     - ``top_corners``, ``top_all_channels``, ``top_mixed_rates`` at 250 and 500 symbols/s
      -
+   * - Symbol rates 31.25 to 1,000 symbols/s on several channels at once, with each rate's frequency and stamp tolerance and chain delay
+     - ``top_rates_full`` (full set); 250, 500 and 1,000 symbols/s in ``top_mixed_rates``
+     - ``record_DECODED``
+   * - A commit that changes a channel's rate between two bursts
+     - ``top_mixed_rates``
+     - ``commit``
    * - Strong bursts, whose first search hit holds only the start of the carrier and is off by up to 4.6 bins
      - ``top_strong_bursts``
      -

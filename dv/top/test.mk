@@ -28,16 +28,56 @@ endef
 
 TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 corners:500 \
                 strong_bursts:480 adjacent:460 dc_edges:460 reset_random:670 disable_busy:510 commit_idle:300 \
-                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860
-TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060
+                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860 \
+                mixed_rates:1260
+TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060 rates_full:9600
+
+# The full-size cases run on a build of their own with Verilator's threads and
+# stronger optimisation of the model and its C++. It compiles the same sources
+# with the same checks, so the CI build is unchanged.
+TOP_FULL_THREADS ?= 1
+TOP_FULL_OPTIMISE := -O3 --threads $(TOP_FULL_THREADS)
+
+# $(1): case name
+define top_full_build
+top_$(1)_BUILD  := tb_top_full
+top_$(1)_FLAGS  := $(TOP_FULL_OPTIMISE)
+top_$(1)_CFLAGS += -O3
+endef
 
 $(foreach item,$(TOP_CI_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
 
 ifeq ($(FULL),1)
 $(foreach item,$(TOP_FULL_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
+$(foreach item,$(TOP_FULL_CASES),$(eval $(call top_full_build,$(word 1,$(subst :, ,$(item))))))
 endif
 
 .PHONY: test-top-full
 test-top-full:
 	@$(MAKE) --no-print-directory test FULL=1 \
 		TEST_FILTER="$(foreach item,$(TOP_FULL_CASES),top_$(word 1,$(subst :, ,$(item))))"
+
+# Speed of the CI and full-size builds on one short case, in million cycles per
+# second of wall time and of processor time. Processor time is the figure to
+# compare on a loaded machine. The target runs the builds as they are, because
+# a build with another job count would start again from scratch.
+TOP_SPEED_CASE := $(ROOT)/dv/tests/cases/speed.case
+
+.PHONY: top-speed
+top-speed:
+	@for build in tb_top tb_top_full; do \
+		test -x $(SIM_ROOT)/$$build/verilator/Vtb_top || { \
+			echo "error: no $$build build; run make build-top_one_burst and make FULL=1 build-top_rates_full"; exit 1; }; \
+		mkdir -p $(RUN_ROOT)/speed_$$build && cd $(RUN_ROOT)/speed_$$build || exit 1; \
+		echo "run $(TOP_SPEED_CASE) on $$build"; \
+		TIMEFORMAT="%R %U %S"; \
+		{ time $(ROOT)/$(SIM_ROOT)/$$build/verilator/Vtb_top $(SIM_RUN_OPTIONS) +seed=1 \
+			+case=$(TOP_SPEED_CASE) > sim.log 2>&1; } 2> time.txt; \
+		grep -q '^PASS' sim.log || { tail -n 5 sim.log; echo "error: the speed run on $$build failed"; exit 1; }; \
+		cycles=$$(sed -n 's/^PASS .*(\([0-9]*\) cycles).*/\1/p' sim.log); \
+		read wall user system < time.txt; \
+		awk -v b=$$build -v c=$$cycles -v w=$$wall -v u=$$user -v s=$$system 'BEGIN { \
+			printf "%s: %d cycles, %.1f s wall, %.1f s processor, %.3f Mcycles/s wall, %.3f Mcycles/s processor\n", \
+				b, c, w, u + s, c / w / 1e6, c / (u + s) / 1e6 }'; \
+		cd $(ROOT); \
+	done
