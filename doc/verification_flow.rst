@@ -371,3 +371,40 @@ A ``.ci/run`` of a clean clone with an empty ``HOME``, on 8 cores with nothing e
      - ``make test``
 
 The longest test is ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
+
+Full-size top-level runs
+------------------------
+
+``make test-top-full`` runs the cases of ``TOP_FULL_CASES`` in ``dv/top/test.mk`` on a build of their own, ``build/sim/tb_top_full/verilator``.
+That build compiles the same file list, checkers and harness as the CI build of ``tb_top``, with Verilator's ``-O3`` and the C++ at ``-O3`` instead of ``-O2``, so the CI build and its results are unchanged.
+It keeps ``--x-assign unique`` and ``--x-initial unique``, because a faster setting would stop the runs from starting in a random state.
+``TOP_FULL_THREADS`` sets Verilator's ``--threads`` and is 1 unless you give it.
+
+``top_rates_full`` is the longest run, because its two 31.25 symbols/s bursts take 11.7 s of air, which is about 0.96 billion cycles.
+At about 0.17 million cycles per second of processor time it needs about 95 minutes of a whole core, and far longer when the machine is shared.
+
+``make top-speed`` runs ``dv/tests/cases/speed.case`` (all 32 channels searching noise for 50 ms of air) on both builds and prints their speed in million cycles per second of wall time and of processor time.
+Build both first with ``make build-top_one_burst`` and ``make FULL=1 build-top_rates_full``.
+Compare the processor-time figures when other jobs share the machine.
+
+The figures below came from two runs of ``make top-speed`` while other jobs kept every core busy, so only the processor-time figures compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Build
+     - Options
+     - Million cycles per processor-second
+   * - ``tb_top`` (CI)
+     - Verilator's default optimisation, C++ ``-O2``
+     - 0.138 and 0.166
+   * - ``tb_top_full``
+     - Verilator ``-O3``, C++ ``-O3``, one thread
+     - 0.160 and 0.178
+
+The full-size build is therefore 7 to 16 % faster, which is not much more than the spread between the two runs.
+Two other steps were tried by hand and are not used:
+
+* With ``TOP_FULL_THREADS=3`` the model of ``top_one_burst`` did not reach 65,536 cycles in two minutes of wall time on the loaded machine, where one thread ran about 2 million. Each evaluation waits for all three threads, which on busy cores probably costs more than the threads save. Measure it again on an idle machine before you turn it on.
+* GCC's profile-guided optimisation, trained on ``speed.case`` and measured on the same case, took 18.5 s of processor time against 19.1 s for the ``-O3`` build run just after it. That gain is within the spread of these measurements.
