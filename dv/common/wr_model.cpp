@@ -3,11 +3,11 @@
 #include "wr_model.h"
 
 #include <algorithm>
-#include <initializer_list>
 #include <cinttypes>
 #include <cstdarg>
 #include <cmath>
 #include <cstdio>
+#include <initializer_list>
 #include <sstream>
 
 namespace wr {
