@@ -134,6 +134,36 @@ The info bits are encoded with the K = 7, rate-1/2 convolutional code with gener
 The encoder's shift register holds the new bit in its most significant position, which the octal ``1`` in ``171`` taps.
 A burst with L payload bytes therefore has 2 x (16 + 8L + 32 + 6) coded symbols.
 
+Detection threshold
+~~~~~~~~~~~~~~~~~~~
+
+A channel detects a burst when the peak of a search window exceeds THRESHOLD times the window's noise floor.
+The search detects a burst at Es/N0 = 3 dB with a probability of at least 0.9, with at most 1e-3 false detections a window, when THRESHOLD is set by the rate as below.
+A window spans 32 symbols at every rate but 31.25 symbols/s, where it spans only 16, so that rate needs a lower threshold than the reset value of 24.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 20 20 22
+
+   * - Rate code
+     - Symbols/s
+     - THRESHOLD
+     - Detection at 3 dB
+     - False detections a window
+     - Make target
+   * - 0
+     - 31.25
+     - 18.0 (0x1200)
+     - 0.984 (126 of 128)
+     - 0 in 2,001 windows
+     - ``make run-search_detect_rate0``, ``make run-search_false_rate0``
+   * - 1
+     - 62.5
+     - 24.0 (0x1800)
+     - 1.000 (256 of 256)
+     - 0 in 2,001 windows
+     - ``make run-search_detect``, ``make run-search_false``
+
 Records
 -------
 

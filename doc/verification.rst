@@ -244,6 +244,24 @@ The isolation tests fork a second simulation without the commits and aborts, wri
 
 Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
 
+Detection threshold by rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The threshold of each symbol rate in the interface specification (Bursts, Detection threshold) is measured in the search-lane harness of ``dv/search``, which runs ``wr_acqbuf`` and ``wr_fft`` on the search-tap samples of 32 channels.
+Each channel uses the threshold of its rate, 18.0 at 31.25 symbols/s and 24.0 at the others.
+These tests are declared in ``dv/search/test.mk`` and run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``search_false_rate0``
+     - Noise alone on the 32 channels at 31.25 symbols/s, with the restarts spread over a hop, until 2,000 windows of 2,048 points are answered. Fails above 1e-3 false detections a window, on a missed window, or on a result that is not on its channel's window schedule.
+   * - ``search_detect_rate0``
+     - 128 bursts at Es/N0 = 3 dB and 31.25 symbols/s, four a channel, with the preamble start uniform over a hop and a quarter of the carriers at exactly +/-1.5 kHz. Fails below a detection probability of 0.9, above 0.25 bin RMS frequency error of the first hit (over all bursts and over those at +/-1.5 kHz), or on a missed window.
+
 Requirements and findings
 -------------------------
 
@@ -338,6 +356,9 @@ Requirements and findings
    * - D5 stalled bus ends in drops
      - ``top_capacity``, ``top_ring_full_pps``
      - ``ring_drops``
+   * - Detection threshold by rate: detection probability at 3 dB and false detections a window
+     - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s
+     -
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 

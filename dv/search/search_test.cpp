@@ -277,8 +277,8 @@ std::vector<const Result*> results_of(const Lane& lane, int index, uint64_t from
   return list;
 }
 
-// Noise-only windows at 2,048 points on every channel
-int test_false(Lane& lane) {
+// Noise-only windows on every channel, at 62.5 symbols/s unless given
+int test_false(Lane& lane, int rate_code) {
   tb::Bench& bench = lane.bench();
   const uint64_t target = tb::plusarg(lane.context(), "windows", 2000);
   const double target_rate = 1e-3;
@@ -287,12 +287,14 @@ int test_false(Lane& lane) {
   // Stagger the restarts over one hop so that the windows of different channels interleave
   std::vector<uint64_t> start(kChannels);
   for (int index = 0; index < kChannels; ++index) {
-    lane.channel(index).rate = 1;
+    lane.channel(index).rate = rate_code;
+    lane.channel(index).threshold = threshold_for(rate_code);
     start[index] = static_cast<uint64_t>(rng.range(0, 1023));
   }
-  bench.progress("false: %llu noise-only windows of 2,048 points over 32 channels, threshold "
-                 "%d/256, range +/-%d bins",
-                 (unsigned long long)target, kDefaultThreshold, kSearchRange);
+  bench.progress("false: %llu noise-only windows of %d points over 32 channels at %.2f "
+                 "symbols/s, threshold %d/256, range +/-%d units",
+                 (unsigned long long)target, 1 << window_log2(rate_code), symbol_rate(rate_code),
+                 threshold_for(rate_code), kSearchRange);
   uint64_t next_report = 250;
   auto hook = [&](uint64_t frame) {
     for (int index = 0; index < kChannels; ++index) {
@@ -543,11 +545,11 @@ void report(tb::Bench& bench, const Outcome& outcome) {
   }
 }
 
-// Detection probability and frequency error at Es/N0 = 3 dB and 62.5 symbols/s
-int test_detect(Lane& lane) {
+// Detection probability and frequency error at Es/N0 = 3 dB, at 62.5 symbols/s unless given
+int test_detect(Lane& lane, int rate) {
   tb::Bench& bench = lane.bench();
   const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 8));
-  const Outcome outcome = run_trials(lane, 1, 3.0, per_channel, 0.25);
+  const Outcome outcome = run_trials(lane, rate, 3.0, per_channel, 0.25);
   report(bench, outcome);
   const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
   const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
@@ -672,8 +674,13 @@ int main(int argc, char** argv) {
   std::string test = (match && *match) ? std::string(match).substr(6) : std::string("detect");
   const std::string name = "search_" + test;
   Lane lane(context.get(), name.c_str(), tb::plusarg(context.get(), "max_cycles", 400000000ULL));
-  if (test == "false") return test_false(lane);
-  if (test == "detect") return test_detect(lane);
+  const int rate = static_cast<int>(tb::plusarg(context.get(), "rate", 1));
+  if (rate < 0 || rate > 5) {
+    lane.bench().error("rate %d outside 0 to 5", rate);
+    return lane.bench().finish();
+  }
+  if (test == "false") return test_false(lane, rate);
+  if (test == "detect") return test_detect(lane, rate);
   if (test == "agc") return test_agc(lane);
   if (test == "strong") return test_strong(lane);
   if (test == "rates") return test_rates(lane);

@@ -33,3 +33,26 @@ search_strong_F       := dv/search/tb_search.f
 search_strong_CPP     := $(SEARCH_CPP)
 search_strong_ARGS    := +seed=1 +test=strong +trials=3
 search_strong_TIMEOUT := 900
+
+# Other rates at their own threshold: false detections over 2,000 noise-only windows, and
+# detection at Es/N0 = 3 dB. Bursts at 31.25 symbols/s are the longest, so that rate runs fewer.
+# $(1): rate code, $(2): bursts a channel, $(3): time limit in seconds
+define search_rate_tests
+TESTS += search_false_rate$(1) search_detect_rate$(1)
+
+search_false_rate$(1)_TOP     := tb_search
+search_false_rate$(1)_BUILD   := tb_search
+search_false_rate$(1)_F       := dv/search/tb_search.f
+search_false_rate$(1)_CPP     := $$(SEARCH_CPP)
+search_false_rate$(1)_ARGS    := +seed=1 +test=false +rate=$(1) +windows=2000
+search_false_rate$(1)_TIMEOUT := $(3)
+
+search_detect_rate$(1)_TOP     := tb_search
+search_detect_rate$(1)_BUILD   := tb_search
+search_detect_rate$(1)_F       := dv/search/tb_search.f
+search_detect_rate$(1)_CPP     := $$(SEARCH_CPP)
+search_detect_rate$(1)_ARGS    := +seed=1 +test=detect +rate=$(1) +trials=$(2)
+search_detect_rate$(1)_TIMEOUT := $(3)
+endef
+
+$(eval $(call search_rate_tests,0,4,900))

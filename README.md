@@ -24,7 +24,7 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - Records with a per-channel sequence number, the epoch of the settings, a sync stamp to 1/16 symbol, frequency, Es/N0, peak and floor, in four rings with interrupt coalescing.
 - Shadow configuration with commit and abort per channel, adopted at each channel's next idle point.
 
-The ports, registers, record format and commit rules are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
+The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
 
 ## Running the tests
@@ -48,6 +48,8 @@ Each figure names the make target that measured it.
 | Uncoded BER at Es/N0 = 7.8 dB, 1,000 symbols/s, 50,248 symbols | at most 1e-3 | 3.0e-4 (theory 2.6e-4) | `make run-lane_ber` |
 | Detection probability at Es/N0 = 3 dB, 62.5 symbols/s, 256 bursts | at least 0.9 | 1.000 (129 of 129 with the preamble starting mid-window) | `make run-search_detect` |
 | False detections over 2,001 noise-only windows of 2,048 points | at most 1e-3 per window | 0 | `make run-search_false` |
+| Detection probability at Es/N0 = 3 dB, 31.25 symbols/s, threshold 18.0, 128 bursts | at least 0.9 | 0.984 | `make run-search_detect_rate0` |
+| False detections at 31.25 symbols/s, threshold 18.0, over 2,001 noise-only windows | at most 1e-3 per window | 0 | `make run-search_false_rate0` |
 | Frequency error of the first hit at 3 dB, offsets across the bin | at most 0.25 bin RMS | 0.165 bin | `make run-search_detect` |
 | Frequency error at +/-1.5 kHz, 3 dB, 65 bursts | at most 0.25 bin RMS | 0.181 bin | `make run-search_detect` |
 | Frequency error of the first hit at 20, 25 and 30 dB, 288 bursts | at most 0.25 bin RMS | 0.124 bin | `make run-search_strong` |
@@ -78,7 +80,6 @@ The synthesized netlist passed `top_axi_error` and `top_registers` and leaves re
 At the time of writing it holds these:
 
 - `top_reset_random` puts new bursts on channels whose earlier bursts, cut by a reset, are still on the air, and the harness refuses it because a channel demodulates one burst at a time. A second lane per channel is later work, and `top_reset_traffic` covers the reset in traffic.
-- At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
 - The Es/N0 field is specified and checked only from 3 to 20 dB.
