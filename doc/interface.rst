@@ -138,8 +138,10 @@ Detection threshold
 ~~~~~~~~~~~~~~~~~~~
 
 A channel detects a burst when the peak of a search window exceeds THRESHOLD times the window's noise floor.
-The search detects a burst at Es/N0 = 3 dB with a probability of at least 0.9, with at most 1e-3 false detections a window, when THRESHOLD is set by the rate as below.
-A window spans 32 symbols at every rate but 31.25 symbols/s, where it spans only 16, so that rate needs a lower threshold than the reset value of 24.0.
+The search is designed to detect a burst at Es/N0 = 3 dB with a probability of at least 0.9, with at most 1e-3 false detections a window.
+A window spans 16 symbols at 31.25 symbols/s and 32 at the other rates, so the slowest rate needs a lower threshold than the reset value of 24.0.
+Set THRESHOLD by the rate as below.
+The figures of rates 2 to 5 have not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -163,6 +165,12 @@ A window spans 32 symbols at every rate but 31.25 symbols/s, where it spans only
      - 1.000 (256 of 256)
      - 0 in 2,001 windows
      - ``make run-search_detect``, ``make run-search_false``
+   * - 2 to 5
+     - 125 to 1,000
+     - 24.0 (0x1800)
+     - not measured
+     - not measured
+     -
 
 Records
 -------
