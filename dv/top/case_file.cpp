@@ -64,6 +64,17 @@ uint64_t Directive::integer(const std::string& key, uint64_t fallback) const {
   return it == keys.end() ? fallback : std::stoull(it->second, nullptr, 0);
 }
 
+uint64_t Directive::integer(const std::string& key, uint64_t fallback, Rng& rng) const {
+  auto it = keys.find(key);
+  if (it == keys.end()) return fallback;
+  const size_t dots = it->second.find("..");
+  if (dots == std::string::npos) return std::stoull(it->second, nullptr, 0);
+  const uint64_t low = std::stoull(it->second.substr(0, dots), nullptr, 0);
+  const uint64_t high = std::stoull(it->second.substr(dots + 2), nullptr, 0);
+  if (high < low) throw std::invalid_argument("empty range " + it->second);
+  return static_cast<uint64_t>(rng.range(static_cast<int64_t>(low), static_cast<int64_t>(high)));
+}
+
 std::vector<int> Directive::channels(const std::string& key) const {
   auto it = keys.find(key);
   if (it != keys.end()) return parse_channels(it->second);

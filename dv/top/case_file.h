@@ -25,6 +25,7 @@ struct Directive {
   double number(const std::string& key, double fallback, Rng& rng) const;
   double number(const std::string& key, double fallback) const;
   uint64_t integer(const std::string& key, uint64_t fallback) const;
+  uint64_t integer(const std::string& key, uint64_t fallback, Rng& rng) const;
 
   // Channel lists such as 0-7,12,31 or all
   std::vector<int> channels(const std::string& key) const;

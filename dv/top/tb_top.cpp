@@ -27,6 +27,7 @@
 namespace {
 
 constexpr uint64_t kResetCycles = 20;
+constexpr uint64_t kMinResetCycles = 16;
 constexpr uint64_t kRingBase = 0x0000001000000000ULL;
 constexpr uint64_t kRingSpacing = 0x0000000001000000ULL;
 constexpr int kDefaultThreshold = 24 * 256;
@@ -399,7 +400,12 @@ void Env::hold_reset(uint64_t cycles) {
   pps_level_ = 0;
   apb_.reset();
   memory_.reset();
-  for (uint64_t i = 0; i < cycles && bench_.running(); ++i) tick();
+  for (uint64_t i = 0; i < cycles && bench_.running(); ++i) {
+    tick();
+
+    // The first edge still runs out of reset, so drop what the memory took on it too
+    if (i == 0) memory_.reset();
+  }
 }
 
 void Env::release_reset(bool first) {
@@ -636,9 +642,10 @@ bool Env::writes_in_flight() const {
 void Env::mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts) {
   host_service();
 
-  // A busy reset needs a pending commit, a channel inside a burst and a record on the
-  // bus. The aborts come last, so that their records are still being written.
-  if (busy) {
+  // A reset with aborts needs a record on the bus, and a busy one also a pending commit
+  // and a channel inside a burst. The aborts come last, so that their records are still
+  // being written.
+  if (busy || !aborts.empty()) {
     int pending = 0;
     int inside = 0;
     for (int channel : configured_) {
@@ -651,8 +658,8 @@ void Env::mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts) 
     while (!writes_in_flight() && cycle_ < limit && bench_.running()) tick();
     bench_.progress("at the reset: %d channels pending, %d inside a burst, a record write %s", pending, inside,
                     writes_in_flight() ? "on the bus" : "missing");
-    if (pending == 0) fail("no commit pending at the reset");
-    if (inside == 0) fail("no channel inside a burst at the reset");
+    if (busy && pending == 0) fail("no commit pending at the reset");
+    if (busy && inside == 0) fail("no channel inside a burst at the reset");
     if (!writes_in_flight()) fail("no record write on the bus within 2 ms of the planned reset");
   }
   if (writes_in_flight()) cover("reset_with_write_in_flight");
@@ -1106,8 +1113,12 @@ void Env::host_service() {
       complete_move(ring);
     }
     if (air() < host.hold_until) continue;
-    const uint64_t cycle = cycle_;
-    const auto producer = static_cast<uint16_t>(read(ring_register(ring, WR_RING_PRODUCER)));
+
+    // PRODUCER as read holds every response taken up to the edge before the one that sampled it
+    const wr::ApbResult reading = apb(false, ring_register(ring, WR_RING_PRODUCER));
+    if (reading.error) fail("read of PRODUCER of ring %d returned PSLVERR", ring);
+    const uint64_t cycle = reading.done_cycle - 1;
+    const auto producer = static_cast<uint16_t>(reading.data);
     if (producer == host.consumer) continue;
     drain(ring, host.current, host.consumer, producer, cycle);
     host.consumer = producer;
@@ -1283,8 +1294,14 @@ bool Env::plan() {
         touched.insert(channel);
         add_event(directive.number("at", 0.1), name, false, [this, channel] { abort_in_drain(channel); });
       } else if (name == "reset") {
-        const double at = directive.number("at", 0.1);
-        const uint64_t cycles = directive.integer("cycles", kResetCycles);
+        const double at = directive.number("at", 0.1, plan_rng_);
+        const uint64_t cycles = directive.integer("cycles", kResetCycles, plan_rng_);
+        if (cycles < kMinResetCycles) {
+          fail("%s line %d: a reset of %" PRIu64 " cycles is shorter than the minimum of %" PRIu64,
+               file_.path().c_str(), directive.line, cycles, kMinResetCycles);
+          return false;
+        }
+        bench_.progress("reset planned at %.6f s for %" PRIu64 " cycles", at, cycles);
         const bool busy = directive.integer("busy", 0) != 0;
         const std::vector<int> aborts = directive.channels("abort");
         for (int channel : aborts) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
