@@ -88,7 +88,7 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
    * - ``commit``, ``abort``, ``commit_idle``, ``random_commits``
      - Host commits with new settings. ``commit_idle`` also times the adoption through the channel status. ``random_commits`` draws commits and aborts on 1 to 3 channels at a time.
    * - ``reset at= cycles= busy= abort=``, ``pps at= load=``, ``hold_consumer``, ``ring_move``, ``axi_error``
-     - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring. With ``busy=1`` the reset first aborts the ``abort`` channels, then waits up to 2 ms for a record write on the bus, and fails unless a commit is pending, a channel is inside a burst and a write is in flight.
+     - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring. A reset with ``abort`` channels first aborts them, then waits up to 2 ms for a record write on the bus and fails if none is in flight. With ``busy=1`` the reset also waits for a write, and fails unless a commit is pending and a channel is inside a burst as well. The time and the length of a reset can be ranges, and a length under the specified minimum of 16 cycles is refused.
    * - ``abort_drain at= channel=``
      - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
    * - ``registers``, ``isolation``, ``expect``
@@ -194,8 +194,8 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.50
      - CI
    * - ``top_reset_random``
-     - Random initial state, reset while bursts and aborted records are in flight, a full new configuration, bursts after it.
-     - 0.76
+     - Random initial state. A reset at a time drawn from 0.10 to 0.26 s, while bursts are on the air on channels 0 to 3 and the aborted records of channels 16 to 19 are on the bus, for 16 to 4,000 cycles drawn from the seed. Register reset values after it, a full new configuration, and one burst on each of channels 16 to 19 that must decode. The rest of each cut burst may give records again, so channels 0 to 3 get no new burst.
+     - 0.84
      - CI
    * - ``top_reset_traffic``
      - Reset while channels decode, drain and receive, a commit is pending and aborted records are on the bus; register reset values after it; bursts on twelve channels that must all decode, two with a 100 Hz/s carrier drift, and an abort in DRAIN after a decoded record.
@@ -241,6 +241,11 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
 ``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
 The isolation tests fork a second simulation without the commits and aborts, write its log to ``reference.log`` in the run folder and compare the records of every channel that no commit names, bit for bit and in order.
+
+``top_reset_random`` draws its reset from the seed.
+Seeds 1 to 3 (``+seed=N``) put it at 0.167, 0.189 and 0.104 s for 3,200, 3,094 and 289 cycles, and each run passed with all four bursts after the reset decoded.
+With seed 3 the rest of the cut bursts on channels 2 and 3 also decoded.
+The make target runs seed 1.
 
 Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
 

@@ -27,7 +27,7 @@ top_$(1)_TIMEOUT := $(shell echo $$(( $(2) * 2 )))
 endef
 
 TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 corners:500 \
-                strong_bursts:480 adjacent:460 dc_edges:460 reset_random:670 disable_busy:510 commit_idle:300 \
+                strong_bursts:480 adjacent:460 dc_edges:460 reset_random:740 disable_busy:510 commit_idle:300 \
                 ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060
 

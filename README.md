@@ -79,7 +79,6 @@ The synthesized netlist passed `top_axi_error` and `top_registers` and leaves re
 `dv/known_issues.txt` lists every failing test, weakness and unrun check with its reason, and the runner reports them without failing CI.
 At the time of writing it holds these:
 
-- `top_reset_random` puts new bursts on channels whose earlier bursts, cut by a reset, are still on the air, and the harness refuses it because a channel demodulates one burst at a time. A second lane per channel is later work, and `top_reset_traffic` covers the reset in traffic.
 - The detection threshold of 24.0 at 125 to 1,000 symbols/s has not been measured at 3 dB or over 2,000 noise-only windows.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
