@@ -48,6 +48,13 @@ module wr_ingress_agc
   localparam int unsigned POWER_W = 32;
   localparam int unsigned WINDOW_SUM_W = THRESHOLD_W + WINDOW_LOG2;
 
+  // Attack of 2 to 16 steps above the fast band, against POWER / 512
+  localparam int unsigned ATTACK_MIN = 2;
+  localparam int unsigned ATTACK_MAX = 16;
+  localparam int unsigned ATTACK_W = $clog2(ATTACK_MAX + 1);
+  localparam int unsigned ATTACK_SHIFT = 9;
+  localparam int unsigned ATTACK_LEVEL_W = 26;
+
   localparam logic signed [SCALED_W-1:0] SAMPLE_MAX = SCALED_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SAMPLE_MIN = -SCALED_W'(1 << (SAMPLE_W - 1));
 
@@ -99,6 +106,10 @@ module wr_ingress_agc
   logic [FILL_W-1:0] window_fill_base;
   logic [WINDOW_SUM_W-1:0] window_sum;
   logic [FILL_W-1:0] window_fill;
+  logic [ATTACK_LEVEL_W-1:0] attack_threshold[ATTACK_MIN+1:ATTACK_MAX];
+  logic [ATTACK_LEVEL_W-1:0] attack_level;
+  logic [ATTACK_W-1:0] attack_next;
+  logic [ATTACK_W-1:0] attack_steps;
 
   // Gain multiply
   wr_mult #(
@@ -288,6 +299,39 @@ module wr_ingress_agc
     end
   end
 
+  // Place the attack thresholds at k / 2 dB above the target for k = 3 to 16
+  for (genvar steps = ATTACK_MIN + 1; steps <= ATTACK_MAX; steps++) begin : g_attack
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        attack_threshold[steps] <= '0;
+      end else begin
+        attack_threshold[steps] <= ATTACK_LEVEL_W'(gain_target) *
+            ATTACK_LEVEL_W'(attack_ratio(ATTACK_W'(steps)));
+      end
+    end
+  end
+
+  // Count the whole steps of the excess while the block mean is published. The thresholds rise
+  // with k, so the highest one passed gives the count.
+  assign attack_level = ATTACK_LEVEL_W'(block_power >> ATTACK_SHIFT);
+
+  always_comb begin
+    attack_next = ATTACK_W'(ATTACK_MIN);
+    for (int steps = ATTACK_MIN + 1; steps <= ATTACK_MAX; steps++) begin
+      if (attack_level >= attack_threshold[steps]) begin
+        attack_next = ATTACK_W'(steps);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      attack_steps <= ATTACK_W'(ATTACK_MIN);
+    end else if (block_done) begin
+      attack_steps <= attack_next;
+    end
+  end
+
   // One block beyond the fast band steps at once, which keeps the pull-in after reset or a target
   // change fast. Inside it a single block near the dead band's edge is mostly the meter's own
   // noise, so the mean of a whole window decides, and a window closes whether it steps or not.
@@ -298,12 +342,18 @@ module wr_ingress_agc
   assign window_below = window_full && (window_sum < (WINDOW_SUM_W'(target_low) << WINDOW_LOG2));
   assign window_clear = level_update && (agc_freeze || far_above || far_below || window_full);
 
-  // Step the gain once per block at most
+  // Step the gain once per block at most, above the fast band by the whole excess
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_step <= GAIN_STEP_RESET;
     end else if (level_update && !agc_freeze) begin
-      if (far_above || (window_above && !far_below)) begin
+      if (far_above) begin
+        if (gain_step > GAIN_STEP_W'(attack_steps)) begin
+          gain_step <= gain_step - GAIN_STEP_W'(attack_steps);
+        end else begin
+          gain_step <= '0;
+        end
+      end else if (window_above && !far_below) begin
         if (gain_step != '0) begin
           gain_step <= gain_step - 1'b1;
         end

@@ -51,7 +51,10 @@ module wr_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     gained_valid && fifo_count == FIFO_COUNT_W'(FIFO_DEPTH) |=> overflow_event);
 
-  // Power and gain move only after a block, the gain by one step and not while frozen
+  // Power and gain move only after a block and not while frozen, the gain up by one step or down
+  // by one to sixteen
+  localparam logic [15:0] ATTACK_MAX = 16'd16;
+
   a_power_per_block :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -59,7 +62,7 @@ module wr_ingress_checker
       power_level
   ) |-> level_update);
 
-  a_gain_one_step :
+  a_gain_step_size :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && gain_level != $past(
@@ -70,9 +73,11 @@ module wr_ingress_checker
       agc_freeze
   ) && (gain_level == $past(
       gain_level
-  ) + 16'd1 || gain_level == $past(
+  ) + 16'd1 || (gain_level < $past(
       gain_level
-  ) - 16'd1));
+  ) && $past(
+      gain_level
+  ) - gain_level <= ATTACK_MAX)));
 
   // Count the blocks of the AGC's window independently of the unit
   localparam int unsigned WINDOW_BLOCKS = 16;
@@ -108,6 +113,16 @@ module wr_ingress_checker
       end
     end
   end
+
+  // A step of more than one comes only from a block above the fast band
+  a_attack_above_fast_band :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && gain_level + 16'd1 < $past(
+      gain_level
+  ) |-> $past(
+      PRODUCT_W'(power_level) > fast_high
+  ));
 
   // Inside the fast band the gain steps only at the end of a window
   a_slow_step_at_window_end :

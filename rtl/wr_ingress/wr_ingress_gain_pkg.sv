@@ -277,4 +277,30 @@ package wr_ingress_gain_pkg;
     return value;
   endfunction
 
+  // Power of 10^(steps / 20) x 128 above the target
+  function automatic logic [9:0] attack_ratio(input logic [4:0] steps);
+    logic [9:0] value;
+    case (steps)
+      5'd0: value = 10'd128;
+      5'd1: value = 10'd144;
+      5'd2: value = 10'd161;
+      5'd3: value = 10'd181;
+      5'd4: value = 10'd203;
+      5'd5: value = 10'd228;
+      5'd6: value = 10'd255;
+      5'd7: value = 10'd287;
+      5'd8: value = 10'd322;
+      5'd9: value = 10'd361;
+      5'd10: value = 10'd405;
+      5'd11: value = 10'd454;
+      5'd12: value = 10'd510;
+      5'd13: value = 10'd572;
+      5'd14: value = 10'd642;
+      5'd15: value = 10'd720;
+      5'd16: value = 10'd808;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
 endpackage
