@@ -9,7 +9,9 @@ of the dead band, where the gain holds.
 With --settle the run is the AGC's settling case: blocks.txt holds every power block of each trial,
 the gain after each block must follow the AGC rule applied to the power seen, and after the walk
 back the median of five blocks must come inside the dead band, and stay there for 24 blocks with
-the gain held, within the settling limit.
+the gain held, within the settling limit. attack.txt holds the attack trials, whose gain must also
+follow the rule, and whose power must come back within the fast band within ceil(N / 8) blocks when
+it rises to N dB above the target, one more where the first blocks of the rise saturate.
 """
 
 import math
@@ -52,6 +54,23 @@ GAIN_TABLE = [gain_entry(step) for step in range(GAIN_STEPS)]
 
 
 WINDOW_BLOCKS = 16
+ATTACK_MIN = 2
+ATTACK_MAX = 16
+ATTACK_SHIFT = 9
+
+
+def attack_ratio(steps):
+    """Power k / 2 dB above the target in units of 1 / 128 (C_k of the attack rule)."""
+    return round(128 * 10.0 ** (steps / 20.0))
+
+
+ATTACK_RATIOS = {steps: attack_ratio(steps) for steps in range(ATTACK_MIN, ATTACK_MAX + 1)}
+
+
+def attack_steps(power, target):
+    """Steps down for a block above the fast band: the largest k with POWER >= 512 x C_k x T."""
+    return max(steps for steps, ratio in ATTACK_RATIOS.items()
+               if steps == ATTACK_MIN or power >> ATTACK_SHIFT >= ratio * target)
 
 
 def thresholds(target):
@@ -65,7 +84,8 @@ def thresholds(target):
 
 
 class Agc:
-    """A step at once beyond the fast band, inside it on the mean of each window of 16 blocks."""
+    """A step at once beyond the fast band, the whole excess above it, inside it on the mean of
+    each window of 16 blocks."""
 
     def __init__(self):
         self.window = []
@@ -82,7 +102,7 @@ class Agc:
         if freeze:
             return step
         if power > fast_high:
-            return max(step - 1, 0)
+            return max(step - attack_steps(power, target), 0)
         if power < fast_low:
             return min(step + 1, GAIN_STEPS - 1)
         if full and total in (WINDOW_BLOCKS * high, WINDOW_BLOCKS * low):
@@ -245,13 +265,14 @@ def check_segment(check, segment, inputs, outputs, drops, reset_cycle, edges):
     if observed_drops != predicted_drops:
         check.fail(f"segment {segment}: overflow pulses at {observed_drops[:8]}, "
                    f"model {predicted_drops[:8]}")
-    stepped = max((abs(step) for step in steps), default=0)
+    rise = max((step for step in steps), default=0)
+    fall = max((-step for step in steps), default=0)
     frame_ends = sum(1 for entry in expected if entry[3])
     print(f"segment {segment}: {len(inputs)} in, {popped} out, {len(observed_drops)} dropped, "
           f"{len(queue)} left, {lost} lost to reset, {frame_ends} frame ends, {len(steps)} blocks, "
-          f"{level_checks} level checks, largest step {stepped}")
-    if stepped > 1:
-        check.fail(f"segment {segment}: a block moved the gain by {stepped} steps")
+          f"{level_checks} level checks, largest steps {rise} up and {fall} down")
+    if rise > 1 or fall > ATTACK_MAX:
+        check.fail(f"segment {segment}: a block moved the gain by {rise} steps up or {fall} down")
     return popped + len(queue) + len(observed_drops) + lost == len(inputs)
 
 
@@ -318,13 +339,16 @@ def check_settle(check, run_dir):
                            f"model {step}")
                 mismatches += 1
             step = gain
-        kind = rows[0][1]
+        side, kind = rows[0][0], rows[0][1]
         back = [row[2:] for row in rows if row[2] == "back"]
-        # The gain logged with a block applies from the next block on
-        arrival = next((index + 1 for index, row in enumerate(back) if row[3] == GAIN_RESET), None)
+        # The gain logged with a block applies from the next block on. After a fade the attack
+        # can take the gain one step past the reset gain.
+        arrival = next((index + 1 for index, row in enumerate(back)
+                        if (row[3] >= GAIN_RESET if side < 0 else row[3] <= GAIN_RESET)), None)
         if arrival is None or arrival + MEDIAN_BLOCKS > len(back):
             check.fail(f"trial {trial}: the walk back never reached gain {GAIN_RESET}")
             continue
+        arrival_gain = back[arrival - 1][3]
         levels = [10 * math.log10(max(row[2], 1) / (row[4] << 16)) for row in back]
         medians = [None] * len(back)
         for index in range(MEDIAN_BLOCKS - 1, len(back)):
@@ -354,7 +378,7 @@ def check_settle(check, run_dir):
         if kind == "tone":
             # A steady power outside the band steps at the end of the first window
             first = next((index for index in range(arrival, len(back))
-                          if back[index][3] != GAIN_RESET), len(back))
+                          if back[index][3] != arrival_gain), len(back))
             check.expect(first - arrival + 1 <= WINDOW_BLOCKS,
                          f"trial {trial}: tone at {edge:+.2f} dB stepped after "
                          f"{first - arrival + 1} blocks (limit {WINDOW_BLOCKS}), median inside "
@@ -374,6 +398,63 @@ def check_settle(check, run_dir):
         print(f"block-to-block spread of the noise power at the edge: {deviation:.2f} dB RMS")
 
 
+def check_attack(check, run_dir):
+    """Replay the AGC on each attack trial and time the return inside the fast band."""
+    trials = {}
+    with open(os.path.join(run_dir, "attack.txt"), encoding="ascii") as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            trial, kind, saturating, phase, block, power, gain, target, rise_db = words
+            trials.setdefault(int(trial), []).append(
+                (kind, saturating == "1", phase, int(block), int(power), int(gain), int(target),
+                 float(rise_db)))
+    check.expect(len(trials) > 0, f"{len(trials)} attack trials in attack.txt")
+    for trial, rows in sorted(trials.items()):
+        kind, saturating, _, _, _, _, target, rise_db = rows[0]
+        _, _, fast_high, fast_low = thresholds(target)
+        agc = Agc()
+        step = GAIN_RESET
+        mismatches = 0
+        for _, _, _, block, power, gain, _, _ in rows:
+            step = agc.block(power, step, target, False)
+            if gain != step and mismatches == 0:
+                check.fail(f"attack trial {trial} block {block}: gain {gain} after power {power}, "
+                           f"model {step}")
+                mismatches += 1
+            step = gain
+        lead = [row for row in rows if row[2] == "lead"]
+        rise = [row for row in rows if row[2] == "rise"]
+        if not lead or not rise:
+            check.fail(f"attack trial {trial}: {len(lead)} lead and {len(rise)} rise blocks")
+            continue
+        lead_power, lead_gain = lead[-1][4], lead[-1][5]
+        check.expect(fast_low <= lead_power <= fast_high and lead_gain - 2 * rise_db > 0,
+                     f"attack trial {trial}: lead ends at {offset_db(lead_power, target):+.2f} dB "
+                     f"with gain {lead_gain}, room for {2 * rise_db:.0f} steps down")
+
+        # The gain read after a block applies from the next one on
+        excess_db = rise_db + offset_db(lead_power, target)
+        limit = math.ceil(excess_db / (ATTACK_MAX / 2)) + (1 if saturating else 0)
+        inside = next((index for index, row in enumerate(rise) if row[4] <= fast_high), None)
+        trace = " ".join(f"{offset_db(row[4], target):+.1f}/{row[5]}" for row in rise)
+        if inside is None:
+            check.fail(f"attack trial {trial}: {kind} {rise_db:.0f} dB up never back within "
+                       f"+1 dB in {len(rise)} blocks (dB/gain {trace})")
+            continue
+        landing = rise[inside][4]
+        check.expect(inside <= limit and landing >= fast_low,
+                     f"attack trial {trial}: {kind} {excess_db:.2f} dB above the target"
+                     f"{', saturating,' if saturating else ''} back within the fast band after "
+                     f"{inside} blocks (limit {limit}) at {offset_db(landing, target):+.2f} dB, "
+                     f"dB/gain per block {trace}")
+
+
+def offset_db(power, target):
+    return 10 * math.log10(max(power, 1) / (target << 16))
+
+
 def main():
     arguments = sys.argv[1:]
     band_edges = "--band-edges" in arguments
@@ -390,6 +471,7 @@ def main():
 
     if settle:
         check_settle(check, run_dir)
+        check_attack(check, run_dir)
         finish(check)
         return
 

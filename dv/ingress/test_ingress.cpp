@@ -37,6 +37,11 @@ constexpr int kMedianBlocks = 5;
 constexpr int kSettleLimitBlocks = 96;
 constexpr int kHoldBlocks = 24;
 
+// AGC attack: a steady input, then the same input 24 dB stronger
+constexpr int kAttackLeadBlocks = 64;
+constexpr int kAttackRiseBlocks = 8;
+constexpr double kAttackRiseDb = 24.0;
+
 struct Config {
   unsigned dc_shift = 10;
   unsigned power_log2 = 6;
@@ -404,7 +409,8 @@ double median(std::vector<double> values) {
 // Each trial starts from reset with noise whose power at the reset gain lies 0.39 dB below or above
 // the target, and the last trials use a tone instead, whose power is the same in every block. An
 // interferer 9 dB stronger (or a fade 9 dB weaker) for 12 blocks walks the gain
-// away, and the walk back ends at the reset gain with the power just outside the dead band. The
+// away, and the walk back ends at the reset gain with the power just outside the dead band (after
+// a fade the attack takes the gain back in one block and can land one step past it). The
 // trial has settled once the median of the last five blocks is inside the band and the gain has
 // held for 25 blocks in a row, and gives up 96 blocks after the walk back. Every block goes to
 // blocks.txt for the checker.
@@ -471,9 +477,10 @@ void run_agc(IngressTest& test, tb::Bench& bench) {
     while (bench.running() && after < kSettleLimitBlocks + kHoldBlocks) {
       run_block("back");
       levels.push_back(offset_db(test.power_level(), kSettleTarget));
-      // The gain read after a block applies from the next one on
+      // The gain read after a block applies from the next one on. The attack can take the walk
+      // back after a fade one step past the reset gain, where the power is already inside.
       if (!arrived) {
-        arrived = test.gain_level() == kGainReset;
+        arrived = side < 0 ? test.gain_level() >= kGainReset : test.gain_level() <= kGainReset;
         continue;
       }
       ++after;
@@ -502,6 +509,80 @@ void run_agc(IngressTest& test, tb::Bench& bench) {
   std::fclose(blocks);
 }
 
+// Each trial starts from reset with a level below the target at the reset gain, so the gain first
+// climbs, and then raises the input by 24 dB. The first trial keeps the output below full scale,
+// the others saturate it for the first blocks of the rise. Every block goes to attack.txt.
+struct AttackTrial {
+  bool tone;
+  unsigned target;
+  double lead_db;
+  bool saturating;
+};
+
+void run_attack(IngressTest& test, tb::Bench& bench) {
+  FILE* blocks = std::fopen("attack.txt", "w");
+  if (blocks == nullptr) {
+    bench.error("cannot open attack.txt in the run folder");
+    return;
+  }
+  const AttackTrial trials[] = {
+      {true, 32, -4.0, false},
+      {true, kSettleTarget, -16.0, true},
+      {false, kSettleTarget, -20.0, true},
+  };
+  test.set_sample_log(false);
+  test.set_ready_chance(1.0);
+  const double gain = std::pow(10.0, kGainReset / 40.0);
+  int trial = 0;
+  for (const AttackTrial& setup : trials) {
+    if (!bench.running()) break;
+    const char* kind = setup.tone ? "tone" : "noise";
+    Config config;
+    config.dc_shift = 10;
+    config.power_log2 = kSettleLog2;
+    config.gain_target = setup.target;
+
+    // Rail level in ADC steps for the lead-in, less the rounding of the input
+    const double target_power = setup.target * 65536.0;
+    const double rail_power =
+        target_power * std::pow(10.0, setup.lead_db / 10.0) / (2.0 * gain * gain);
+    const double level = setup.tone ? std::sqrt(2.0 * rail_power - 1.0 / 6.0)
+                                    : std::sqrt(rail_power - 1.0 / 12.0);
+    Signal signal;
+    signal.noise = setup.tone ? 0.0 : level;
+    signal.tone = setup.tone ? level : 0.0;
+    signal.dc_i = 0.0;
+    signal.dc_q = 0.0;
+    test.set_signal(signal);
+    test.reset(false);
+    test.reconfigure(config);
+
+    int block = 0;
+    auto run_block = [&](const char* phase) {
+      test.send(kSettleSamples, kSettleGap, kSettleGap);
+      test.idle(kQuietCycles);
+      std::fprintf(blocks, "%d %s %d %s %d %u %u %u %.1f\n", trial, kind, setup.saturating ? 1 : 0,
+                   phase, block, test.power_level(), test.gain_level(), setup.target,
+                   kAttackRiseDb);
+      ++block;
+    };
+
+    for (int n = 0; n < kAttackLeadBlocks && bench.running(); ++n) run_block("lead");
+    const unsigned lead_gain = test.gain_level();
+    const double rise = std::pow(10.0, kAttackRiseDb / 20.0);
+    signal.noise *= rise;
+    signal.tone *= rise;
+    test.set_signal(signal);
+    for (int n = 0; n < kAttackRiseBlocks && bench.running(); ++n) run_block("rise");
+    bench.progress("attack trial %d, %s at target %u: gain %u before a rise of %.0f dB, %u after "
+                   "%d blocks, power %+.2f dB",
+                   trial, kind, setup.target, lead_gain, kAttackRiseDb, test.gain_level(),
+                   kAttackRiseBlocks, offset_db(test.power_level(), setup.target));
+    ++trial;
+  }
+  std::fclose(blocks);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -521,6 +602,7 @@ int main(int argc, char** argv) {
     run_flow(test, bench);
   } else if (mode == "agc_settle") {
     run_agc(test, bench);
+    run_attack(test, bench);
   } else {
     bench.error("unknown mode %s", mode.c_str());
   }
