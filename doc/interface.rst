@@ -387,7 +387,7 @@ Global registers:
      - GAIN_TARGET
      - RW
      - 0x00000800
-     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it and moves the gain by at most one 0.5 dB step per power block. A block whose POWER is more than 1 dB off (above 82,432 x GAIN_TARGET or below 52,224 x GAIN_TARGET) steps the gain at once. Otherwise POWER is averaged over windows of 16 blocks, and a window begins with the block after a step, a frozen block or the end of the previous window. At the end of a window the gain steps if the sum of its 16 POWER values is above 16 x 71,424 x GAIN_TARGET or below 16 x 60,160 x GAIN_TARGET (a mean beyond +/-0.37 dB), and holds otherwise. A POWER that stays outside +/-0.37 dB is therefore corrected within 16 blocks of the last step, frozen block or reset. With noise-like input in blocks of 1,024 samples, whose POWER varies by about 0.13 dB from block to block, a level 0.39 dB outside the band is brought back inside within 96 blocks in at least 99 % of cases, counted until the median of five POWER values is inside and stays inside for 24 more blocks with the gain held.
+     - 15:0: the wanted POWER divided by 2^16. The AGC holds POWER within +/-0.37 dB of it and moves the gain once per power block at most, up by one 0.5 dB step or down by 1 to 16 steps. A block whose POWER is more than 1 dB off steps the gain at once. Below 52,224 x GAIN_TARGET it steps up by one. Above 82,432 x GAIN_TARGET it steps down by n, the largest k from 2 to 16 with POWER >= 512 x C_k x GAIN_TARGET, where C_k = round(128 x 10^(k / 20)) (C_2 = 161, C_3 = 181, up to C_16 = 808), or to step 0 if that is nearer. This takes off the whole excess in 0.5 dB steps, up to 8 dB a block. An input that rises and then holds, putting POWER N dB above the target, is therefore back within 1 dB of it after at most ceil(N / 8) blocks wholly at the new level, counting the blocks that step, as long as the samples after the gain do not saturate. Samples that saturate make POWER read low, so such a block can step less, and the blocks after it take the rest. Otherwise POWER is averaged over windows of 16 blocks, and a window begins with the block after a step, a frozen block or the end of the previous window. At the end of a window the gain steps if the sum of its 16 POWER values is above 16 x 71,424 x GAIN_TARGET or below 16 x 60,160 x GAIN_TARGET (a mean beyond +/-0.37 dB), and holds otherwise. A POWER that stays outside +/-0.37 dB is therefore corrected within 16 blocks of the last step, frozen block or reset. With noise-like input in blocks of 1,024 samples, whose POWER varies by about 0.13 dB from block to block, a level 0.39 dB outside the band is brought back inside within 96 blocks in at least 99 % of cases, counted until the median of five POWER values is inside and stays inside for 24 more blocks with the gain held.
    * - 0x00C
      - POWER
      - RO

@@ -2,7 +2,7 @@ wr_ingress
 ==========
 
 The ingress accepts the IQ stream, removes its DC, applies the digital gain and queues the samples for ``wr_chan``.
-A power meter after the gain drives the AGC, which moves the gain towards the host's target by at most one 0.5 dB step per power block.
+A power meter after the gain drives the AGC, which moves the gain towards the host's target once per power block at most, up by one 0.5 dB step or down by up to 16.
 Every sample passes the same fixed pipeline, so the datapath never stalls the stream.
 
 Stream intake
@@ -104,7 +104,7 @@ At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the
    * - Condition
      - Action
    * - P > 82,432 T (+1.0 dB)
-     - One step down, unless g = 0.
+     - n steps down (the attack, below), stopping at g = 0.
    * - P < 52,224 T (-1.0 dB)
      - One step up, unless g = 127.
    * - Window full, S > 16 x 71,424 T (mean above +0.37 dB)
@@ -115,6 +115,15 @@ At each block end, unless ``global_cfg.agc_freeze`` is set, the AGC compares the
      - No change.
 
 The rows are taken in this order, so a block beyond the fast band decides even when it ends a window.
+
+The attack n is the largest k from 2 to 16 with P >= 512 C_k T, where C_k = round(128 x 10^(k / 20)) is the power k / 2 dB above the target in units of 1/128.
+C_2 = 161 puts the first threshold exactly on the fast band's edge, so every block above it takes at least two steps, and the residue after the step lies between about 0 and +0.5 dB.
+The table of C_k comes from ``wr_ingress_gain_table.py`` with the gain table.
+The 14 thresholds T x C_k for k = 3 to 16 are registered one cycle after the target, like the band edges.
+In the cycle in which the block sum is ready, P / 2^9 is compared with each of them, and the highest one passed is registered with ``power_level``, so the gain still changes at cycle 11.
+A limit of 16 steps (8 dB) a block matches what the trackers rescale exactly, and a rise of 24 dB is taken off in three blocks instead of 48.
+A block whose samples saturate reads low and so steps less, and the next block continues.
+A fall is taken up one step per block, so the gain never rises by more than 0.5 dB at once.
 The window is an accumulator of the block means and a count of up to 16 blocks, updated in the same cycle as ``power_level``, so the gain timing of the pipeline table holds for both bands.
 A step, a frozen block and the end of a full window empty it, and reset clears it.
 A block that ends in the same cycle as one of these opens the next window.
@@ -124,8 +133,8 @@ The dead band is 0.74 dB wide, wider than a step, and the mean of 16 blocks keep
 Over noise-like input the block power of the default 1,024 samples varies by about 0.13 dB RMS, and the mean of a window by about 0.034 dB.
 The gain nearest the target can leave the power only 0.12 dB inside the dead band, which is 3.5 times the spread of the mean, so a gain held there is seldom stepped.
 A power that stays outside the dead band, even by a few hundredths of a dB, is stepped at the end of the first window whose mean shows it, and a steady power at the end of the first window after the last step.
-An earlier rule that stepped only after eight blocks in a row beyond the dead band could leave a power 0.02 dB outside it for hundreds of blocks, because eight noisy blocks in a row on the far side of the edge are rare. On that rule, ``make run-ingress_agc_settle`` found 13 of its 16 noise trials still outside 120 blocks after the walk back. With the window, the same test settles in a median of 18 blocks and at worst 35, and both tone trials step after exactly 16 blocks.
-A change of target moves the gain one step per block while the power is more than 1 dB off, and then one step per window until it is inside the new dead band, so a large change never reaches the channels as a jump.
+An earlier rule that stepped only after eight blocks in a row beyond the dead band could leave a power 0.02 dB outside it for hundreds of blocks, because eight noisy blocks in a row on the far side of the edge are rare. On that rule, ``make run-ingress_agc_settle`` found 13 of its 16 noise trials still outside 120 blocks after the walk back. With the window, the same test settles in a median of 18 blocks and at worst 35, and both tone trials step after exactly 16 blocks. With the attack as well it settles in a median of 17 blocks and at worst 35, because five of the eight noise trials that return from a fade land one step past the reset step, already inside the band.
+A higher target moves the gain up one step per block while the power is more than 1 dB off, and then one step per window until it is inside the new dead band. A lower target, or a stronger input, is taken in steps of up to 8 dB a block down to within 1 dB.
 ``gain_level`` shows g in bits 6:0.
 Freezing holds g, and the power meter keeps running.
 
@@ -149,7 +158,9 @@ Storage
      - 8 x 104
      - Flops (``wr_fifo``)
 
-Synthesized alone at the slow corner by ``make pnr``, the unit takes about 13,200 cells (193,300 um^2, 1,716 flops) and meets the 12.5 ns clock.
+Synthesized alone at the slow corner (``make synth DESIGN=wr_ingress DESIGN_LIST=syn/blocks/wr_ingress.f``), the unit takes about 16,200 cells (235,000 um^2, 2,052 flops), and the synthesis estimate meets the 12.5 ns clock with 0.02 ns to spare on a path of the DC remover.
+The attack's thresholds and comparators take about 3,000 cells and 336 flops of this.
+The unit has not been placed and routed since the attack was added. Before it, ``make pnr`` gave about 13,200 cells (193,300 um^2, 1,716 flops) and met the clock.
 
 Assertions
 ----------
@@ -159,7 +170,8 @@ Assertions
 * ``s_axis_tready`` equals ``rst_n``.
 * The queue output holds its sample until it is taken.
 * ``overflow_event`` follows exactly the samples that met a full queue.
-* ``power_level`` changes only at a block end, and ``gain_level`` only after a block end, by one step, and not while frozen.
+* ``power_level`` changes only at a block end, and ``gain_level`` only after a block end, up by one step or down by 1 to 16, and not while frozen.
+* ``gain_level`` falls by more than one step only after a block above the fast band.
 
 Tests
 -----
@@ -170,8 +182,8 @@ Tests
    * - Test
      - What it checks
    * - ``ingress_model``
-     - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, gain step, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain by more than one step, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
+     - 13,800 samples at random gaps of 16 to 140 cycles through seven settings (AGC from reset, target changes, freeze and release, block lengths of 64, 16 and 1, DC shifts of 10, 6, 8 and off, saturating input), with random backpressure. Every output, stamp, gain step, ``power_level`` and ``gain_level`` matches a bit-exact model, no block moves the gain up by more than one step or down by more than 16, the mean power of the last 16 blocks of each free phase is within 0.5 dB of the target, and an input DC of about 300 ADC steps falls below 40 with the remover on and passes unchanged with it off.
    * - ``ingress_flow``
      - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.
    * - ``ingress_agc_settle``
-     - 18 trials from reset at target 2,048 with blocks of 1,024 samples, 16 of noise and 2 of a tone. In each, the input puts the power 0.39 dB below or above the target at the reset gain step, and an interferer 9 dB stronger or a fade 9 dB weaker for 12 blocks walks the gain away and back. After every block the gain must match the AGC rule applied to the power read. After the walk back, the median of five blocks must come inside +/-0.37 dB and stay there for 24 more blocks with the gain held, within 96 blocks for noise, and a tone must step the gain within 16 blocks.
+     - 18 trials from reset at target 2,048 with blocks of 1,024 samples, 16 of noise and 2 of a tone. In each, the input puts the power 0.39 dB below or above the target at the reset gain step, and an interferer 9 dB stronger or a fade 9 dB weaker for 12 blocks walks the gain away and back. After a fade the attack brings the gain back in one block, and can land one step past the reset step, so the walk back ends at the first block at or past it. After every block the gain must match the AGC rule applied to the power read. After the walk back, the median of five blocks must come inside +/-0.37 dB and stay there for 24 more blocks with the gain held, within 96 blocks for noise, and a tone must step the gain within 16 blocks. Three further trials raise a steady input by 24 dB after the gain has settled (a tone at target 32, whose output does not saturate, and a tone and noise at target 2,048, which saturate it). Every block must follow the AGC rule, and POWER must be back within +/-1 dB after at most ceil(N / 8) blocks for an excess of N dB, and one more block for the trials that saturate.
