@@ -162,12 +162,14 @@ The AGC check waits for the slowest settling that the description of GAIN_TARGET
 That is one gain step of 0.5 dB per power block while POWER is more than 1 dB off, and then at most two more steps, each after eight blocks in a row outside +/-0.37 dB.
 A change of D dB therefore settles within ceil(2 (D - 1)) + 18 blocks, and the cases add two blocks for the power meter's delay.
 At the reset value of POWER_LOG2 a block is 1,024 samples (1 ms), so a 6.02 dB step is allowed 40 ms (31 blocks needed), and the steps of about 24 dB of the interferer case and of the settling from reset are allowed 70 ms (66 blocks needed).
+These allowances were derived before the AGC averaged windows of 16 blocks and before its attack.
+A rise of the input now settles sooner, but after a fall each of the last two steps can wait for a whole window, about 46 + 2 x 16 blocks for the 24 dB of the interferer case, which is more than its 70 ms.
 
 In ``make run-top_global_settings`` (seed 1) the first power block within 0.37 dB came 20 ms after the 6.02 dB step up and 21 ms after the step down, because the AGC walks its gain by 0.5 dB a block.
 After the step down, single blocks still fell outside 0.37 dB until 39 ms, while the median at 40 ms was +0.30 dB.
 All 24 bursts decoded, 19 of them with their sync word after the first timebase step, and the worst stamp error was 0.067 symbol against the 1/8 symbol allowed.
 TB_NOW stayed within 13.4 ns of the model, and each ring's record bit followed the coalescing in force, with a bit for every record of the rings whose COALESCE_COUNT was 0.
-The case fails on the Es/N0 of bursts whose frames span the step down, and ``make run-top_agc_interferer`` fails on a burst that the switching interferer loses, on the Es/N0 and on the AGC's settling after the switch-off (see the known issues).
+The case fails on the Es/N0 of bursts whose frames span the step down, and ``make run-top_agc_interferer`` (seed 1) fails on the AGC's settling after the switch-off (see the known issues).
 
 Tests
 -----

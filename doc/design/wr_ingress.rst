@@ -123,7 +123,7 @@ The 14 thresholds T x C_k for k = 3 to 16 are registered one cycle after the tar
 In the cycle in which the block sum is ready, P / 2^9 is compared with each of them, and the highest one passed is registered with ``power_level``, so the gain still changes at cycle 11.
 A limit of 16 steps (8 dB) a block matches what the trackers rescale exactly, and a rise of 24 dB is taken off in three blocks instead of 48.
 A block whose samples saturate reads low and so steps less, and the next block continues.
-A fall is taken up one step per block, so the gain never rises by more than 0.5 dB at once.
+A fall of the input is followed up one step per block, so the gain never rises by more than 0.5 dB at once.
 The window is an accumulator of the block means and a count of up to 16 blocks, updated in the same cycle as ``power_level``, so the gain timing of the pipeline table holds for both bands.
 A step, a frozen block and the end of a full window empty it, and reset clears it.
 A block that ends in the same cycle as one of these opens the next window.

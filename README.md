@@ -80,7 +80,7 @@ At the time of writing it holds these:
 
 - `top_reset_random` puts new bursts on channels whose earlier bursts, cut by a reset, are still on the air, and the harness refuses it because a channel demodulates one burst at a time. A second lane per channel is later work, and `top_reset_traffic` covers the reset in traffic.
 - `top_global_settings` decodes every burst through the gain, timebase, coalescing and ring changes, but bursts whose frames span a 6 dB gain step report an Es/N0 up to 2.4 dB low.
-- In `top_agc_interferer` a carrier 40 dB above the bursts switches on and the AGC walks 24 dB down at 0.5 dB a millisecond: one of six bursts is lost, the others report an Es/N0 8 to 9 dB low, and POWER is still 0.39 dB off 70 ms after the carrier switches off.
+- In `top_agc_interferer` a carrier 40 dB above the bursts switches on and off. The AGC's attack takes the 24 dB off within 5 ms and every burst decodes, but POWER is still 0.39 dB off 70 ms after the carrier switches off, because the gain walks back up at 0.5 dB a block and then waits for 16-block windows.
 - At 31.25 symbols/s the default threshold gives a detection probability of 0.84 at 3 dB, and a threshold of 18.0 is needed at that rate.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
