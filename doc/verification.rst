@@ -158,12 +158,11 @@ Global settings under lock
 The gain target, the ring addresses, the coalescing and the timebase step can change at any time without touching a channel, so the harness never counts such a change as a disturbance.
 In a case with ``expect exact=1`` every burst must then decode exactly, and a LOST_LOCK, NO_SYNC or other header-only record fails the run.
 
-The AGC check waits for the slowest settling that the description of GAIN_TARGET allows.
-That is one gain step of 0.5 dB per power block while POWER is more than 1 dB off, and then at most two more steps, each after eight blocks in a row outside +/-0.37 dB.
-A change of D dB therefore settles within ceil(2 (D - 1)) + 18 blocks, and the cases add two blocks for the power meter's delay.
-At the reset value of POWER_LOG2 a block is 1,024 samples (1 ms), so a 6.02 dB step is allowed 40 ms (31 blocks needed), and the steps of about 24 dB of the interferer case and of the settling from reset are allowed 70 ms (66 blocks needed).
-These allowances were derived before the AGC averaged windows of 16 blocks and before its attack.
-A rise of the input now settles sooner, but after a fall each of the last two steps can wait for a whole window, about 46 + 2 x 16 blocks for the 24 dB of the interferer case, which is more than its 70 ms.
+The AGC check waits for the slowest settling that the description of GAIN_TARGET allows, counted in power blocks of 1,024 samples (1 ms at the reset value of POWER_LOG2).
+A fall of POWER by D dB is taken back one 0.5 dB step a block until POWER is within 1 dB, which takes ceil(2 (D - 1)) blocks, and a rise is taken off in ceil(D / 8) blocks by the attack.
+Inside 1 dB the gain moves only at the ends of 16-block windows, and the description allows 96 blocks for a level just outside +/-0.37 dB to come back inside.
+Each allowance is the walk plus those 96 blocks plus two blocks for the power meter's delay: 144 ms for the settling from reset and for the 24 dB fall when the interferer switches off, 101 ms for the 24 dB rise when it switches on, 108 ms for the 6.02 dB step up of GAIN_TARGET and 99 ms for the step down.
+The 96 blocks are a statistical limit (at least 99 % of cases), so a seed can exceed it without a fault in the design.
 
 In ``make run-top_global_settings`` (seed 1) the first power block within 0.37 dB came 20 ms after the 6.02 dB step up and 21 ms after the step down, because the AGC walks its gain by 0.5 dB a block.
 After the step down, single blocks still fell outside 0.37 dB until 39 ms, while the median at 40 ms was +0.30 dB.
