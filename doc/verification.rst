@@ -164,11 +164,15 @@ Inside 1 dB the gain moves only at the ends of 16-block windows, and the descrip
 Each allowance is the walk plus those 96 blocks plus two blocks for the power meter's delay: 144 ms for the settling from reset and for the 24 dB fall when the interferer switches off, 101 ms for the 24 dB rise when it switches on, 108 ms for the 6.02 dB step up of GAIN_TARGET and 99 ms for the step down.
 The 96 blocks are a statistical limit (at least 99 % of cases), so a seed can exceed it without a fault in the design.
 
-In ``make run-top_global_settings`` (seed 1) the first power block within 0.37 dB came 20 ms after the 6.02 dB step up and 21 ms after the step down, because the AGC walks its gain by 0.5 dB a block.
-After the step down, single blocks still fell outside 0.37 dB until 39 ms, while the median at 40 ms was +0.30 dB.
-All 24 bursts decoded, 19 of them with their sync word after the first timebase step, and the worst stamp error was 0.067 symbol against the 1/8 symbol allowed.
+``make run-top_global_settings`` (seed 1) passes.
+After the 6.02 dB step up the first power block within 0.37 dB came at 28 ms, and after the step down, which the attack takes in one block, at 2 ms.
+Single blocks still fall outside 0.37 dB now and then while the window rule holds the gain, and the medians at the ends of the allowances were +0.19 and +0.30 dB.
+All 24 bursts decoded with no header-only record and every Es/N0 within its tolerance, 19 of them with their sync word after the first timebase step, and the worst stamp error was 0.067 symbol against the 1/8 symbol allowed.
 TB_NOW stayed within 13.4 ns of the model, and each ring's record bit followed the coalescing in force, with a bit for every record of the rings whose COALESCE_COUNT was 0.
-The case fails on the Es/N0 of bursts whose frames span the step down, and ``make run-top_agc_interferer`` (seed 1) fails on the AGC's settling after the switch-off (see the known issues).
+
+``make run-top_agc_interferer`` (seed 1) passes.
+When the carrier switches on, the attack brings POWER within 0.37 dB in 5 ms (gain 97 to 50), and when it switches off the gain walks back up to 97, with a median of -0.08 dB at the end of the allowance.
+All six bursts decoded exactly, with frequency errors of at most 0.78 Hz and stamp errors of at most 0.061 symbol.
 
 Tests
 -----

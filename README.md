@@ -80,8 +80,6 @@ The synthesized netlist passed `top_axi_error` and `top_registers` and leaves re
 `dv/known_issues.txt` lists every failing test, weakness and unrun check with its reason, and the runner reports them without failing CI.
 At the time of writing it holds these:
 
-- `top_global_settings` decodes every burst through the gain, timebase, coalescing and ring changes, but bursts whose frames span a 6 dB gain step report an Es/N0 up to 2.4 dB low.
-- In `top_agc_interferer` a carrier 40 dB above the bursts switches on and off. The AGC's attack takes the 24 dB off within 5 ms and every burst decodes, but POWER is still 0.39 dB off 70 ms after the carrier switches off, because the gain walks back up at 0.5 dB a block and then waits for 16-block windows.
 - The detection threshold of 24.0 at 125 to 1,000 symbols/s has not been measured at 3 dB or over 2,000 noise-only windows.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
