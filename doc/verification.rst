@@ -440,8 +440,9 @@ Requirements and findings
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
-Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest`` and ``abort_in_drain_after_record``.
-They need a reset or an abort around decoded bursts, which only the long cases reach, so ``make coverage`` leaves them to ``top_reset_traffic`` in ``make test``, whose case file names them in an ``expect_cover`` line, so the case fails if one is not hit.
+Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest``, ``abort_in_drain_after_record``, ``gain_target_step``, ``timebase_step_change``, ``coalescing_change`` and ``power_settled_check``.
+The first three need a reset or an abort around decoded bursts, and the other four a change of a global setting while channels hold lock, which only the long cases reach.
+``make coverage`` leaves them to ``top_reset_traffic`` and ``top_global_settings`` in ``make test``, whose case files name them in ``expect_cover`` lines, so a case fails if one of its points is not hit.
 
 Open points in the specification
 --------------------------------
