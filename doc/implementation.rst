@@ -3,10 +3,10 @@ Implementation
 
 Wallowa-RX is synthesized and laid out on IHP SG13G2 at 80 MHz (12.5 ns).
 The whole design is synthesized and timed at the slow corner.
-Because ``wr_top`` synthesizes to 402,633 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
+Because ``wr_top`` synthesizes to 411,239 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
 No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
-Every routed netlist is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs a top-level test and a reset check from unknown state.
+The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Commands
@@ -83,7 +83,7 @@ The whole-block layout times these paths.
 Synthesis
 ---------
 
-The figures below come from ``make synth`` on commit e7739a3.
+The figures below come from ``make synth`` on commit f2bdf97, which took 322 s with ``NPROC=2``.
 
 .. list-table:: ``make synth`` on ``wr_top``, slow corner
    :header-rows: 1
@@ -92,20 +92,20 @@ The figures below come from ``make synth`` on commit e7739a3.
    * - Figure
      - Value
    * - Cells
-     - 402,633
+     - 411,239
    * - Registers
-     - 77,515
+     - 78,205
    * - SRAM macros
      - 44
    * - Area
-     - 15.65 mm^2 (macros 8.87 mm^2, standard cells 6.77 mm^2)
+     - 15.76 mm^2 (macros 8.87 mm^2, standard cells 6.89 mm^2)
    * - Worst setup slack, by the synthesis estimate of the layout
-     - +0.18 ns
+     - +0.29 ns
    * - Latches
      - None. The only latch-based cells are the three integrated clock gates (``sg13g2_lgcp_1``) of the ``wr_clkgate`` instances in ``wr_ddc``, ``wr_fft`` and ``wr_vit``.
 
 The estimate includes wires, the clock tree and the buffers that layout adds at the ports.
-``make synth`` prints only the worst path, so the paths below were listed by the estimate report of a synthesis run with the same inputs and settings, which gave the same cells and slack.
+``make synth`` prints only the worst path, so the paths below were listed by the estimate report of a synthesis run with the same inputs and settings, which gave the same cells, registers, area and slack.
 The table lists the four latest paths from port to port and from register to register, and the latest path from port to register and from register to port.
 
 .. list-table:: Latest paths of ``wr_top`` by the synthesis estimate
@@ -116,51 +116,52 @@ The table lists the four latest paths from port to port and from register to reg
      - End
      - Slack (ns)
      - Logic
-   * - ``paddr[2]``
+   * - ``paddr[5]``
      - ``prdata[2]``
-     - 0.18
+     - 0.29
      - APB read decode and data select
-   * - ``paddr[2]``
-     - ``prdata[3]``
-     - 0.27
-     - The same
-   * - ``paddr[2]``
+   * - ``paddr[5]``
      - ``prdata[1]``
-     - 0.34
+     - 0.32
      - The same
-   * - ``paddr[6]``
-     - ``prdata[23]``
-     - 0.40
+   * - ``paddr[5]``
+     - ``prdata[3]``
+     - 0.36
      - The same
-   * - ``u_trk.u_rotator.u_mult_qs.product[7]``
-     - ``u_trk.s5_amp_use[20]``
-     - 0.22
+   * - ``paddr[2]``
+     - ``prdata[13]``
+     - 0.51
+     - The same
+   * - ``u_ingress.u_dc_i.estimate[0]``
+     - ``u_ingress.u_dc_i.estimate[29]``
+     - 0.29
+     - DC error, shift and estimate add
+   * - ``u_trk.u_rotator.u_mult_qc.product[8]``
+     - ``u_trk.s5_amp_use[16]``
+     - 0.31
      - Rotator sum, prompt sum, absolute values, compare and magnitude add
-   * - ``u_regs.ctrl[8]``
-     - ``u_ingress.u_dc_q.estimate[29]``
-     - 0.25
-     - DC loop shift from the control register into the DC estimate (between units)
-   * - ``u_fft.u_finish.held[173]``
-     - ``u_fft.u_finish.right_product[0][58]``
-     - 0.26
-     - Threshold times floor sum in the finish stage
-   * - ``u_tsrch.s5_place[9]``
-     - ``u_tsrch.s6_channel[33]``
-     - 0.27
-     - Block total, compare with the best and the channel word update
-   * - ``m_axi_bvalid``
-     - ``u_dma.u_writer.drops[1][31]``
-     - 0.92
-     - Write response into the ring's drop count
-   * - ``u_dma.u_writer.u_w_fifo.read_ptr[0]``
-     - ``m_axi_wlast``
-     - 4.87
+   * - ``u_ingress.u_agc.power_level[8]``
+     - ``u_ingress.u_agc.window_sum[37]``
+     - 0.33
+     - Fast-band compare, window clear and window sum add
+   * - ``u_fft.u_finish.spread_smaller[2]``
+     - ``u_fft.u_finish.spread_left[0][33]``
+     - 0.39
+     - Spread product in the finish stage
+   * - ``paddr[2]``
+     - ``u_regs.shadow_search_word[7][16]``
+     - 1.38
+     - APB write decode into a shadow word
+   * - ``u_dma.u_writer.u_w_fifo.read_ptr[1]``
+     - ``m_axi_wdata[21]``
+     - 4.28
      - Write data FIFO read
 
 Memories
 ~~~~~~~~
 
 Every array behind ``wr_ram_1p`` or ``wr_ram_2p`` maps as the design notes of the units say.
+The macro counts by type and the flop counts of the arrays below were checked in the netlist of ``make synth`` at commit f2bdf97.
 Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flops.
 
 .. list-table:: Memories of ``wr_top`` after ``make synth``
@@ -249,7 +250,7 @@ Arrays over 4,096 bits are built from SRAM macros, and smaller ones stay in flop
      - 2,048 flops
    * - ``wr_trk``
      - Symbol state
-     - 32 x 221 (214 when this table was made)
+     - 32 x 221
      - Dual
      - 7 macros ``2P_256x32``, 32 of the 256 words used
    * - ``wr_trk``
@@ -294,66 +295,20 @@ Units
 ~~~~~
 
 Every unit was laid out at full size with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f`` and passed every item of the layout check.
-The rows of ``wr_fft``, ``wr_trk`` and ``wr_ctx`` come from runs after the last changes to their RTL, at commits e7739a3 (``wr_fft``), 5c15e50 (``wr_ctx``) and 9754737 (``wr_trk``), which hold the same RTL.
-The row of ``wr_ingress`` comes from a run after the change of its AGC to windows of 16 blocks, with ``NPROC=2``, and its slack by corner below is that of the earlier layout, because ``syn/report_corners.tcl`` was not run again.
-The other eight rows and the slack by corner of those eight units come from the earlier runs and were not repeated, because the RTL of those eight units has not changed since.
+Each row below is a layout of the unit's RTL as it stands at commit f2bdf97, the release candidate.
+``wr_ingress`` was laid out on f2bdf97 itself, after its AGC moved to windows of 16 blocks and its samples gained the AGC gain.
+``wr_chan``, ``wr_ddc`` and ``wr_trk`` were laid out after they gained the gain that travels with the samples to the tracker, and again on f2bdf97, which gave the same figures. Their rows and run times are those of the runs on f2bdf97.
+``wr_ctx`` and ``wr_regs`` were laid out after the channel control core was split and the shadow reset values moved into the shared package.
+The RTL of these five units has not changed since those runs.
+
+The RTL of ``wr_acqbuf``, ``wr_fft``, ``wr_tsrch``, ``wr_fsync``, ``wr_vit`` and ``wr_dma`` has not changed since their rows were measured (``wr_fft`` at commit e7739a3, the other five in earlier runs), so their rows stand.
+Since then the shared interfaces have gained a gain field, which only ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` drive or read, and the shared package has gained the shadow reset values, which only ``wr_ctx`` and ``wr_regs`` use.
+``wr_acqbuf``, ``wr_tsrch``, ``wr_fsync`` and ``wr_vit`` take the tap interface but leave its gain unread.
+
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
-Run times are wall-clock times on eight cores shared with other jobs, synthesis included. The three units that were run again used ``NPROC=3``.
-
-After these runs ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` gained the AGC gain that travels with the samples to the tracker.
-Each of the four was laid out again with ``make pnr`` as above and passed every item of the layout check, and each routed netlist was proved equal to its RTL with ``make equiv``.
-The table gives those runs, which supersede the four units' rows below and in the equivalence table.
-The whole block was not laid out again.
-
-.. list-table:: Units after the gain change (``make pnr``, ``make equiv``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Die (mm^2)
-     - Utilization
-     - Setup slack (ns)
-     - Hold slack (ns)
-     - DRC, antenna, unrouted
-     - Equivalence
-   * - ``wr_ingress``
-     - 13,063
-     - 1,768
-     - 0.54
-     - 0.43
-     - 2.87
-     - 0.197
-     - 0, 0, 0
-     - Equal, 26 s
-   * - ``wr_chan``
-     - 35,073
-     - 5,661
-     - 1.68
-     - 0.42
-     - 4.04
-     - 0.172
-     - 0, 0, 0
-     - Equal, 42 s
-   * - ``wr_ddc``
-     - 24,770
-     - 3,382
-     - 2.52
-     - 0.41
-     - 4.26
-     - 0.161
-     - 0, 0, 0
-     - Equal, 141 s
-   * - ``wr_trk``
-     - 64,272
-     - 12,682
-     - 4.58
-     - 0.43
-     - 3.48
-     - 0.163
-     - 0, 0, 0
-     - Equal, 203 s
+Run times are wall-clock times on eight cores shared with other jobs, synthesis included.
+``wr_ingress`` used ``NPROC=2``, and ``wr_chan``, ``wr_ddc``, ``wr_trk``, ``wr_fft`` and ``wr_ctx`` used ``NPROC=3``.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -370,15 +325,15 @@ The whole block was not laid out again.
      - DRC, antenna, unrouted
      - Run time (s)
    * - ``wr_ingress``
-     - 13,232
-     - 1,716
+     - 13,478
+     - 1,807
      - 0
-     - 0.53
+     - 0.55
      - 0.43
-     - 2.88
-     - 0.198
+     - 2.72
+     - 0.186
      - 0, 0, 0
-     - 130
+     - 300
    * - ``wr_acqbuf``
      - 15,260
      - 3,213
@@ -408,17 +363,17 @@ The whole block was not laid out again.
      - 1.66
      - 0.193
      - 0, 0, 0
-     - 83
+     - 295
    * - ``wr_ddc``
-     - 22,941
-     - 3,169
+     - 24,770
+     - 3,382
      - 3
-     - 2.46
+     - 2.52
      - 0.41
-     - 4.33
-     - 0.177
+     - 4.26
+     - 0.161
      - 0, 0, 0
-     - 223
+     - 285
    * - ``wr_tsrch``
      - 33,543
      - 7,089
@@ -430,15 +385,15 @@ The whole block was not laid out again.
      - 0, 0, 0
      - 300
    * - ``wr_chan``
-     - 35,042
-     - 5,633
+     - 35,073
+     - 5,661
      - 1
-     - 1.67
+     - 1.68
      - 0.42
-     - 4.50
-     - 0.193
+     - 4.04
+     - 0.172
      - 0, 0, 0
-     - 89
+     - 187
    * - ``wr_vit``
      - 35,591
      - 7,677
@@ -470,30 +425,32 @@ The whole block was not laid out again.
      - 0, 0, 0
      - 147
    * - ``wr_trk``
-     - 58,776
-     - 12,364
+     - 64,272
+     - 12,682
      - 7
-     - 4.41
+     - 4.58
      - 0.43
-     - 2.85
-     - 0.171
+     - 3.48
+     - 0.163
      - 0, 0, 0
-     - 267
+     - 321
    * - ``wr_ctx``
      - 54,703
      - 11,189
      - 4
      - 2.96
      - 0.43
-     - 1.93
-     - 0.162
+     - 2.27
+     - 0.188
      - 0, 0, 0
-     - 275
+     - 601
 
-The units sum to 414,224 cells, about 11,600 more than ``wr_top`` (whose synthesis predates the AGC change), mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+The units sum to 421,826 cells, about 10,600 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
 
 ``syn/report_corners.tcl`` splits the slack by corner.
-The open timer reads the routed netlist with the layout's parasitics. Its setup figures are up to 0.52 ns below those of ``make pnr``, so it is the more cautious of the two.
+The open timer reads the routed netlist with the layout's parasitics.
+Its setup figures are below those of ``make pnr``, by up to 0.43 ns (``wr_chan`` and ``wr_ingress``), so it is the more cautious of the two.
+Every row comes from the layout in the unit table.
 
 .. list-table:: Slack by corner (``syn/report_corners.tcl``), in ns
    :header-rows: 1
@@ -505,10 +462,10 @@ The open timer reads the routed netlist with the layout's parasitics. Its setup 
      - Fast setup
      - Fast hold
    * - ``wr_ingress``
-     - 2.24
-     - 0.41
-     - 5.59
-     - 0.17
+     - 2.29
+     - 0.39
+     - 5.74
+     - 0.16
    * - ``wr_acqbuf``
      - 2.25
      - 0.29
@@ -525,20 +482,20 @@ The open timer reads the routed netlist with the layout's parasitics. Its setup 
      - 4.38
      - 0.16
    * - ``wr_ddc``
-     - 3.92
-     - 0.31
-     - 5.89
-     - 0.15
+     - 4.00
+     - 0.28
+     - 5.58
+     - 0.14
    * - ``wr_tsrch``
      - 3.77
      - 0.26
      - 7.11
      - 0.13
    * - ``wr_chan``
-     - 4.10
-     - 0.42
-     - 5.70
-     - 0.18
+     - 3.61
+     - 0.34
+     - 5.65
+     - 0.15
    * - ``wr_vit``
      - 3.74
      - 0.35
@@ -555,23 +512,24 @@ The open timer reads the routed netlist with the layout's parasitics. Its setup 
      - 6.72
      - 0.16
    * - ``wr_trk``
-     - 2.38
-     - 0.26
-     - 6.89
-     - 0.15
+     - 3.09
+     - 0.21
+     - 7.12
+     - 0.14
    * - ``wr_ctx``
-     - 1.64
-     - 0.30
-     - 4.69
-     - 0.13
+     - 2.09
+     - 0.35
+     - 4.73
+     - 0.17
 
-The latest endpoints over all routed units, at the slow corner, are eight bits of ``prdata`` in ``wr_regs`` (1.56 to 1.68 ns, the combinational APB read from ``paddr``, earlier run) and the output ``late_result`` of ``wr_ctx`` (1.64 ns, from the channel number of stage 2 through the control word read).
-The latest endpoints of ``wr_fft`` are at 2.23 ns (the floor sum, the butterfly difference and the two products of the finish stage).
+The latest endpoints over all routed units, at the slow corner, are eight bits of ``prdata`` in ``wr_regs`` (1.56 to 1.68 ns, the combinational APB read from ``paddr``).
+The latest endpoints of ``wr_ctx`` are at 2.09 ns, those of ``wr_fft`` at 2.23 ns (the floor sum, the butterfly difference and the two products of the finish stage), and those of ``wr_ingress`` at 2.29 ns (the AGC band limits and the DC estimates).
 
 Whole block
 ~~~~~~~~~~~
 
-``make pnr`` on ``wr_top`` whole, at commit 9f8ca41, passed every item of the layout check in 18 minutes on eight cores shared with other jobs (``NPROC=3``), synthesis included.
+``make pnr`` on ``wr_top`` whole, at commit f2bdf97, passed every item of the layout check in 50 minutes (2,990 s) on eight cores shared with other jobs (``NPROC=3``).
+It laid out the netlist of ``make synth`` above, which ``make -o synth pnr`` kept instead of synthesizing again, so the time excludes synthesis.
 
 .. list-table:: Layout of ``wr_top`` (``make pnr``)
    :header-rows: 1
@@ -580,24 +538,28 @@ Whole block
    * - Figure
      - Value
    * - Die
-     - 39.56 mm^2, utilization 0.41
+     - 39.85 mm^2, utilization 0.41
    * - Worst setup slack
-     - +0.69 ns, from ``paddr[3]`` to ``prdata[20]`` (the combinational APB read in ``wr_regs``)
-   * - Worst register-to-register setup slack
-     - +1.25 ns, from a product of the tracker's rotator to ``u_trk.s5_amp_use[21]``
+     - +1.21 ns at the slow corner, from an SRAM macro of the acquisition ring to ``u_acqbuf.windows.rd_data[13]``
    * - Worst hold slack
-     - +0.13 ns, from ``u_ddc.taps.token[67]`` to ``u_fsync.tap_fields_q[21]`` at the fast corner (a path between units)
+     - +0.13 ns at the fast corner, from ``u_tsrch.s6_offset[78]`` to a macro of the offset words of ``wr_tsrch``
    * - Slack by corner (``syn/report_corners.tcl``)
-     - Setup 0.60 ns slow and 4.01 ns fast, hold 0.07 ns slow and 0.06 ns fast
+     - Setup 1.16 ns slow and 4.21 ns fast, hold 0.13 ns slow and 0.10 ns fast
    * - Router DRC errors, antenna violations, unrouted nets
      - 0, 0, 0
+
+At the slow corner the open timer lists as latest endpoints ``u_acqbuf.windows.rd_data[13]`` (1.16 ns), two bits of the butterfly difference in ``wr_fft`` (1.17 and 1.20 ns) and ``prdata[3]`` (1.20 ns, the combinational APB read).
+The open timer left out five antenna diodes that the parasitics name but the routed netlist does not hold.
 
 Equivalence
 -----------
 
-Each routed netlist was proved equal to its RTL with ``make equiv`` and ``EQUIV_NETLIST`` set to the routed netlist.
-The proofs of ``wr_fft``, ``wr_trk``, ``wr_ctx`` and ``wr_ingress`` ran on the layouts listed above, and the other eight on the earlier layouts.
+Each routed unit was proved equal to its RTL with ``make equiv`` and ``EQUIV_NETLIST`` set to the routed netlist.
+The proof of the routed ``wr_top`` as a whole ended without an answer, which counts as a failure (see the last section).
+Each proof ran on the layout of the same row in the unit table.
+The RTL of ``wr_acqbuf``, ``wr_tsrch``, ``wr_fsync`` and ``wr_vit`` now has one input more than their proven netlists, the unread gain of the tap interface.
 The SRAM macros are compared at their pins.
+Times are wall-clock times under the load of other jobs. The proof of ``wr_ctx`` took 1,645 s of its 1,800 s budget at a load average above 30, where it had taken 208 s on an earlier layout.
 
 .. list-table:: Equivalence of the routed netlists (``make equiv``)
    :header-rows: 1
@@ -608,9 +570,9 @@ The SRAM macros are compared at their pins.
      - Design
      - Result
    * - ``wr_ingress``
-     - Equal, 40 s
+     - Equal, 87 s
      - ``wr_chan``
-     - Equal, 26 s
+     - Equal, 42 s
    * - ``wr_acqbuf``
      - Equal, 4 s
      - ``wr_vit``
@@ -620,23 +582,24 @@ The SRAM macros are compared at their pins.
      - ``wr_fsync``
      - Equal, 29 s
    * - ``wr_regs``
-     - Equal, 18 s
+     - Equal, 70 s
      - ``wr_fft``
      - Equal, 76 s
    * - ``wr_ddc``
-     - Equal, 31 s
+     - Equal, 141 s
      - ``wr_trk``
-     - Equal, 170 s
+     - Equal, 203 s
    * - ``wr_tsrch``
      - Equal, 62 s
      - ``wr_ctx``
-     - Equal, 208 s
+     - Equal, 1,645 s
 
 Gate-level simulation
 ---------------------
 
-The netlist of ``make synth`` at commit e7739a3 was run in the default simulator with the kit's standard-cell models (``libs.ref/sg13g2_stdcell/verilog`` of the PDK) and the project's SRAM models.
-The RTL transcripts compared below come from Verilator runs of the same RTL.
+The netlist of ``make synth`` at commit f2bdf97 was run in the default simulator with the kit's standard-cell models (``libs.ref/sg13g2_stdcell/verilog`` of the PDK) and the project's SRAM models.
+The RTL transcripts compared below come from Verilator runs of the same commit (``make run-top_axi_error`` and ``make run-top_registers``).
+The netlist ran at 1,500 to 5,000 cycles/s, depending on the load of other jobs, so the time limit was raised to 9,000 s (``top_axi_error_TIMEOUT=9000``). A first run under the 3,600 s limit of the command above was stopped at 0.5 million cycles, when its speed showed that it could not finish in time.
 
 .. list-table::
    :header-rows: 1
@@ -645,18 +608,18 @@ The RTL transcripts compared below come from Verilator runs of the same RTL.
    * - Run
      - Result
    * - ``top_axi_error`` (command above)
-     - PASS, 7,999,993 cycles in 701 s (11,400 cycles/s). Its event, record and coverage lines equal those of the RTL line for line. The progress lines, which are printed by wall time, and the speed figures differ.
+     - PASS, 7,999,993 cycles in 1,672 s (4,800 cycles/s). Its event, record and coverage lines equal those of the RTL line for line. The progress lines, which are printed by wall time, and the speed figures differ.
    * - ``top_registers``, the same way
-     - PASS, 4,799,994 cycles in 379 s. Its event, record and coverage lines equal those of the RTL line for line.
+     - PASS, 4,799,994 cycles in 1,059 s. Its event, record and coverage lines equal those of the RTL line for line.
    * - Reset check, ``syn/gls/reset_check.f`` with top ``tb_reset_check``
-     - PASS (``make gls-reset``). Started from unknown state in four-state mode with timing checks off, 16 cycles of reset leave every handshake and interrupt output (``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``, ``pslverr``, ``irq_records``, ``irq_events``) known for the 4,000 idle cycles that follow, and a read of EPOCH returns a known value. ``m_axi_wdata`` and ``m_axi_wlast`` stay unknown while ``m_axi_wvalid`` is low. Without the reset the check fails (shown on the netlist of the earlier RTL).
+     - PASS (``make gls-reset``, 9 s). Started from unknown state in four-state mode with timing checks off, 16 cycles of reset leave every handshake and interrupt output (``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``pready``, ``pslverr``, ``irq_records``, ``irq_events``) known for the 4,000 idle cycles that follow, and a read of EPOCH returns a known value. ``m_axi_wdata`` and ``m_axi_wlast`` stay unknown while ``m_axi_wvalid`` is low. Without the reset the check fails (shown on the netlist of the earlier RTL).
 
 ``make gls-reset`` runs the reset check after ``make synth``.
 
 Not run or not finished
 ------------------------
 
-* Longer top-level cases on the netlist. At 11,000 to 13,000 cycles/s, ``top_one_burst`` (38 million cycles) would take about an hour.
+* Longer top-level cases on the netlist. At the 4,800 cycles/s of these runs, ``top_one_burst`` (39 million cycles) would take over two hours.
 * Gate-level simulation of the routed netlists.
 * KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
-* Equivalence of the routed ``wr_top`` as a whole. One run of ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` ended without an answer at the end of its 1,800 s budget (exit status 2), which counts as a failure. It ran on the layout made before the last change to ``wr_ingress``. The twelve unit proofs cover the same logic. The whole-block layout at commit 9f8ca41 was not run through the equivalence checker.
+* Equivalence of the routed ``wr_top`` as a whole failed. ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` on the layout of commit f2bdf97 ended without an answer at the end of its 1,800 s budget (exit status 2, 1,804 s for the target), which counts as a failure. An earlier run on an older layout ended the same way. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.
