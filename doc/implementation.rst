@@ -3,11 +3,50 @@ Implementation
 
 Wallowa-RX is synthesized and laid out on IHP SG13G2 at 80 MHz (12.5 ns).
 The whole design is synthesized and timed at the slow corner.
-Because ``wr_top`` synthesizes to 411,239 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
+Because ``wr_top`` synthesizes to 413,351 cells, past the 40,000 cells up to which a block is laid out whole, the release layout runs unit by unit: each of the twelve units is placed and routed on its own, at full size, from the same layout configuration (``syn/config.mk``) and the same constraints (``syn/wr_top.sdc``).
 No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The tools behind each make target are listed in ``tools/README.rst``.
+
+Release RTL
+-----------
+
+The release RTL is commit 661dea7.
+It differs from commit f2bdf97, on which most figures below were measured, only in the AGC of ``wr_ingress`` (the attack, in ``wr_ingress_agc.sv``, its constant table and its checker).
+Every run that this change can affect was repeated on 661dea7, in the runs below.
+The other units' RTL is the same on both commits, so their rows in the unit tables stand for the release.
+
+.. list-table:: Runs on commit 661dea7
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make pnr DESIGN=wr_ingress DESIGN_LIST=syn/blocks/wr_ingress.f NPROC=2``
+     - Layout check passed in about 2 minutes. 16,203 cells, 2,052 registers, die 0.64 mm^2, utilization 0.42, setup slack 2.19 ns, hold slack 0.186 ns, no router DRC error, antenna violation or unrouted net.
+   * - ``DESIGN=wr_ingress sta -no_init -exit syn/report_corners.tcl``
+     - Setup 1.75 ns slow and 6.10 ns fast, hold 0.37 ns slow and 0.16 ns fast. The latest endpoints are the DC estimates (1.75 ns) and the attack thresholds of the AGC (1.87 ns).
+   * - ``make equiv`` of the routed ``wr_ingress``
+     - Equal, about 1 minute.
+   * - ``make synth``
+     - 413,351 cells, 78,464 registers, 15.78 mm^2, estimate +0.11 ns (latest path ``u_ctx.s2_channel[2]`` to ``u_ctx.u_core.u_result.s3_token[11]``), 201 s with ``NPROC=3``.
+   * - ``make -o synth pnr NPROC=3`` (``wr_top`` whole, on that netlist)
+     - Layout check passed in 1,287 s. Die 39.90 mm^2, utilization 0.41, setup slack 0.58 ns, hold slack 0.046 ns, no violation, global route overflow, router DRC error, antenna violation or unrouted net.
+   * - ``DESIGN=wr_top sta -no_init -exit syn/report_corners.tcl`` on that layout
+     - Setup 0.48 ns slow and 3.93 ns fast, hold -0.02 ns slow and 0.01 ns fast. The hold slack at the slow corner is negative, which fails the slack rule: two data inputs of an SRAM macro of the burst RAM in ``wr_ctx``, reached from ``u_ctx.s2_event`` through one gate, meet the macro's hold time of 0.99 ns with 0.02 ns to spare too little. The router's own timing of the same layout reports at least +0.046 ns.
+   * - ``make -o synth pnr NPROC=5 HOLD_SLACK_MARGIN=0.3`` (a second layout of the same netlist, with the hold margin of ``syn/config.mk`` raised from 0.2 to 0.3 ns on the command line)
+     - Layout check passed in 766 s. Setup slack 1.32 ns, hold slack 0.164 ns, no violation, global route overflow, router DRC error, antenna violation or unrouted net.
+   * - ``DESIGN=wr_top sta -no_init -exit syn/report_corners.tcl`` on the second layout
+     - Setup 1.22 ns slow and 4.20 ns fast, hold 0.13 ns slow and 0.12 ns fast.
+   * - ``make equiv`` of the routed ``wr_top`` whole
+     - Failed: it ended without an answer after 2,418 s of its 3,300 s budget (``EQUIV_WALL_S=3300``), on the first layout. The proof found no correspondence between the registers of the two netlists and asks for the reset to be constrained, which the job of ``make equiv`` does not do.
+   * - ``make gls-reset``
+     - PASS.
+   * - ``top_registers`` on the netlist of ``make synth`` (command under Commands)
+     - PASS, 4,799,994 cycles.
+   * - ``top_axi_error`` on the same netlist
+     - PASS, 7,999,993 cycles.
 
 Commands
 --------
