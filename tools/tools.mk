@@ -67,8 +67,11 @@ $(addprefix build-,$(TESTS)): build-%:
 	@test -x $(call sim_binary,$*) || { echo "error: $* built no $(call sim_binary,$*)"; exit 1; }
 
 # Run a test in its own folder, then its check
+# With SKIP_BUILD=1 the run takes the build as it stands, because a simulator that
+# rebuilds a shared folder removes the binary for a moment while other tests start.
 .PHONY: $(addprefix run-,$(TESTS))
-$(addprefix run-,$(TESTS)): run-%: build-%
+$(addprefix run-,$(TESTS)): run-%: $(if $(filter 1,$(SKIP_BUILD)),,build-%)
+	@test -x $(call sim_binary,$*) || { echo "error: $* has no build in $(call sim_binary,$*)"; exit 1; }
 	@rm -rf $(RUN_ROOT)/$* && mkdir -p $(RUN_ROOT)/$*
 	@echo "run $* (time limit $(call test_timeout,$*) s)"
 	@cd $(RUN_ROOT)/$* && export RUN_DIR=$(ROOT)/$(RUN_ROOT)/$* && \
