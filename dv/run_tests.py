@@ -129,13 +129,14 @@ def run_test(name, limit, build, options):
     log_path = os.path.join(options.run_root, f"{name}.log")
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
 
-    # Keep the job count of a shared build, because Verilator rebuilds a folder whose command line changed
-    jobs = options.cores if build else options.build_jobs
-    extra = [f"SIM={options.sim}", f"BUILD_JOBS={jobs}", f"RUN_ROOT={options.run_root}"]
+    # A shared build is made once by run_build, and its tests only run it
+    extra = [f"SIM={options.sim}", f"BUILD_JOBS={options.build_jobs}", f"RUN_ROOT={options.run_root}"]
+    if build:
+        extra.append("SKIP_BUILD=1")
     say(f"start {name}")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        status, timed_out = run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+        status, timed_out = (0, False) if build else run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
         if status == 0:
             status, timed_out = run_make(f"run-{name}", log, limit + CHECK_MARGIN, extra)
             stage = "run"
