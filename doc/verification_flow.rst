@@ -37,6 +37,8 @@ Tests with the same testbench, sources and flags share one build (see Test runne
      - Effect
    * - ``COVERAGE_TOP_CASES``
      - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
+   * - ``COVERAGE_REPEATS``
+     - Unit tests left out of the run: the statistical lane and search tests, which repeat trials on lines and branches that shorter tests reach (see Repeated trials).
    * - ``COVERAGE_JOBS``
      - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
@@ -67,6 +69,14 @@ Without the exclusions, the unit tests alone reach 99.0 % of the lines (98.7 % w
 The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
 The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
 ``top_selftest`` holds no RTL and is not run.
+
+Repeated trials
+~~~~~~~~~~~~~~~
+
+The statistical lane and search tests (``lane_ber``, ``lane_r1``, ``lane_r1_late``, ``lane_estimates``, ``lane_estimates_ddc``, ``lane_gain_steps``, ``search_false``, ``search_detect``, ``search_strong``, ``search_rates``, ``search_false_rate0`` and ``search_detect_rate0``) run hundreds of bursts or windows through the same paths, and together they took about 1,670 s of processor time in the coverage run.
+They are left out of it, and run only in ``make test``.
+``dv/coverage/coverage.py`` on the data of a full coverage run of the release tree, once with every unit test and once without these twelve, gave the same figures: 3,628 of 3,638 lines, 1,369 of 1,389 branches and 12 of 12 checker cover properties.
+``trk_long`` stays in the run, because it alone reaches one branch of ``wr_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -345,14 +355,14 @@ Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
 ``make test`` therefore builds it once, and ``make coverage`` once more with coverage.
 With ``COVERAGE=1``, tests that declare no build name but have the same testbench, sources and flags share the build of the first of them, such as ``lane_ber`` for the six lane tests.
-Other builds of the unit tests stay apart, because the default simulator relinks a folder on every build, which could replace a binary just as another test starts it, while Verilator leaves a folder that is up to date alone.
-The runner builds each shared folder first, with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
+Other builds of the unit tests stay apart.
+The runner builds each shared folder once, first and with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
+Those tests then run the binary as it stands (``make run-NAME SKIP_BUILD=1``) and never build again, because the default simulator relinks a folder on every build and removes the binary for a moment, so that a test starting beside such a build would find no binary.
 If the shared build fails, each of its tests fails with that reason.
 
 The build of a test holds a lock on its folder (``flock``), so two builds never write into one folder at once, for example when you run ``make run-top_registers`` and ``make run-top_axi_error`` side by side.
 A later build of an unchanged folder only checks it, which takes well under a second.
 Note that Verilator rebuilds the whole folder when its command line changes, the job count included.
-The runner therefore gives the tests of a shared folder the same ``BUILD_JOBS`` as the build that made it.
 
 Run time
 ~~~~~~~~

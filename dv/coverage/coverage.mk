@@ -9,7 +9,14 @@ COVERAGE_TIME_SCALE ?= 3
 
 # Every unit test, and top-level cases that share one build of tb_top
 COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actions
-COVERAGE_TESTS = $(filter-out top_%,$(TESTS)) $(COVERAGE_TOP_CASES)
+
+# Statistical lane and search tests repeat trials on lines and branches that
+# shorter tests reach: the run without them gives the same line, branch and
+# checker cover figures. They still run, and pass or fail, in make test.
+COVERAGE_REPEATS ?= lane_ber lane_r1 lane_r1_late lane_estimates lane_estimates_ddc lane_gain_steps \
+                    search_false search_detect search_strong search_rates search_false_rate0 search_detect_rate0
+
+COVERAGE_TESTS = $(filter-out top_% $(COVERAGE_REPEATS),$(TESTS)) $(COVERAGE_TOP_CASES)
 
 # Verdicts of the coverage run, and the tests that make test runs on Verilator too, whose verdicts CI takes from it
 COVERAGE_RESULTS = $(COVERAGE_DIR)/results.tsv
