@@ -222,7 +222,7 @@ Record header, as four little-endian 64-bit words:
      - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). Once the frame is complete it is the tracked frequency at the end of the frame's last coded symbol, so a drifting carrier is reported at the end of the burst. A record written before that carries the search estimate.
    * - 2
      - 47:32
-     - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete.
+     - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete. It saturates at 0xFFFF (24.08 dB) and never wraps.
    * - 2
      - 56
      - Inverted: the sync word was received inverted.
@@ -282,6 +282,8 @@ The checks on a record are these.
 Payload, node, length, status, channel, epoch and sequence number must match exactly.
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
+Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
+A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.
 The sync stamp must be within 1/8 symbol of the time at which the last sample of the sync word's last symbol entered ``s_axis_tdata``, as stamped by the timebase.
 
 Suppressed records
