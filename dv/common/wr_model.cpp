@@ -361,6 +361,21 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
     if (std::fabs(estimate - spec.esn0_db) > 1.5)
       fail(format("Es/N0 %.2f dB, expected %.2f dB within 1.5 dB", estimate, spec.esn0_db));
   }
+
+  // Es/N0 above 20 dB within 1.5 dB of the true value or of the full scale, whichever is lower
+  if (spec.esn0_db > kEsn0StrongDb) {
+    const double reading = esn0_field_db(record.esn0());
+    const double expected = esn0_expected_db(spec.esn0_db);
+    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+      ++accuracy->strong_count;
+      if (record.esn0() == 0xFFFF) ++accuracy->strong_saturated;
+      accuracy->strong_lowest = std::min(accuracy->strong_lowest, reading);
+      accuracy->strong_worst = std::max(accuracy->strong_worst, std::fabs(reading - expected));
+    }
+    if (!esn0_within(spec.esn0_db, reading))
+      fail(format("Es/N0 %.2f dB (0x%04X), expected %.2f dB within %.1f dB", reading, record.esn0(), expected,
+                  kEsn0ToleranceDb));
+  }
 }
 
 void Scoreboard::observe(const Record& record, double now) {

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "wr_burst.h"
+#include "wr_esn0.h"
 
 extern "C" {
 #include "../../sw/wr_regs.h"
@@ -177,6 +178,12 @@ struct Accuracy {
   double stamp_square = 0.0;
   double stamp_worst = 0.0;
   int esn0_count = 0;
+
+  // Bursts above 20 dB, against the true value limited to the field's full scale
+  int strong_count = 0;
+  int strong_saturated = 0;
+  double strong_lowest = 99.0;
+  double strong_worst = 0.0;
 };
 
 // Per-channel comparison of records against the bursts sent

@@ -1806,6 +1806,10 @@ void Env::final_checks() {
     bench_.progress("accuracy of %d Es/N0 estimates: %+.2f dB mean, %.2f dB RMS, %.2f dB worst", accuracy.esn0_count,
                     accuracy.esn0_sum / accuracy.esn0_count, std::sqrt(accuracy.esn0_square / accuracy.esn0_count),
                     accuracy.esn0_worst);
+  if (accuracy.strong_count > 0)
+    bench_.progress("Es/N0 of %d bursts above 20 dB: lowest %.2f dB, %d at full scale, worst %.2f dB from the true "
+                    "value or full scale (tolerance 1.5 dB)",
+                    accuracy.strong_count, accuracy.strong_lowest, accuracy.strong_saturated, accuracy.strong_worst);
   report_rates();
   if (scoreboard_.decoded_after_reset() > 0)
     cover("decoded_after_reset_from_rest", static_cast<uint64_t>(scoreboard_.decoded_after_reset()));

@@ -558,6 +558,31 @@ void test_scoreboard() {
   }
 }
 
+// Es/N0 of strong bursts against the field's full scale
+void test_strong_esn0() {
+  std::printf("strong Es/N0\n");
+  struct Reading {
+    double true_db;
+    uint32_t field;
+    bool passes;
+    const char* name;
+  };
+  const Reading readings[] = {
+      {30.0, 0xFFFF, true, "30 dB at full scale passes"},
+      {30.0, 0xB53C, true, "30 dB at 22.58 dB passes"},
+      {30.0, 0xB500, false, "30 dB at 22.57 dB caught"},
+      {30.0, 0x0100, false, "30 dB wrapped to 0 dB caught"},
+      {22.0, 0x8000, true, "22 dB at 21.07 dB passes"},
+      {22.0, 0xF000, false, "22 dB at 23.80 dB caught"},
+      {21.0, 0x46CC, false, "21 dB at 18.5 dB caught"},
+      {20.5, 0x5000, true, "20.5 dB at 19.03 dB passes"},
+      {24.0, 0xFFFF, true, "24 dB at full scale passes"},
+  };
+  for (const Reading& reading : readings)
+    check(wr::esn0_within(reading.true_db, wr::esn0_field_db(reading.field)) == reading.passes, reading.name);
+  check(std::fabs(wr::esn0_full_scale_db() - 24.08) < 0.005, "full scale 24.08 dB");
+}
+
 // Register map matches the header
 void test_register_map() {
   std::printf("register map\n");
@@ -589,6 +614,7 @@ int main() {
   test_apb();
   test_axi_memory();
   test_scoreboard();
+  test_strong_esn0();
   test_register_map();
   std::printf("%d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
