@@ -10,6 +10,7 @@
 #include "Vtb_lane.h"
 #include "lane_bench.h"
 #include "lane_env.h"
+#include "wr_esn0.h"
 
 using namespace lane;
 
@@ -132,7 +133,7 @@ class LaneTest {
     }
     reset();
 
-    // Run the measurement that +mode names: ber, r1, r1_late, lock, estimates or gain
+    // Run the measurement that +mode names: ber, r1, r1_late, lock, estimates, strong or gain
     if (mode == "ber") {
       run_ber();
     } else if (mode == "r1") {
@@ -143,6 +144,8 @@ class LaneTest {
       run_lock();
     } else if (mode == "estimates") {
       run_estimates();
+    } else if (mode == "strong") {
+      run_strong();
     } else if (mode == "gain") {
       run_gain();
     } else {
@@ -601,6 +604,123 @@ class LaneTest {
                    "%.1f symbols/s at %.1f dB: Es/N0 error |mean| + %.0f x deviation %.2f dB <= "
                    "%.1f dB over %d bursts",
                    symbol_rate(rate), point_db, kSpreadFactor, reach_db, kEsn0Tolerance, t.decoded);
+    }
+  }
+
+  // -------------------------------------------------------------------------
+  // Es/N0 of strong bursts, from 20 dB to past the field's full scale. Each
+  // reading must be within 1.5 dB of the true value or of the full scale,
+  // whichever is lower, and so must the mean error plus three deviations.
+  // -------------------------------------------------------------------------
+  void run_strong() {
+    const int bursts_per_point = int(plusarg(context_, "bursts", 16));
+    constexpr int kPoints = 9;
+    const double points[kPoints] = {20.0, 21.0, 22.0, 23.0, 24.0, 25.0, 26.0, 30.0, 40.0};
+    std::vector<Job> jobs;
+    for (int rate : {1, 5}) {
+      for (int point = 0; point < kPoints; ++point) {
+        for (int i = 0; i < bursts_per_point; ++i) {
+          Job job;
+          job.rate = rate;
+          job.timing_block = random_.range(0, 3);
+          job.window_end = random_.uniform(16.0, 64.0);
+          job.esn0_db = points[point];
+          job.payload = random_.range(8, 64);
+          job.cell = (rate == 1 ? 0 : kPoints) + point;
+
+          // Keep the peaks inside the 16-bit tap, with room for the filters' overshoot
+          const double amplitude = std::sqrt(std::pow(10.0, points[point] / 10.0) * 2.0 / kSamplesPerSymbol);
+          job.noise_max = std::min(3000.0, 24000.0 / (amplitude + 5.0));
+          jobs.push_back(job);
+        }
+      }
+    }
+    bench_.progress("%zu bursts: %d a point, full scale %.2f dB", jobs.size(), bursts_per_point,
+                    wr::esn0_full_scale_db());
+
+    struct Point {
+      int bursts = 0;
+      int decoded = 0;
+      int saturated = 0;
+      double reading_sum = 0.0;
+      double lowest_db = 99.0;
+      double sum_db = 0.0;
+      double square_db = 0.0;
+      double worst_db = 0.0;
+      double worst_hz = 0.0;
+      int esn0_misses = 0;
+      int freq_misses = 0;
+    };
+    Point tally[2 * kPoints];
+    size_t next = 0;
+    size_t finished = 0;
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          Point& t = tally[ch.job.cell];
+          ++t.bursts;
+          if (++finished % 50 == 0) {
+            bench_.progress("%zu of %zu bursts done", finished, jobs.size());
+          }
+          if (ch.outcome != Outcome::kDecoded) {
+            return;
+          }
+          ++t.decoded;
+          const uint32_t field = uint32_t(std::lround(ch.last_esn0 * 256.0));
+          const double reading_db = wr::esn0_field_db(field);
+          const double error_db = reading_db - wr::esn0_expected_db(ch.job.esn0_db);
+          if (field == 0xFFFF) {
+            ++t.saturated;
+          }
+          t.reading_sum += reading_db;
+          t.lowest_db = std::min(t.lowest_db, reading_db);
+          t.sum_db += error_db;
+          t.square_db += error_db * error_db;
+          if (std::fabs(error_db) > std::fabs(t.worst_db)) {
+            t.worst_db = error_db;
+          }
+          if (std::fabs(ch.last_word_hz) > std::fabs(t.worst_hz)) {
+            t.worst_hz = ch.last_word_hz;
+          }
+          if (!wr::esn0_within(ch.job.esn0_db, reading_db)) {
+            ++t.esn0_misses;
+            bench_.progress("%.1f symbols/s at %.1f dB: Es/N0 field 0x%04X (%.2f dB) outside %.2f +/- %.1f dB",
+                            symbol_rate(ch.job.rate), ch.job.esn0_db, field, reading_db,
+                            wr::esn0_expected_db(ch.job.esn0_db), wr::kEsn0ToleranceDb);
+          }
+          if (std::fabs(ch.last_word_hz) > 2.0 + 0.01 * symbol_rate(ch.job.rate)) {
+            ++t.freq_misses;
+          }
+        });
+
+    for (int cell = 0; cell < 2 * kPoints; ++cell) {
+      const Point& t = tally[cell];
+      const int rate = cell < kPoints ? 1 : 5;
+      const double point_db = points[cell % kPoints];
+      const int count = std::max(1, t.decoded);
+      const double mean_db = t.sum_db / count;
+      const double deviation_db = std::sqrt(std::max(0.0, t.square_db / count - mean_db * mean_db));
+      const double reach_db = std::fabs(mean_db) + kSpreadFactor * deviation_db;
+      bench_.progress("%.1f symbols/s at %.1f dB: %d of %d decoded, reading mean %.2f dB, lowest %.2f dB, "
+                      "%d at full scale, error from %.2f dB mean %+.2f dB, standard deviation %.2f dB, "
+                      "worst %+.2f dB, frequency error worst %+.3f Hz",
+                      symbol_rate(rate), point_db, t.decoded, t.bursts, t.reading_sum / count, t.lowest_db,
+                      t.saturated, wr::esn0_expected_db(point_db), mean_db, deviation_db, t.worst_db,
+                      t.worst_hz);
+      bench_.check(t.decoded > 0 && t.esn0_misses == 0 && t.freq_misses == 0,
+                   "%.1f symbols/s at %.1f dB: every Es/N0 within %.1f dB of %.2f dB and every "
+                   "frequency within %.2f Hz (%d and %d outside)",
+                   symbol_rate(rate), point_db, wr::kEsn0ToleranceDb, wr::esn0_expected_db(point_db),
+                   2.0 + 0.01 * symbol_rate(rate), t.esn0_misses, t.freq_misses);
+      bench_.check(t.decoded >= 8 && reach_db <= wr::kEsn0ToleranceDb,
+                   "%.1f symbols/s at %.1f dB: Es/N0 error |mean| + %.0f x deviation %.2f dB <= "
+                   "%.1f dB over %d bursts",
+                   symbol_rate(rate), point_db, kSpreadFactor, reach_db, wr::kEsn0ToleranceDb, t.decoded);
     }
   }
 

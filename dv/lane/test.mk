@@ -48,3 +48,15 @@ lane_gain_steps_F       := dv/lane/tb_lane.f
 lane_gain_steps_CPP     := dv/lane/lane.cpp
 lane_gain_steps_ARGS    := +seed=1 +mode=gain +ddc=1
 lane_gain_steps_TIMEOUT := 900
+
+# Es/N0 of strong bursts up to and past the field's full scale, through the DDC's
+# halfbands. It stays out of the CI set and joins the tests with FULL=1 or when a
+# goal names it (make run-lane_estimates_strong).
+ifneq ($(filter 1,$(FULL))$(filter %lane_estimates_strong,$(MAKECMDGOALS)),)
+TESTS += lane_estimates_strong
+endif
+lane_estimates_strong_TOP     := tb_lane
+lane_estimates_strong_F       := dv/lane/tb_lane.f
+lane_estimates_strong_CPP     := dv/lane/lane.cpp
+lane_estimates_strong_ARGS    := +seed=1 +mode=strong +ddc=1
+lane_estimates_strong_TIMEOUT := 600
