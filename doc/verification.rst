@@ -130,7 +130,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Records
      - Valid set, reserved bits clear, channel in its ring, has-payload flag matching the status, sequence numbers consecutive per channel (gaps only for counted drops).
    * - Decoded bursts
-     - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
+     - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB, and above 20 dB within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
      - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN (taken late by the chain's delay for the burst's rate) leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one.
    * - Counters
@@ -303,6 +303,7 @@ The make target runs seed 1.
 
 Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
 The summary also gives, for each symbol rate with decoded records, the worst frequency, stamp and Es/N0 errors next to that rate's tolerances.
+For bursts above 20 dB it gives the lowest Es/N0 reading, how many read full scale (0xFFFF) and the worst distance from the value that the reading must be within 1.5 dB of.
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,6 +322,78 @@ These tests are declared in ``dv/search/test.mk`` and run in ``make test``.
      - Noise alone on the 32 channels at 31.25 symbols/s, with the restarts spread over a hop, until 2,000 windows of 2,048 points are answered. Fails above 1e-3 false detections a window, on a missed window, or on a result that is not on its channel's window schedule.
    * - ``search_detect_rate0``
      - 128 bursts at Es/N0 = 3 dB and 31.25 symbols/s, four a channel, with the preamble start uniform over a hop and a quarter of the carriers at exactly +/-1.5 kHz. Fails below a detection probability of 0.9, above 0.25 bin RMS frequency error of the first hit (over all bursts and over those at +/-1.5 kHz), or on a missed window.
+
+Es/N0 of strong bursts
+~~~~~~~~~~~~~~~~~~~~~~
+
+Above 20 dB the Es/N0 of a record must be within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower (interface specification, Records).
+The scoreboard applies this to every decoded record, and ``top_strong_bursts`` is the only top-level case with bursts above 20 dB.
+The field is also checked in the tracking lane by ``lane_estimates_strong``, which is declared in ``dv/lane/test.mk`` and stays outside ``make test``.
+You run it with ``make run-lane_estimates_strong``, or with ``FULL=1`` in a ``make test``.
+It sends 16 bursts at each of 20, 21, 22, 23, 24, 25, 26, 30 and 40 dB at 62.5 and 1,000 symbols/s, shaped by the DDC's halfbands, with the tap noise kept low enough for the peaks to fit the 16-bit tap.
+It fails when a reading misses the tolerance or when the mean error plus three standard deviations at a point exceeds 1.5 dB, as ``lane_estimates`` does.
+It takes about 100 s with the default simulator.
+
+``make run-top_strong_bursts`` (seed 1) passes on the release RTL.
+Its 16 bursts at 25 to 30 dB read 23.84 dB at the lowest, 15 of them at full scale, and the worst was 0.24 dB from full scale.
+
+``make run-lane_estimates_strong`` fails on the release RTL (see the known issues).
+The estimate reads further below the true value as the Es/N0 rises, until the ratio passes full scale from about 25 dB.
+The table pools seed 1 (16 bursts a point and rate) with seeds 2 and 3 at 32 bursts (``+seed=N +bursts=32 +max_cycles=1000000000`` added to the test's arguments), 80 bursts a point and rate.
+The mean reading rose from each point to the next until it reached full scale, no burst above 20 dB read below 19.33 dB, and none wrapped.
+Every burst reached the end of its frame with its frequency within tolerance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Es/N0
+     - Mean error at 62.5 symbols/s
+     - Mean error at 1,000 symbols/s
+     - Worst error
+     - Readings outside 1.5 dB
+   * - 20 dB
+     - -0.35 to -0.40 dB
+     - -0.42 to -0.53 dB
+     - -1.23 dB
+     - 0 of 160
+   * - 21 dB
+     - -0.51 to -0.66 dB
+     - -0.55 to -0.69 dB
+     - -1.67 dB
+     - 1 of 160
+   * - 22 dB
+     - -0.62 to -0.79 dB
+     - -0.65 to -0.77 dB
+     - -1.44 dB
+     - 0 of 160
+   * - 23 dB
+     - -0.97 to -0.99 dB
+     - -0.83 to -0.89 dB
+     - -1.78 dB
+     - 3 of 160
+   * - 24 dB
+     - -1.06 to -1.20 dB
+     - -0.97 to -1.06 dB
+     - -1.89 dB
+     - 11 of 160
+   * - 25 dB
+     - -0.33 to -0.48 dB from full scale
+     - -0.39 to -0.53 dB from full scale
+     - -1.58 dB from full scale
+     - 1 of 160
+   * - 26 dB
+     - -0.02 to -0.06 dB from full scale
+     - -0.02 to -0.03 dB from full scale
+     - -0.53 dB from full scale
+     - 0 of 160
+   * - 30 and 40 dB
+     - every reading at full scale
+     - every reading at full scale
+     - 0
+     - 0 of 320
+
+The standard deviation of the error was 0.22 to 0.41 dB at 20 to 25 dB, so the mean error plus three deviations exceeded 1.5 dB at some of the points from 21 to 25 dB in every seed.
 
 Requirements and findings
 -------------------------
@@ -433,6 +506,9 @@ Requirements and findings
      - ``power_settled_check``
    * - A COALESCE_COUNT of 0 acts as 1
      - ``top_global_settings`` (rings 2 and 3), ``top_agc_interferer`` (ring 0)
+     -
+   * - Es/N0 above 20 dB within 1.5 dB of the true value or of the field's full scale, saturating rather than wrapping. ``lane_estimates_strong`` is outside ``make test`` and fails at 21 to 25 dB.
+     - ``top_strong_bursts`` (25 to 30 dB, 1,000 symbols/s), ``lane_estimates_strong`` (20 to 40 dB, 62.5 and 1,000 symbols/s)
      -
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
      - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s
