@@ -36,7 +36,7 @@ search_strong_TIMEOUT := 900
 
 # Other rates at their own threshold: false detections over 2,000 noise-only windows, and
 # detection at Es/N0 = 3 dB. Bursts at 31.25 symbols/s are the longest, so that rate runs fewer.
-# $(1): rate code, $(2): bursts a channel, $(3): time limit in seconds
+# $(1): rate code, $(2): bursts a channel, $(3): time limit in seconds, $(4): noise-only windows
 define search_rate_tests
 TESTS += search_false_rate$(1) search_detect_rate$(1)
 
@@ -44,7 +44,7 @@ search_false_rate$(1)_TOP     := tb_search
 search_false_rate$(1)_BUILD   := tb_search
 search_false_rate$(1)_F       := dv/search/tb_search.f
 search_false_rate$(1)_CPP     := $$(SEARCH_CPP)
-search_false_rate$(1)_ARGS    := +seed=1 +test=false +rate=$(1) +windows=2000
+search_false_rate$(1)_ARGS    := +seed=1 +test=false +rate=$(1) +windows=$(4)
 search_false_rate$(1)_TIMEOUT := $(3)
 
 search_detect_rate$(1)_TOP     := tb_search
@@ -55,4 +55,23 @@ search_detect_rate$(1)_ARGS    := +seed=1 +test=detect +rate=$(1) +trials=$(2)
 search_detect_rate$(1)_TIMEOUT := $(3)
 endef
 
-$(eval $(call search_rate_tests,0,4,900))
+$(eval $(call search_rate_tests,0,4,900,2000))
+
+# Rates 2 to 5 (125 to 1,000 symbols/s) at the threshold of 24.0 stay out of CI, and FULL=1 (or
+# make test-search-rates) declares them. At 125 symbols/s the false run takes 35 million cycles and
+# the detection run 100 million, and both halve with every step up in rate.
+SEARCH_RATE_CASES   := 2:16:600 3:16:600 4:16:300 5:16:300
+SEARCH_RATE_WINDOWS ?= 2000
+
+# Let the watchdog follow the window count, because 125 symbols/s needs 18,400 cycles a window
+SEARCH_RATE_WATCHDOG := $(shell echo $$(( $(SEARCH_RATE_WINDOWS) * 20000 + 10000000 )))
+
+ifeq ($(FULL),1)
+$(foreach item,$(SEARCH_RATE_CASES),$(eval $(call search_rate_tests,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))),$(word 3,$(subst :, ,$(item))),$(SEARCH_RATE_WINDOWS))))
+$(foreach item,$(SEARCH_RATE_CASES),$(eval search_false_rate$(word 1,$(subst :, ,$(item)))_ARGS += +max_cycles=$(SEARCH_RATE_WATCHDOG)))
+endif
+
+.PHONY: test-search-rates
+test-search-rates:
+	@$(MAKE) --no-print-directory test FULL=1 \
+		TEST_FILTER="$(foreach item,$(SEARCH_RATE_CASES),$(addsuffix $(word 1,$(subst :, ,$(item))),search_false_rate search_detect_rate))"
