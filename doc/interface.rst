@@ -143,7 +143,7 @@ A channel detects a burst when the peak of a search window exceeds THRESHOLD tim
 The search is designed to detect a burst at Es/N0 = 3 dB with a probability of at least 0.9, with at most 1e-3 false detections a window.
 A window spans 16 symbols at 31.25 symbols/s and 32 at the other rates, so the slowest rate needs a lower threshold than the reset value of 24.0.
 Set THRESHOLD by the rate as below.
-The figures of rates 2 to 5 have not been measured.
+Each figure comes from one seed of the search-lane harness, and the tests of rates 2 to 5 run outside CI through ``make test-search-rates``.
 
 .. list-table::
    :header-rows: 1
@@ -167,12 +167,30 @@ The figures of rates 2 to 5 have not been measured.
      - 1.000 (256 of 256)
      - 0 in 2,001 windows
      - ``make run-search_detect``, ``make run-search_false``
-   * - 2 to 5
-     - 125 to 1,000
+   * - 2
+     - 125
      - 24.0 (0x1800)
-     - not measured
-     - not measured
-     -
+     - 0.998 (511 of 512)
+     - 0 in 2,000 windows
+     - ``make test-search-rates`` (``search_detect_rate2``, ``search_false_rate2``)
+   * - 3
+     - 250
+     - 24.0 (0x1800)
+     - 0.994 (509 of 512)
+     - 0 in 2,006 windows
+     - ``make test-search-rates`` (``search_detect_rate3``, ``search_false_rate3``)
+   * - 4
+     - 500
+     - 24.0 (0x1800)
+     - 0.996 (510 of 512)
+     - 0 in 2,010 windows
+     - ``make test-search-rates`` (``search_detect_rate4``, ``search_false_rate4``)
+   * - 5
+     - 1,000
+     - 24.0 (0x1800)
+     - 0.994 (509 of 512)
+     - 0 in 2,019 windows
+     - ``make test-search-rates`` (``search_detect_rate5``, ``search_false_rate5``)
 
 Records
 -------

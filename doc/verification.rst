@@ -309,7 +309,9 @@ Detection threshold by rate
 
 The threshold of each symbol rate in the interface specification (Bursts, Detection threshold) is measured in the search-lane harness of ``dv/search``, which runs ``wr_acqbuf`` and ``wr_fft`` on the search-tap samples of 32 channels.
 Each channel uses the threshold of its rate, 18.0 at 31.25 symbols/s and 24.0 at the others.
-These tests are declared in ``dv/search/test.mk`` and run in ``make test``.
+The tests of 31.25 symbols/s are declared in ``dv/search/test.mk`` and run in ``make test``, and ``search_false`` and ``search_detect`` cover 62.5 symbols/s.
+The tests of 125 to 1,000 symbols/s stay out of CI.
+``FULL=1`` declares them and ``make test-search-rates`` runs all eight, in about two minutes of wall time on two cores under the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +323,36 @@ These tests are declared in ``dv/search/test.mk`` and run in ``make test``.
      - Noise alone on the 32 channels at 31.25 symbols/s, with the restarts spread over a hop, until 2,000 windows of 2,048 points are answered. Fails above 1e-3 false detections a window, on a missed window, or on a result that is not on its channel's window schedule.
    * - ``search_detect_rate0``
      - 128 bursts at Es/N0 = 3 dB and 31.25 symbols/s, four a channel, with the preamble start uniform over a hop and a quarter of the carriers at exactly +/-1.5 kHz. Fails below a detection probability of 0.9, above 0.25 bin RMS frequency error of the first hit (over all bursts and over those at +/-1.5 kHz), or on a missed window.
+   * - ``search_false_rate2`` to ``search_false_rate5``
+     - As ``search_false_rate0`` at 125, 250, 500 and 1,000 symbols/s, on windows of 1,024, 512, 256 and 128 points.
+   * - ``search_detect_rate2`` to ``search_detect_rate5``
+     - As ``search_detect_rate0`` at 125, 250, 500 and 1,000 symbols/s, with 512 bursts, 16 a channel.
+
+The interface specification gives the figures of every rate in its threshold table.
+At 3 dB the first hit of rates 2 to 5 was within 0.159 to 0.166 bin RMS of the carrier (0.183 to 0.210 bin RMS for the carriers at +/-1.5 kHz), and the 512 to 519 noise-only windows ahead of the bursts of each detection run held no detection.
+
+Zero detections in 2,000 windows is consistent with the target of 1e-3 a window, but it bounds the rate only below 1.5e-3 with 95 % confidence.
+The false runs of every rate were therefore also made over 20,000 windows, on seed 1, and none held a detection, which bounds the rate below 1.5e-4.
+``SEARCH_RATE_WINDOWS`` sets the window count of the false runs of rates 2 to 5 (2,000 unless given), and their watchdog follows it.
+The runs of rates 0 and 1 took their arguments from the command line.
+Their windows have the same length, so on the same seed they see the same noise, each at its own threshold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Rate code
+     - Detections
+     - Command
+   * - 0
+     - 0 in 20,011
+     - ``make run-search_false_rate0 search_false_rate0_ARGS="+seed=1 +test=false +rate=0 +windows=20000 +max_cycles=800000000" search_false_rate0_TIMEOUT=2400``
+   * - 1
+     - 0 in 20,011
+     - ``make run-search_false search_false_ARGS="+seed=1 +test=false +windows=20000 +max_cycles=800000000" search_false_TIMEOUT=2400``
+   * - 2 to 5
+     - 0 in 20,006, 20,022, 20,058 and 20,067
+     - ``make test FULL=1 SEARCH_RATE_WINDOWS=20000 TEST_FILTER="search_false_rate2 search_false_rate3 search_false_rate4 search_false_rate5"``
 
 Requirements and findings
 -------------------------
@@ -435,7 +467,7 @@ Requirements and findings
      - ``top_global_settings`` (rings 2 and 3), ``top_agc_interferer`` (ring 0)
      -
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
-     - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s
+     - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s; ``search_detect_rate2`` to ``search_detect_rate5`` and ``search_false_rate2`` to ``search_false_rate5`` (``make test-search-rates``)
      -
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
