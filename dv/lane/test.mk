@@ -60,3 +60,9 @@ lane_estimates_strong_F       := dv/lane/tb_lane.f
 lane_estimates_strong_CPP     := dv/lane/lane.cpp
 lane_estimates_strong_ARGS    := +seed=1 +mode=strong +ddc=1
 lane_estimates_strong_TIMEOUT := 600
+
+# Floating-point model of the Es/N0 floor on bursts through the DDC's halfbands,
+# outside the test set (make lane-esn0-floor)
+.PHONY: lane-esn0-floor
+lane-esn0-floor:
+	python3 dv/lane/esn0_floor.py

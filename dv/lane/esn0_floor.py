@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+"""Es/N0 floor of bursts through the DDC's halfbands.
+
+Run from the repository root:  python3 dv/lane/esn0_floor.py [--bursts N] [--seed S]
+"""
+
+import argparse
+import math
+import os
+import re
+
+import numpy as np
+
+SAMPLES_PER_SYMBOL = 16
+SLIP_THRESHOLD = 256
+EDGE_LOSS = 4.5
+MOMENT_HOLDOFF = 48
+NOISE_RMS = 600.0
+SYMBOLS = 600
+RATES = {1: "62.5 symbols/s", 5: "1,000 symbols/s"}
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def halfband_stages():
+    """Lengths and terms of the DDC's halfbands, from the reference model's header."""
+    with open(os.path.join(ROOT, "dv", "ddc", "ddc_tables.h"), encoding="utf-8") as handle:
+        text = handle.read()
+    lengths = [int(x) for x in re.search(r"kDdcLength\[kDdcStages\] = \{([^}]*)\}", text).group(1).split(",")]
+    body = re.search(r"kDdcTerms\[kDdcStages\]\[\d+\] = \{(.*?)\};", text, re.S).group(1)
+    terms = [[int(x) for x in row.split(",")] for row in re.findall(r"\{([^{}]*)\}", body)]
+    return lengths, terms
+
+
+def step_response(rate):
+    """Cumulative step response of the cascade for a rate, its centre and its decimation."""
+    lengths, terms = halfband_stages()
+    stages = len(lengths) - min(rate, 5)
+    response = np.array([1.0])
+    for stage in range(stages):
+        length = lengths[stage]
+        taps = np.zeros(length)
+        for k in range((length - 3) // 4 + 1):
+            taps[2 * k] = taps[length - 1 - 2 * k] = terms[stage][k] / 65536.0
+        taps[(length - 1) // 2] = 0.5
+        spacing = 1 << stage
+        spread = np.zeros(len(response) + (length - 1) * spacing)
+        for k in range(length):
+            spread[k * spacing:k * spacing + len(response)] += response * taps[k]
+        response = spread
+    return np.cumsum(response / response.sum()), (len(response) - 1) // 2, 1 << stages
+
+
+class Burst:
+    """Tap samples of one burst, as the lane's generator makes them."""
+
+    def __init__(self, rate, esn0_db, rng, halfbands=True):
+        self.ppm = rng.uniform(-20.0, 20.0)
+        self.phase = rng.uniform(0.0, 1.0)
+        bits = rng.integers(0, 2, SYMBOLS)
+        levels = np.concatenate(([0.0], np.where(bits == 1, -1.0, 1.0), [0.0]))
+        amplitude = math.sqrt(10.0 ** (esn0_db / 10.0) * 2.0 * NOISE_RMS ** 2 / SAMPLES_PER_SYMBOL)
+
+        # Place every sample in its symbol
+        count = int(SYMBOLS * SAMPLES_PER_SYMBOL / (1.0 + self.ppm * 1e-6)) - 2
+        n = np.arange(count)
+        symbol = np.floor((n + self.phase) * (1.0 + self.ppm * 1e-6) / SAMPLES_PER_SYMBOL).astype(int)
+        own = levels[symbol + 1]
+        if halfbands:
+            # Share the sample with the neighbours through the step response
+            cumulative, centre, decimation = step_response(rate)
+            before = (self.start(symbol) - n) * decimation
+            after = (self.start(symbol + 1) - n) * decimation
+            next_share = self.below(cumulative, centre - np.ceil(after).astype(int))
+            last_share = 1.0 - self.below(cumulative, centre - np.ceil(before).astype(int))
+            own = own * (1.0 - next_share - last_share) + levels[symbol + 2] * next_share + \
+                levels[symbol] * last_share
+        self.samples = amplitude * own + NOISE_RMS * rng.standard_normal(count)
+
+    def start(self, symbol):
+        return symbol * SAMPLES_PER_SYMBOL / (1.0 + self.ppm * 1e-6) - self.phase
+
+    @staticmethod
+    def below(cumulative, index):
+        return np.where(index < 0, 0.0, cumulative[np.clip(index, 0, len(cumulative) - 1)])
+
+
+def track(burst, slip_loop=True):
+    """Symbol values |Re P| x 256 / a, decisions and whole-sample window offsets."""
+    x = burst.samples
+    position = int(math.ceil(burst.start(1)))
+    accumulator = 0.0
+    amplitude = None
+    previous = None
+    values, decisions, offsets = [], [], []
+    for symbol in range(1, SYMBOLS - 2):
+        # Slip one sample, or hold the window at the transitions
+        if slip_loop:
+            length = SAMPLES_PER_SYMBOL
+            if accumulator >= SLIP_THRESHOLD:
+                length, accumulator = SAMPLES_PER_SYMBOL + 1, 0.0
+            elif accumulator <= -SLIP_THRESHOLD:
+                length, accumulator = SAMPLES_PER_SYMBOL - 1, 0.0
+        else:
+            position = int(math.ceil(burst.start(symbol)))
+            length = int(math.ceil(burst.start(symbol + 1))) - position
+        end = position + length
+        if end + 2 > len(x):
+            break
+        prompt = x[position:end].sum()
+        if amplitude is None:
+            amplitude = abs(prompt)
+        decision = int(prompt < 0)
+
+        # Add the timing error at a change of decision, from the boundary before the symbol
+        if previous is not None and decision != previous:
+            boundary = x[position - 2:position + 2].sum() * 256.0 / amplitude
+            accumulator += -boundary if previous else boundary
+
+        values.append(abs(prompt) * 256.0 / amplitude)
+        decisions.append(decision)
+        offsets.append(end - math.ceil(burst.start(symbol + 1)))
+        amplitude += (abs(prompt) - amplitude) / 16.0
+        previous = decision
+        position = end
+    return np.array(values), np.array(decisions), np.array(offsets)
+
+
+def transitions(decisions):
+    lead = np.concatenate(([0], decisions[1:] != decisions[:-1])).astype(int)
+    trail = np.concatenate((decisions[1:] != decisions[:-1], [0])).astype(int)
+    return lead, trail
+
+
+def moment_values(values, decisions):
+    """Moment values with the edge term, from the moment holdoff on."""
+    lead, trail = transitions(decisions)
+    moment = values + EDGE_LOSS * (lead + trail)
+    return moment[MOMENT_HOLDOFF:-1]
+
+
+def class_floor(moment, decisions):
+    """Relative variance left once every class of transitions has its own mean."""
+    lead, trail = transitions(decisions)
+    classes = (2 * lead + trail)[MOMENT_HOLDOFF:-1]
+    within = sum(moment[classes == c].var() * np.sum(classes == c) for c in range(4) if np.any(classes == c))
+    return within / len(moment) / moment.mean() ** 2
+
+
+def esn0_error_db(moment, esn0_db):
+    mean = moment.mean()
+    return 10.0 * math.log10(mean * mean * 33.0 / 32.0 / (2.0 * moment.var())) - esn0_db
+
+
+def fixed_point_error_db(esn0_db, rng, trials=20000):
+    """Error of the ratio's fixed-point arithmetic alone, readings below full scale."""
+    reciprocal = [(2 * 2 ** 21 // (64 + j) + 1) // 2 for j in range(64)]
+    errors = []
+    for _ in range(trials):
+        mean = rng.uniform(250.0, 262.0)
+        ratio = 10.0 ** (esn0_db / 10.0) * rng.uniform(0.9, 1.0)
+        variance = mean * mean * 33.0 / 32.0 / (2.0 * ratio)
+        root = math.floor(mean * 256.0)
+        second = math.floor((mean * mean + variance) * 4096.0)
+        spread = (second << 4) - root * root
+        exponent = spread.bit_length() - 1
+        index = ((spread << 6) >> exponent) & 63
+        field = ((root * root + (root * root >> 5)) * reciprocal[index]) >> (exponent + 8)
+        if field < 0xFFFF:
+            errors.append(10.0 * math.log10(field / 256.0) - 10.0 * math.log10(ratio))
+    return np.array(errors)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--bursts", type=int, default=32)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    failed = False
+
+    # Measure the floor on nearly noiseless bursts
+    print(f"floor: relative variance of the moment value at 60 dB, {args.bursts // 2} bursts of {SYMBOLS} symbols",
+          flush=True)
+    for rate, name in RATES.items():
+        for slip_loop, label in ((True, "slip loop"), (False, "window at the transitions")):
+            floors, class_floors, off_grid = [], [], []
+            for _ in range(max(1, args.bursts // 2)):
+                values, decisions, offsets = track(Burst(rate, 60.0, rng), slip_loop)
+                moment = moment_values(values, decisions)
+                floors.append(moment.var() / moment.mean() ** 2)
+                class_floors.append(class_floor(moment, decisions))
+                off_grid.append(np.mean(offsets[MOMENT_HOLDOFF:] != 0))
+            floor = float(np.mean(floors))
+            print(f"  {name}, {label}: floor {floor:.2e} ({256.0 * math.sqrt(floor):.1f} of 256 RMS, "
+                  f"ceiling {10.0 * math.log10(1.0 / (2.0 * floor)):.1f} dB), "
+                  f"{float(np.mean(class_floors)):.2e} with a mean for each side of transition, "
+                  f"windows a whole sample off {100.0 * float(np.mean(off_grid)):.0f} %", flush=True)
+
+    # Compare the error with and without the halfbands and the slip loop
+    print(f"Es/N0 error: mean and standard deviation over {args.bursts} bursts of {SYMBOLS} symbols", flush=True)
+    for rate, name in RATES.items():
+        for esn0_db in (12.0, 20.0, 22.0, 24.0):
+            cells = []
+            for halfbands, slip_loop, label in ((True, True, "slip loop"),
+                                                (True, False, "window at the transitions"),
+                                                (False, True, "no halfbands")):
+                errors = []
+                for _ in range(args.bursts):
+                    values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop)
+                    errors.append(esn0_error_db(moment_values(values, decisions), esn0_db))
+                cells.append(f"{label} {np.mean(errors):+.2f} / {np.std(errors):.2f} dB")
+            print(f"  {name} at {esn0_db:.0f} dB: " + ", ".join(cells), flush=True)
+
+    # Bound the ratio's own arithmetic
+    print("fixed-point ratio: rounding of mu, m2 and the reciprocal table", flush=True)
+    for esn0_db in (20.0, 22.0, 24.0):
+        errors = fixed_point_error_db(esn0_db, rng)
+        if len(errors) == 0:
+            print(f"  {esn0_db:.0f} dB: no reading below full scale", flush=True)
+            failed = True
+            continue
+        print(f"  {esn0_db:.0f} dB: mean {errors.mean():+.3f} dB, deviation {errors.std():.3f} dB, "
+              f"worst {errors[np.argmax(np.abs(errors))]:+.3f} dB over {len(errors)} readings", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())
