@@ -427,6 +427,48 @@ Every burst reached the end of its frame with its frequency within tolerance.
 
 The standard deviation of the error was 0.22 to 0.41 dB at 20 to 25 dB, so the mean error plus three deviations exceeded 1.5 dB at some of the points from 21 to 25 dB in every seed.
 
+The low reading is a floor of the signal chain and the symbol timing, not of the estimator's arithmetic.
+With the halfbands left out (``make run-lane_estimates_strong lane_estimates_strong_ARGS="+seed=1 +mode=strong +ddc=0"``) the same test passes, with a mean error of -0.02 dB at 20 dB and -0.13 to -0.24 dB at 24 dB.
+On the shaped bursts every moment value carries an error of about 6 of its 256 units RMS that does not shrink with the noise, so the estimate reads about 10 log10(1 + 1.1e-3 x Es/N0) low.
+Two effects set it.
+The timing loop does not settle at high Es/N0.
+Its accumulator integrates the small timing error left at the best sample until it slips, and it returns some 8 transitions later, so a fifth to a third of the windows sit a whole sample off.
+The halfbands' loss at a transition also falls on the leading or the trailing side of a symbol depending on where the transition lies between two tap samples, while the moments add the same 4.5 for every transition.
+
+You can reproduce the split with ``make lane-esn0-floor``, which runs ``dv/lane/esn0_floor.py``, a floating-point model of the lane's bursts and of the tracker's slip loop, amplitude average and moments.
+It measures and does not check, and it is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Result of ``make lane-esn0-floor``
+     - 62.5 symbols/s
+     - 1,000 symbols/s
+   * - Relative variance of the moment value at 60 dB, with the slip loop
+     - 5.6e-4
+     - 5.4e-4
+   * - The same with the window held at the transitions
+     - 2.3e-4
+     - 2.2e-4
+   * - With a mean for each side of transition, slip loop
+     - 5.4e-4
+     - 5.3e-4
+   * - With a mean for each side of transition, held window
+     - 5.5e-5
+     - 5.9e-5
+   * - Windows a whole sample off at 60 dB, with the slip loop
+     - 29 %
+     - 22 %
+   * - Mean error at 24 dB: slip loop, held window, no halfbands
+     - -1.03, -0.40, -0.19 dB
+     - -1.00, -0.34, -0.20 dB
+
+The same run puts the error of the ratio's own fixed-point arithmetic at 20 to 24 dB within 0.07 dB.
+A change to the estimator alone cannot remove the floor, because the sides swap at every slip.
+It would take a timing loop that holds its sample at high Es/N0 and, after it, moments that learn the loss of each side from the burst.
+Neither has been tried in the RTL.
+
 Requirements and findings
 -------------------------
 

@@ -122,7 +122,10 @@ It pools three runs of each test: the test's own arguments (seed 1, 32 bursts pe
      - -0.45, 0.30, -1.39 dB
 
 Only the bursts through the halfbands look like those the block receives.
-At 20 dB they read 0.45 dB low, because the timing loop wanders further on the smoothed transitions, and a transition sampled one sample off loses 1/8 of the symbol.
+At 20 dB they read 0.45 dB low, and the error does not shrink with the noise.
+On the smoothed transitions the timing loop never settles, and a fifth to a third of the windows sit a whole sample off, where a transition inside the window loses up to 1/8 of the symbol.
+The loss of a transition also falls on one side of the symbol, depending on where the transition lies between two tap samples, while the moments add 4.5 on either side.
+Above 20 dB the reading therefore falls further below the true value (Verification plan, Es/N0 of strong bursts).
 At the other points the mean error stays within 0.2 dB.
 The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes, and leaves the worst of some 660 bursts at 1.4 dB.
 
