@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <chrono>
 #include <deque>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -37,6 +38,12 @@ constexpr int kLoopKi = 9;
 constexpr int kTimingGain = 4;
 constexpr int kLockWindows = 4;
 
+// Gain against the burst start from a time on, in ms after the profile's start
+struct PlanStep {
+  double ms = 0.0;
+  int steps = 0;
+};
+
 // One burst to run on a channel
 struct Job {
   int rate = 5;
@@ -50,6 +57,8 @@ struct Job {
   bool carrier_probe = false;
   int profile = 0;               // AGC profile, kNoSteps for none
   double profile_symbol = 0.0;   // burst symbol of its first step
+  std::vector<PlanStep> plan;    // the profile's gain steps
+  double noise_min = 60.0;       // lowest tap noise, steps RMS
   double noise_max = 3000.0;     // highest tap noise, steps RMS
   int cell = 0;
 };
@@ -76,6 +85,53 @@ inline std::vector<int> profile_steps(int profile) {
 
 // Symbols per 1 ms step
 inline double step_symbols(int rate) { return symbol_rate(rate) / 1000.0; }
+
+// Tracking tap sample in ms, and in channelizer frames
+inline double sample_ms(int rate) { return 1000.0 / (kSamplesPerSymbol * symbol_rate(rate)); }
+inline int sample_frames(int rate) { return 1 << (7 - std::min(rate, 5)); }
+
+// Frames from the ingress gain to the centre of a tracking sample, as the DDC counts them
+constexpr int kGainReset = 48;
+constexpr int kHistoryDelay[6] = {497, 305, 209, 161, 41, 21};
+constexpr int kHistoryFrames = 512;
+
+// Larger AGC changes: the attack's 16 steps a power block after a 24 dB rise, held and then
+// released one step a block, and 17 to 48 steps within a quarter of a tracking sample
+enum AttackProfile { kAttackNone, kAttackBlocks, kAttackSample, kAttackProfiles };
+const char* const kAttackNames[kAttackProfiles] = {"no steps", "24 dB attack in 1 ms blocks",
+                                                   "17 to 48 steps in one sample"};
+
+// AGC steps with short power blocks, one change a block except in the attack
+enum ShortProfile { kShortNone, kShortUp, kShortDip, kShortAttack, kShortProfiles };
+const char* const kShortNames[kShortProfiles] = {"no steps", "+6 dB a step a block",
+                                                 "-20 dB and back a step a block",
+                                                 "24 dB attack and release"};
+
+// Attack by 16 steps a block down to -48, hold, then one step up a block
+inline std::vector<PlanStep> attack_plan(double block_ms, int hold_blocks) {
+  std::vector<PlanStep> plan;
+  for (int k = 1; k <= 3; ++k) {
+    plan.push_back({(k - 1) * block_ms, -16 * k});
+  }
+  for (int k = 1; k <= 48; ++k) {
+    plan.push_back({(2 + hold_blocks + k) * block_ms, -48 + k});
+  }
+  return plan;
+}
+
+// One step a block to the given level and, for a dip, back
+inline std::vector<PlanStep> walk_plan(double block_ms, int level, bool back) {
+  std::vector<PlanStep> plan;
+  const int sign = level > 0 ? 1 : -1;
+  const int count = std::abs(level);
+  for (int k = 1; k <= count; ++k) {
+    plan.push_back({(k - 1) * block_ms, sign * k});
+  }
+  for (int k = count - 1; back && k >= 0; --k) {
+    plan.push_back({(2 * count - 1 - k) * block_ms, sign * k});
+  }
+  return plan;
+}
 
 enum class Outcome { kPending, kDecoded, kNoTiming, kLate, kNoSync, kWrongSync, kLostLock };
 
@@ -107,6 +163,17 @@ struct Channel {
   double last_word_hz = 0.0;
   double true_word = 0.0;
   Outcome outcome = Outcome::kPending;
+
+  // Gain history: frames announced so far, and the frame of the job's first sample
+  bool started = false;
+  uint32_t frame_next = 0;
+  uint32_t frame_base = 0;
+  uint64_t sample_base = 0;
+  int announced_gain = kGainReset;
+  std::deque<uint32_t> change_frames;
+  int most_changes = 0;
+  int last_gain = -1;
+  int largest_change = 0;
 };
 
 struct Tally {
@@ -605,27 +672,56 @@ class LaneTest {
   }
 
   // -------------------------------------------------------------------------
-  // AGC steps in the middle of the frame: +6 dB, -6 dB, and -20 dB and back, one
-  // 0.5 dB step per 1 ms. Every burst that reaches FRAME must decode with no loss
-  // of lock, and its Es/N0 and frequency must meet the estimate tolerances. The
-  // same bursts without steps run beside them as a reference.
+  // AGC steps in the middle of the frame. Every burst that reaches FRAME must
+  // decode with no loss of lock, and its Es/N0 and frequency must meet the
+  // estimate tolerances. The same bursts without steps run beside them as a
+  // reference. +steps picks the profiles:
+  //   (none)  +6 dB, -6 dB, and -20 dB and back, one 0.5 dB step per 1 ms
+  //   attack  the attack's 16 steps a block, and 17 to 48 steps in one sample
+  //   short   one step a block with blocks of 2^power_log2 samples, and the attack
+  // The attack and short profiles take the tap gain from the DDC's gain history.
   // -------------------------------------------------------------------------
   void run_gain() {
-    const int bursts_per_cell = int(plusarg(context_, "bursts", 8));
+    const std::string set = plusarg_text("steps");
     const bool slow = plusarg(context_, "slow", 0) != 0;
     constexpr int kPoints = 4;
     const double points[kPoints] = {3.0, 7.8, 12.0, 20.0};
     std::vector<int> rates = {1, 5};
-    if (slow) {
+    std::vector<const char*> names(kProfileNames, kProfileNames + kProfiles);
+    int bursts_per_cell = 8;
+    double block_ms = 1.0;
+    if (set == "attack") {
+      rates = {1, 0};
+      names.assign(kAttackNames, kAttackNames + kAttackProfiles);
+      history_ = true;
+    } else if (set == "short") {
+      const int power_log2 = int(plusarg(context_, "power_log2", 8));
+      block_ms = double(1 << power_log2) / 1024.0;
+      rates = {2, 1, 0};
+      names.assign(kShortNames, kShortNames + kShortProfiles);
+      bursts_per_cell = 6;
+      history_ = true;
+      bench_.progress("power blocks of %d samples (%.3f ms, %d frames)", 1 << power_log2, block_ms,
+                      (1 << power_log2) / 16);
+    } else if (!set.empty()) {
+      bench_.error("unknown gain steps %s", set.c_str());
+      return;
+    } else if (slow) {
       rates.insert(rates.begin(), 0);
     }
-    const int cells = int(rates.size()) * kProfiles * kPoints;
+    bursts_per_cell = int(plusarg(context_, "bursts", uint64_t(bursts_per_cell)));
+    if (history_) {
+      bench_.progress("the tap gain comes from the DDC's gain history of each channel");
+    }
+    top_->gain_from_history = history_;
+    const int profiles = int(names.size());
+    const int cells = int(rates.size()) * profiles * kPoints;
     auto cell_of = [&](int rate_index, int profile, int point) {
-      return (rate_index * kProfiles + profile) * kPoints + point;
+      return (rate_index * profiles + profile) * kPoints + point;
     };
     std::vector<Job> jobs;
     for (size_t r = 0; r < rates.size(); ++r) {
-      for (int profile = 0; profile < kProfiles; ++profile) {
+      for (int profile = 0; profile < profiles; ++profile) {
         for (int point = 0; point < kPoints; ++point) {
           for (int i = 0; i < bursts_per_cell; ++i) {
             Job job;
@@ -637,8 +733,39 @@ class LaneTest {
             job.profile = profile;
             // Leave 6 dB of headroom for the +6 dB profile
             job.noise_max = 1500.0;
+            double span_ms = double(profile_steps(profile).size());
+            if (set == "attack") {
+              // Keep the tap noise well above an LSB after 24 dB
+              job.noise_min = 120.0;
+              if (profile == kAttackBlocks) {
+                job.plan = attack_plan(1.0, 16);
+              } else if (profile == kAttackSample) {
+                // Pieces of at most 16 steps, an eighth of a sample apart
+                const int total = random_.range(17, 48);
+                for (int taken = 0, k = 0; taken < total; ++k) {
+                  taken = std::min(total, taken + 16);
+                  job.plan.push_back({k * sample_ms(job.rate) / 8.0, -taken});
+                }
+                const double release_ms = job.plan.back().ms + 16.0;
+                for (int k = 1; k <= total; ++k) {
+                  job.plan.push_back({release_ms + k, -total + k});
+                }
+              }
+            } else if (set == "short") {
+              job.noise_min = 120.0;
+              if (profile == kShortUp) {
+                job.plan = walk_plan(block_ms, 12, false);
+              } else if (profile == kShortDip) {
+                job.plan = walk_plan(block_ms, -40, true);
+              } else if (profile == kShortAttack) {
+                job.plan = attack_plan(block_ms, 16);
+              }
+            }
+            if (!job.plan.empty()) {
+              span_ms = job.plan.back().ms + 1.0;
+            }
             // Put the whole profile inside the frame, at least 32 symbols from its ends
-            const double span = double(profile_steps(profile).size()) * step_symbols(job.rate);
+            const double span = span_ms * step_symbols(job.rate);
             const double room = std::max(0.0, coded_symbols(job.payload) - span - 64.0);
             job.profile_symbol = kSyncEnd + 32.0 + random_.uniform(0.0, room);
             job.cell = cell_of(int(r), profile, point);
@@ -664,6 +791,8 @@ class LaneTest {
       double worst_hz = 0.0;
       int esn0_misses = 0;
       int freq_misses = 0;
+      int largest_change = 0;
+      int most_changes = 0;
     };
     std::vector<Cell> tally(cells);
     size_t next = 0;
@@ -678,6 +807,8 @@ class LaneTest {
         [&](Channel& ch) {
           Cell& t = tally[ch.job.cell];
           ++t.bursts;
+          t.largest_change = std::max(t.largest_change, ch.largest_change);
+          t.most_changes = std::max(t.most_changes, ch.most_changes);
           if (++finished % 50 == 0) {
             bench_.progress("%zu of %zu bursts done", finished, jobs.size());
           }
@@ -688,7 +819,7 @@ class LaneTest {
             ++t.lost;
             bench_.progress("%.1f symbols/s, %s at %.1f dB: loss of lock at burst symbol %.1f, "
                             "steps from %.1f", symbol_rate(ch.job.rate),
-                            kProfileNames[ch.job.profile], ch.job.esn0_db, ch.lol_symbol,
+                            names[ch.job.profile], ch.job.esn0_db, ch.lol_symbol,
                             ch.job.profile_symbol);
           }
           if (ch.outcome != Outcome::kDecoded) {
@@ -717,9 +848,13 @@ class LaneTest {
 
     for (size_t r = 0; r < rates.size(); ++r) {
       const double rate = symbol_rate(rates[r]);
-      for (int profile = 0; profile < kProfiles; ++profile) {
+      for (int profile = 0; profile < profiles; ++profile) {
+        int largest_change = 0;
+        int most_changes = 0;
         for (int point = 0; point < kPoints; ++point) {
           const Cell& t = tally[cell_of(int(r), profile, point)];
+          largest_change = std::max(largest_change, t.largest_change);
+          most_changes = std::max(most_changes, t.most_changes);
           const int count = std::max(1, t.decoded);
           const double mean_db = t.sum_db / count;
           const double deviation_db =
@@ -729,22 +864,36 @@ class LaneTest {
                           "%d lost lock, uncoded BER %.2g, locked on %.4f, Es/N0 error mean "
                           "%+.2f dB, standard deviation %.2f dB, worst %+.2f dB, frequency "
                           "error worst %+.3f Hz",
-                          rate, kProfileNames[profile], points[point], t.framed, t.bursts,
+                          rate, names[profile], points[point], t.framed, t.bursts,
                           t.decoded, t.lost, ber, double(t.locked) / std::max<long>(1, t.symbols),
                           mean_db, deviation_db, t.worst_db, t.worst_hz);
           bench_.check(t.decoded == t.framed && t.lost == 0 && t.decoded > 0,
                        "%.1f symbols/s, %s at %.1f dB: every framed burst decoded without loss "
                        "of lock (%d of %d, %d lost lock)",
-                       rate, kProfileNames[profile], points[point], t.decoded, t.framed, t.lost);
+                       rate, names[profile], points[point], t.decoded, t.framed, t.lost);
           bench_.check(t.esn0_misses == 0 && t.freq_misses == 0,
                        "%.1f symbols/s, %s at %.1f dB: every Es/N0 within %.1f dB and every "
                        "frequency within %.2f Hz (%d and %d outside)",
-                       rate, kProfileNames[profile], points[point], kEsn0Tolerance,
+                       rate, names[profile], points[point], kEsn0Tolerance,
                        2.0 + 0.01 * rate, t.esn0_misses, t.freq_misses);
           if (points[point] == kBerEsn0Db) {
             bench_.check(ber <= kBerTarget, "%.1f symbols/s, %s: uncoded BER %.2g <= %.0e at "
-                         "%.1f dB", rate, kProfileNames[profile], ber, kBerTarget, kBerEsn0Db);
+                         "%.1f dB", rate, names[profile], ber, kBerTarget, kBerEsn0Db);
           }
+        }
+        if (history_) {
+          bench_.progress("%.1f symbols/s, %s: largest change between two tracking samples %d "
+                          "steps, most changes within %d frames %d", rate, names[profile],
+                          largest_change, kHistoryFrames, most_changes);
+        }
+        // The stimulus must reach the case that the profile is there for
+        if (set == "attack" && profile != kAttackNone && rates[r] == 0) {
+          bench_.check(largest_change > 16, "%.1f symbols/s, %s: a tracking sample carries more "
+                       "than 16 steps (%d)", rate, names[profile], largest_change);
+        }
+        if (set == "short" && profile != kShortNone) {
+          bench_.check(most_changes > 8, "%.1f symbols/s, %s: more than 8 changes within %d "
+                       "frames (%d)", rate, names[profile], kHistoryFrames, most_changes);
         }
       }
     }
@@ -782,6 +931,56 @@ class LaneTest {
 
   void queue(const Job& job) { pending_.push_back(job); }
 
+  // Plusarg +NAME=TEXT, or empty
+  std::string plusarg_text(const char* name) const {
+    const std::string head = std::string("+") + name + "=";
+    const char* match = context_->commandArgsPlusMatch(head.c_str() + 1);
+    if (match == nullptr || std::strncmp(match, head.c_str(), head.size()) != 0) {
+      return "";
+    }
+    return match + head.size();
+  }
+
+  // Ingress gain of a channelizer frame. A step at tap sample s reaches the answer of the tap
+  // sample whose last frame is at least the DDC's delay after the step's frame.
+  int ingress_gain(const Channel& ch, uint32_t frame) const {
+    if (!ch.started) {
+      return kGainReset;
+    }
+    const int frames = sample_frames(ch.job.rate);
+    const int64_t offset = int64_t(frame - ch.frame_base) - (frames - 1) +
+                           kHistoryDelay[std::min(ch.job.rate, 5)];
+    return ch.generator.gain_code_at(double(ch.sample_base) + double(offset) / frames);
+  }
+
+  // Announce the frames of a channel's next tap sample to its gain history: every frame whose
+  // gain changes, and the sample's last frame so that old changes retire
+  void announce_frames(Channel& ch, int c) {
+    const int frames = sample_frames(ch.job.rate);
+    for (int k = 0; k < frames && bench_.running(); ++k) {
+      const uint32_t frame = ch.frame_next + uint32_t(k);
+      const int gain = ingress_gain(ch, frame);
+      if (gain == ch.announced_gain && k != frames - 1) {
+        continue;
+      }
+      if (gain != ch.announced_gain) {
+        ch.change_frames.push_back(frame);
+        while (int32_t(frame - ch.change_frames.front()) >= kHistoryFrames) {
+          ch.change_frames.pop_front();
+        }
+        ch.most_changes = std::max(ch.most_changes, int(ch.change_frames.size()));
+      }
+      ch.announced_gain = gain;
+      top_->history_valid = 1;
+      top_->history_channel = c;
+      top_->history_frame = frame & 0xffff;
+      top_->history_gain = gain;
+      clock();
+      top_->history_valid = 0;
+    }
+    ch.frame_next += uint32_t(frames);
+  }
+
   void start(Channel& ch, const Job& job) {
     ch.busy = true;
     ch.job = job;
@@ -809,7 +1008,7 @@ class LaneTest {
     // Residual carrier of the search: 0.25 bin RMS, limited to one bin
     Link link;
     link.esn0_db = job.esn0_db;
-    link.noise_rms = std::exp(random_.uniform(std::log(60.0), std::log(job.noise_max)));
+    link.noise_rms = std::exp(random_.uniform(std::log(job.noise_min), std::log(job.noise_max)));
     const double bin = bin_cycles(job.rate);
     link.freq_cycles = std::max(-bin, std::min(bin, 0.25 * bin * random_.gauss()));
     link.phase = random_.uniform();
@@ -818,10 +1017,25 @@ class LaneTest {
     link.fade_symbol = job.fade_symbol;
     link.tap_filter = tap_filter_;
     link.rate = job.rate;
-    const std::vector<int> steps = profile_steps(job.profile);
-    for (size_t k = 0; k < steps.size(); ++k) {
-      link.gain_steps.push_back({job.profile_symbol + double(k) * step_symbols(job.rate), steps[k]});
+    if (job.plan.empty()) {
+      const std::vector<int> steps = profile_steps(job.profile);
+      for (size_t k = 0; k < steps.size(); ++k) {
+        link.gain_steps.push_back({job.profile_symbol + double(k) * step_symbols(job.rate), steps[k]});
+      }
     }
+    for (const auto& step : job.plan) {
+      link.gain_steps.push_back({job.profile_symbol + step.ms * step_symbols(job.rate), step.steps});
+    }
+    if (history_) {
+      link.gain_code = kGainReset;
+    }
+    ch.started = true;
+    ch.frame_base = ch.frame_next;
+    ch.sample_base = ch.stream;
+    ch.largest_change = 0;
+    ch.most_changes = 0;
+    ch.change_frames.clear();
+    ch.last_gain = -1;
 
     // TIMING starts HIT_APPLY_FRAMES after the detecting window, two slots from now
     const double timing_symbol = job.window_end + apply_symbols(job.rate);
@@ -885,6 +1099,16 @@ class LaneTest {
     tap.track_valid = true;
     ch.generator.sample(ch.stream, tap.xi, tap.xq);
     tap.gain = ch.generator.gain_code(ch.stream);
+    if (history_) {
+      // The slot's frame is the sample's last frame, as in the chain
+      announce_frames(ch, c);
+      tap.frame = (ch.frame_next - 1) & 0xffff;
+      const bool lane_state = ch.state == kTiming || ch.state == kTrack || ch.state == kFrame;
+      if (lane_state && ch.last_gain >= 0) {
+        ch.largest_change = std::max(ch.largest_change, std::abs(tap.gain - ch.last_gain));
+      }
+      ch.last_gain = lane_state ? tap.gain : -1;
+    }
     if (ch.state == kTrack && ch.first) {
       ch.track_symbol = ch.generator.burst_time(ch.stream);
     }
@@ -1003,6 +1227,8 @@ class LaneTest {
     top_->rst_n = 0;
     top_->tsrch_ready = 1;
     top_->trk_ready = 1;
+    top_->gain_from_history = 0;
+    top_->history_valid = 0;
     drive_tap(top_, Tap(), false);
     for (int i = 0; i < kResetCycles; ++i) {
       tick(context_, top_);
@@ -1016,6 +1242,7 @@ class LaneTest {
   Bench& bench_;
   Random random_;
   bool tap_filter_ = false;
+  bool history_ = false;
   Channel channels_[kChannels];
   std::deque<Job> pending_;
   uint32_t frame_ = 0;

@@ -236,10 +236,13 @@ class Generator {
   int length() const { return int(bits_.size()); }
 
   // AGC gain code in force at sample n, switching at the step's own sample
-  int gain_code(uint64_t n) const {
+  int gain_code(uint64_t n) const { return gain_code_at(double(n)); }
+
+  // The same at any point of the stream, in samples
+  int gain_code_at(double position) const {
     int steps = 0;
     for (const auto& step : link_.gain_steps) {
-      if (double(n) >= sample_of(step.symbol)) {
+      if (position >= sample_of(step.symbol)) {
         steps = step.steps;
       }
     }

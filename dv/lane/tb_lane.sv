@@ -27,6 +27,13 @@ module tb_lane
     input logic signed [    TAP_W-1:0] tap_track_q,
     input logic        [   GAIN_W-1:0] tap_gain,
 
+    // Channelizer frames for the gain history of each channel
+    input logic                 gain_from_history,
+    input logic                 history_valid,
+    input logic [CHANNEL_W-1:0] history_channel,
+    input logic [  FRAME_W-1:0] history_frame,
+    input logic [   GAIN_W-1:0] history_gain,
+
     // Timing search events
     output logic                 tsrch_valid,
     input  logic                 tsrch_ready,
@@ -64,6 +71,22 @@ module tb_lane
   wr_event_if trk_events ();
   wr_symbol_if symbols ();
 
+  logic [GAIN_W-1:0] history_tap_gain[NUM_CHANNELS];
+
+  // Give every channel the DDC's gain history, fed with its own frames
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_history
+    wr_ddc_gain u_history (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .frame_done(history_valid && history_channel == CHANNEL_W'(channel)),
+        .frame     (history_frame),
+        .frame_gain(history_gain),
+        .tap_frame (tap_frame),
+        .tap_rate  (rate_t'(tap_rate)),
+        .tap_gain  (history_tap_gain[channel])
+    );
+  end
+
   // Build the slot token
   always_comb begin
     taps.valid                  = tap_valid;
@@ -89,7 +112,7 @@ module tb_lane
     taps.track_valid            = tap_track_valid;
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
-    taps.gain                   = tap_gain;
+    taps.gain                   = gain_from_history ? history_tap_gain[tap_channel] : tap_gain;
   end
 
   wr_tsrch u_tsrch (

@@ -48,3 +48,22 @@ lane_gain_steps_F       := dv/lane/tb_lane.f
 lane_gain_steps_CPP     := dv/lane/lane.cpp
 lane_gain_steps_ARGS    := +seed=1 +mode=gain +ddc=1
 lane_gain_steps_TIMEOUT := 900
+
+# Larger AGC changes and short power blocks at the slow rates, with the tap gain
+# from the DDC's gain history. They are outside CI and run with FULL=1, for
+# example make FULL=1 run-lane_gain_attack.
+ifeq ($(FULL),1)
+TESTS += lane_gain_attack lane_gain_short_blocks
+
+lane_gain_attack_TOP     := tb_lane
+lane_gain_attack_F       := dv/lane/tb_lane.f
+lane_gain_attack_CPP     := dv/lane/lane.cpp
+lane_gain_attack_ARGS    := +seed=1 +mode=gain +ddc=1 +steps=attack
+lane_gain_attack_TIMEOUT := 900
+
+lane_gain_short_blocks_TOP     := tb_lane
+lane_gain_short_blocks_F       := dv/lane/tb_lane.f
+lane_gain_short_blocks_CPP     := dv/lane/lane.cpp
+lane_gain_short_blocks_ARGS    := +seed=1 +mode=gain +ddc=1 +steps=short +power_log2=8
+lane_gain_short_blocks_TIMEOUT := 900
+endif
