@@ -710,6 +710,8 @@ class LaneTest {
       rates.insert(rates.begin(), 0);
     }
     bursts_per_cell = int(plusarg(context_, "bursts", uint64_t(bursts_per_cell)));
+    // +history=0 gives the tap the exact gain instead, to tell the history's part from the tracker's
+    history_ = history_ && plusarg(context_, "history", 1) != 0;
     if (history_) {
       bench_.progress("the tap gain comes from the DDC's gain history of each channel");
     }
