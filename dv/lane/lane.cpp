@@ -711,11 +711,13 @@ class LaneTest {
     }
     bursts_per_cell = int(plusarg(context_, "bursts", uint64_t(bursts_per_cell)));
     // +history=0 gives the tap the exact gain instead, to tell the history's part from the tracker's
-    history_ = history_ && plusarg(context_, "history", 1) != 0;
-    if (history_) {
+    const bool from_history = history_ && plusarg(context_, "history", 1) != 0;
+    if (from_history) {
       bench_.progress("the tap gain comes from the DDC's gain history of each channel");
+    } else if (history_) {
+      bench_.progress("the tap gain is exact, and the DDC's gain history is not used");
     }
-    top_->gain_from_history = history_;
+    top_->gain_from_history = from_history;
     const int profiles = int(names.size());
     const int cells = int(rates.size()) * profiles * kPoints;
     auto cell_of = [&](int rate_index, int profile, int point) {
