@@ -153,6 +153,8 @@ struct Channel {
   int polarity = 0;
   int frame_index = 0;
   int errors = 0;
+  int first_error = -1;
+  int last_error = -1;
   int locked = 0;
   int unlocked_after_fade = 0;
   double lol_symbol = -1.0;
@@ -834,6 +836,16 @@ class LaneTest {
           t.errors += ch.errors;
           t.locked += ch.locked;
           const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
+          // Show where a burst's decision errors cluster against its steps, in frame symbols
+          if (history_ && ch.errors >= 3) {
+            const double steps_ms = ch.job.plan.empty() ? 0.0 : ch.job.plan.back().ms;
+            const double first_step = ch.job.profile_symbol - kSyncEnd;
+            bench_.progress("%.1f symbols/s, %s at %.1f dB: %d decision errors in frame symbols "
+                            "%d to %d of %d, steps in %.0f to %.0f", symbol_rate(ch.job.rate),
+                            names[ch.job.profile], ch.job.esn0_db, ch.errors, ch.first_error,
+                            ch.last_error, ch.frame_index, first_step,
+                            first_step + steps_ms * step_symbols(ch.job.rate));
+          }
           t.sum_db += error_db;
           t.square_db += error_db * error_db;
           if (std::fabs(error_db) > std::fabs(t.worst_db)) {
@@ -1001,6 +1013,8 @@ class LaneTest {
     ch.polarity = 0;
     ch.frame_index = 0;
     ch.errors = 0;
+    ch.first_error = -1;
+    ch.last_error = -1;
     ch.locked = 0;
     ch.lol_symbol = -1.0;
     ch.track_count = 0;
@@ -1206,6 +1220,10 @@ class LaneTest {
       const bool decided = ch.polarity > 0 ? bit : !bit;
       if (decided != bool(ch.coded[ch.frame_index])) {
         ++ch.errors;
+        if (ch.errors == 1) {
+          ch.first_error = ch.frame_index;
+        }
+        ch.last_error = ch.frame_index;
       }
       if (top_->symbol_locked) {
         ++ch.locked;
