@@ -298,6 +298,8 @@ A change older than 512 frames, or pushed out by a ninth, folds into that base g
 For a slot it answers with the newest change that is at least D frames older than the slot's frame, or the base gain.
 The answer is exact while the gain changes at most once in 64 frames, which the AGC guarantees with power blocks of 1,024 samples or more.
 With shorter blocks a run of more than eight steps within 512 frames can reach a channel below 250 symbols/s too early.
+With blocks of 256 samples, a walk of one step a block reaches a 62.5 symbols/s channel up to 177 frames early, and in ``lane_gain_short_blocks`` (with ``wr_trk``) that moved the worst Es/N0 error of six bursts at 20 dB from 1.05 dB with the exact gain to 1.56 dB.
+A history of 32 changes would be exact down to blocks of 256 samples, but it takes the unit from 24,770 to 30,410 cells and its timing estimate from +0.09 to +0.03 ns, because the retiring of old changes is already the unit's latest path.
 Reset clears the history to the reset gain of 48.
 
 Numeric formats

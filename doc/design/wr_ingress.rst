@@ -121,7 +121,7 @@ C_2 = 161 puts the first threshold exactly on the fast band's edge, so every blo
 The table of C_k comes from ``wr_ingress_gain_table.py`` with the gain table.
 The 14 thresholds T x C_k for k = 3 to 16 are registered one cycle after the target, like the band edges.
 In the cycle in which the block sum is ready, P / 2^9 is compared with each of them, and the highest one passed is registered with ``power_level``, so the gain still changes at cycle 11.
-A limit of 16 steps (8 dB) a block matches what the trackers rescale exactly, and a rise of 24 dB is taken off in three blocks instead of 48.
+A limit of 16 steps (8 dB) a block matches what the trackers rescale at one tap sample, and a rise of 24 dB is taken off in three blocks instead of 48.
 A block whose samples saturate reads low and so steps less, and the next block continues.
 A fall of the input is followed up one step per block, so the gain never rises by more than 0.5 dB at once.
 The window is an accumulator of the block means and a count of up to 16 blocks, updated in the same cycle as ``power_level``, so the gain timing of the pipeline table holds for both bands.

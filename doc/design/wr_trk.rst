@@ -196,6 +196,50 @@ The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's
 Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
 
+Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
+They run with ``FULL=1`` and are outside CI.
+They check what ``lane_gain_steps`` checks, and each also checks that its stimulus reaches the case it is there for.
+
+* ``lane_gain_attack`` runs 8 bursts a cell at 62.5 and 31.25 symbols/s with the attack after a 24 dB rise (16 steps in each of three 1 ms blocks, held for 16 blocks and released one step a block) and with a change of 17 to 48 steps made of pieces of at most 16 steps within a quarter of a tap sample. At 31.25 symbols/s the attack puts 32 steps into one tap sample, and the other profile up to 48 at both rates. Bursts without steps run beside them.
+* ``lane_gain_short_blocks`` runs 6 bursts a cell at 125, 62.5 and 31.25 symbols/s with power blocks of 256 samples (16 frames): 12 steps up and the -20 dB dip, one step a block, and the attack and release above, so that up to 33 changes fall within 512 frames.
+
+``+history=0`` gives the tap the exact gain instead of the history's answer, which separates the history's share of an error from the tracker's.
+The table gives the worst Es/N0 error at 20 dB with seed 1, before and after the tracker finished changes of more than 16 steps on the following samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, rate and profile
+     - Before
+     - After
+   * - ``lane_gain_attack``, 62.5 symbols/s, no steps
+     - -0.86 dB
+     - -0.86 dB
+   * - ``lane_gain_attack``, 62.5 symbols/s, 17 to 48 steps
+     - -6.44 dB
+     - -0.87 dB
+   * - ``lane_gain_attack``, 31.25 symbols/s, attack in 1 ms blocks
+     - -5.07 dB
+     - -1.03 dB
+   * - ``lane_gain_attack``, 31.25 symbols/s, 17 to 48 steps
+     - -4.36 dB
+     - -0.57 dB
+   * - ``lane_gain_short_blocks``, 125 symbols/s, attack and release
+     - -6.50 dB
+     - -1.09 dB
+   * - ``lane_gain_short_blocks``, 62.5 symbols/s, attack and release
+     - -10.94 dB
+     - -1.01 dB
+   * - ``lane_gain_short_blocks``, 31.25 symbols/s, attack and release
+     - -7.28 dB
+     - -0.76 dB
+   * - ``lane_gain_short_blocks``, 62.5 symbols/s, -20 dB dip
+     - -1.56 dB
+     - -1.56 dB
+
+After the change ``lane_gain_attack`` passes (99,264,230 cycles, 174 s under the default simulator), with every burst that found its sync word decoded, no loss of lock and the uncoded BER at 7.8 dB at most 6.5e-4.
+``lane_gain_short_blocks`` (143,810,133 cycles, 271 s) still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe. With seed 2 it passes.
+
 Channel settings
 ----------------
 
