@@ -836,7 +836,7 @@ class LaneTest {
           t.locked += ch.locked;
           const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
           // Show where a burst's decision errors cluster against its steps, in frame symbols
-          if (history_ && ch.errors >= 3) {
+          if (history_ && ch.errors >= 3 && ch.job.esn0_db >= kBerEsn0Db) {
             const double steps_ms = ch.job.plan.empty() ? 0.0 : ch.job.plan.back().ms;
             const double first_step = ch.job.profile_symbol - kSyncEnd;
             bench_.progress("%.1f symbols/s, %s at %.1f dB: %d decision errors in frame symbols "
