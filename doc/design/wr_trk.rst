@@ -237,8 +237,8 @@ The table gives the worst Es/N0 error at 20 dB with seed 1, before and after the
      - -1.56 dB
      - -1.56 dB
 
-After the change ``lane_gain_attack`` passes (99,264,230 cycles, 174 s under the default simulator), with every burst that found its sync word decoded, no loss of lock and the uncoded BER at 7.8 dB at most 6.5e-4.
-``lane_gain_short_blocks`` (143,810,133 cycles, 271 s) still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe. With seed 2 it passes.
+After the change ``lane_gain_attack`` passes (99,264,230 cycles, 174 to 258 s under the default simulator, by the machine's load), with every burst that found its sync word decoded, no loss of lock and the uncoded BER at 7.8 dB at most 6.5e-4.
+``lane_gain_short_blocks`` (143,810,133 cycles, 170 to 326 s) still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe. With seed 2 it passes.
 
 Channel settings
 ----------------
