@@ -141,11 +141,13 @@ The tracker therefore brings its raw state to each new gain as the samples bring
 ``taps.gain`` is the gain step in force at the centre of the tap sample, aligned by ``wr_ddc`` to the chain's group delay for the rate, and the symbol state holds the gain its sums are in.
 
 * A sample whose gain differs from the state's, and that does not end a symbol, rescales the prompt (both rails) and the amplitude average by 10^(d / 40) after the sample is added, where d is the difference in steps, and the state takes the new gain.
-* The ratio comes from a 33-entry table of round(2^14 x 10^(d / 40)) for d = -16 to 16. A larger difference is applied as 16 steps (8 dB), and the amplitude average follows the rest as it would without the correction.
+* The ratio comes from a 33-entry table of round(2^14 x 10^(d / 40)) for d = -16 to 16. A larger difference moves the state by 16 steps (8 dB), and the samples that follow take the rest, 16 steps a sample, so the state always reaches the new gain.
 * The products are rounded down. The prompt saturates at +/-2^20, one bit short of its field, so the samples still to come in the symbol cannot overflow it, and the amplitude saturates at 2^22 - 1.
 * A sample that ends a symbol leaves the change to the next sample, so the amplitude update of the symbol never meets a rescale.
 
 The sample on which the change is applied counts in the old gain, an error of 1/16 of a step in one symbol.
+A change of more than 16 steps leaves the samples until the state has caught up counting in a gain between the two, which costs a few samples of one symbol.
+At 62.5 symbols/s and below a tap sample lasts 1 ms or more, so the attack (16 steps a 1 ms block) puts up to 32 steps into one sample, and shorter power blocks put more.
 The early, late and boundary sums stay in raw units, because a step between their samples only bends one timing error by a share of a step, which the slip accumulator absorbs.
 
 Limiting how fast the gain moves was the other choice.
@@ -196,6 +198,50 @@ The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's
 
 Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
+
+Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
+They run with ``FULL=1`` and are outside CI.
+They check what ``lane_gain_steps`` checks, and each also checks that its stimulus reaches the case it is there for.
+
+* ``lane_gain_attack`` runs 8 bursts a cell at 62.5 and 31.25 symbols/s with the attack after a 24 dB rise (16 steps in each of three 1 ms blocks, held for 16 blocks and released one step a block) and with a change of 17 to 48 steps made of pieces of at most 16 steps within a quarter of a tap sample. At 31.25 symbols/s the attack puts 32 steps into one tap sample, and the other profile up to 48 at both rates. Bursts without steps run beside them.
+* ``lane_gain_short_blocks`` runs 6 bursts a cell at 125, 62.5 and 31.25 symbols/s with power blocks of 256 samples (16 frames): 12 steps up and the -20 dB dip, one step a block, and the attack and release above, so that up to 33 changes fall within 512 frames.
+
+``+history=0`` gives the tap the exact gain instead of the history's answer, which separates the history's share of an error from the tracker's.
+The table gives the worst Es/N0 error at 20 dB with seed 1, before and after the tracker finished changes of more than 16 steps on the following samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, rate and profile
+     - Before
+     - After
+   * - ``lane_gain_attack``, 62.5 symbols/s, no steps
+     - -0.86 dB
+     - -0.86 dB
+   * - ``lane_gain_attack``, 62.5 symbols/s, 17 to 48 steps
+     - -6.44 dB
+     - -0.87 dB
+   * - ``lane_gain_attack``, 31.25 symbols/s, attack in 1 ms blocks
+     - -5.07 dB
+     - -1.03 dB
+   * - ``lane_gain_attack``, 31.25 symbols/s, 17 to 48 steps
+     - -4.36 dB
+     - -0.57 dB
+   * - ``lane_gain_short_blocks``, 125 symbols/s, attack and release
+     - -6.50 dB
+     - -1.09 dB
+   * - ``lane_gain_short_blocks``, 62.5 symbols/s, attack and release
+     - -10.94 dB
+     - -1.01 dB
+   * - ``lane_gain_short_blocks``, 31.25 symbols/s, attack and release
+     - -7.28 dB
+     - -0.76 dB
+   * - ``lane_gain_short_blocks``, 62.5 symbols/s, -20 dB dip
+     - -1.56 dB
+     - -1.56 dB
+
+After the change ``lane_gain_attack`` passes (99,264,230 cycles, 174 to 258 s under the default simulator, by the machine's load), with every burst that found its sync word decoded, no loss of lock and the uncoded BER at 7.8 dB at most 6.5e-4.
+``lane_gain_short_blocks`` (143,810,133 cycles, 170 to 326 s) still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe. With seed 2 it passes.
 
 Channel settings
 ----------------
