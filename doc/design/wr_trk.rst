@@ -205,14 +205,16 @@ They check what ``lane_gain_steps`` checks, and each also checks that its stimul
 * ``lane_gain_short_blocks`` runs 6 bursts a cell at 125, 62.5 and 31.25 symbols/s with power blocks of 256 samples (16 frames): 12 steps up and the -20 dB dip, one step a block, and the attack and release above, so that up to 33 changes fall within 512 frames.
 
 ``+history=0`` gives the tap the exact gain instead of the history's answer, which separates the history's share of an error from the tracker's.
-The table gives the worst Es/N0 error at 20 dB with seed 1, before and after the tracker finished changes of more than 16 steps on the following samples.
+Both tests fail on this RTL, because ``wr_trk_gain`` applies a change of more than 16 steps in one tap sample as 16 steps (8 dB) and leaves the rest to the amplitude average, which takes about 16 symbols to follow.
+A change that moves the tracker's gain state by 16 steps a sample and finishes the rest on the following samples (three pipeline registers and one 7-bit add in ``wr_trk_gain``) was tried outside the release and brought the Es/N0 errors of the table to the second column, but it is not in this RTL.
+The table gives the worst Es/N0 error at 20 dB with seed 1.
 
 .. list-table::
    :header-rows: 1
 
    * - Test, rate and profile
-     - Before
-     - After
+     - This RTL
+     - With the change tried
    * - ``lane_gain_attack``, 62.5 symbols/s, no steps
      - -0.86 dB
      - -0.86 dB
@@ -238,8 +240,9 @@ The table gives the worst Es/N0 error at 20 dB with seed 1, before and after the
      - -1.56 dB
      - -1.56 dB
 
-After the change ``lane_gain_attack`` passes (99,264,230 cycles, 174 to 258 s under the default simulator, by the machine's load), with every burst that found its sync word decoded, no loss of lock and the uncoded BER at 7.8 dB at most 6.5e-4.
-``lane_gain_short_blocks`` (143,810,133 cycles, 170 to 326 s) still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe. With seed 2 it passes.
+In both tests every burst that found its sync word decoded with no loss of lock, so only the Es/N0 estimate misses.
+``lane_gain_attack`` takes 99,264,230 cycles and ``lane_gain_short_blocks`` 143,810,133, about 3 to 5 minutes each under the default simulator.
+With the change tried, ``lane_gain_attack`` passed and ``lane_gain_short_blocks`` still failed with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe.
 
 Channel settings
 ----------------
