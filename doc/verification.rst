@@ -91,6 +91,10 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring. A reset with ``abort`` channels first aborts them, then waits up to 2 ms for a record write on the bus and fails if none is in flight. With ``busy=1`` the reset also waits for a write, and fails unless a commit is pending and a channel is inside a burst as well. The time and the length of a reset can be ranges, and a length under the specified minimum of 16 cycles is refused.
    * - ``abort_drain at= channel=``
      - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
+   * - ``on_state channel= state= from= until= delay= abort= hold= adopt= drain_adopt= rest=``
+     - From ``from``, poll the channel's STATE until it reads ``state`` (``search``, ``timing``, ``track``, ``frame``, ``drain``, or ``any`` to act at once), wait ``delay`` cycles, then commit or abort with the settings given as for ``commit``. The run fails if the state is not read by ``until``. After a commit that leaves the channel pending, a shadow write must be refused. The channel must then stay pending for at least ``hold`` seconds and adopt within ``adopt`` seconds, with the status showing the committed settings and SEARCH (OFF if disabled). With ``drain_adopt=1`` the adoption must come at most 258 frames after STATE first read DRAIN. The ABORTED record of an abort in TIMING, TRACK or FRAME must have In progress set, with no decoded record of that burst, and one in SEARCH must have it clear. With ``rest=1`` the channel's state is also watched until the aborted burst has left the air, and FRAME or DRAIN on its rest fails the run, because that burst would get a second record.
+   * - ``burst ... open=1``, ``train ... open=1``
+     - A burst that may outlast the run. It has no expected record.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
    * - ``expect_cover NAME ...``

@@ -187,6 +187,10 @@ class Env {
   void axi_error(int ring, bool start, uint8_t response);
   void register_test();
 
+  // Host actions timed by a channel's state
+  void step_state_actions();
+  void state_action_summary();
+
   // Global settings under traffic
   void set_gain_target(uint32_t target);
   void poll_power(size_t watch);
@@ -300,6 +304,37 @@ class Env {
   bool exact_ = false;
   std::vector<double> step_changes_;
   double timebase_worst_ = 0.0;
+
+  // A commit or abort made once a channel reads a given state
+  struct StateAction {
+    int line = 0;
+    int channel = 0;
+    int state = -1;
+    bool abort = false;
+    SettingsChange change;
+    double from = 0.0;
+    double until = 0.0;
+    uint64_t delay = 0;
+    double hold = 0.0;
+    double adopt = 0.0;
+    bool drain_adopt = false;
+    bool rest = false;
+    int phase = 0;
+    uint64_t next_cycle = 0;
+    uint64_t seen_cycle = 0;
+    uint64_t act_cycle = 0;
+    double act_air = 0.0;
+    uint32_t state_before = 0;
+    uint16_t old_epoch = 0;
+    uint16_t new_epoch = 0;
+    double latency = -1.0;
+    double rest_until = 0.0;
+    std::string trail;
+    int last_state = -1;
+  };
+  std::vector<StateAction> state_actions_;
+  uint64_t next_state_poll_ = 0;
+  std::set<std::pair<int, double>> open_bursts_;
 };
 
 // Cycles between a record's header response and its record bit, either way. The host
@@ -686,6 +721,215 @@ void Env::abort_in_drain(int channel) {
     idle(800);
   }
   fail("channel %d: no DRAIN with the decoded record written within 10 ms of the burst's end", channel);
+}
+
+const char* state_name(uint32_t state) {
+  static const char* const names[8] = {"OFF", "SEARCH", "TIMING", "TRACK", "FRAME", "DRAIN", "6", "7"};
+  return names[state & WR_STATE_MASK];
+}
+
+// Commits and aborts timed by the channel's state, polled every few hundred cycles
+void Env::step_state_actions() {
+  next_state_poll_ = cycle_ + 200;
+  const double frame_cycles = wr::kFrameSeconds * wr::kClockHz;
+  for (StateAction& action : state_actions_) {
+    if (!bench_.running()) return;
+    if (action.phase > 4 || cycle_ < action.next_cycle) continue;
+    const int channel = action.channel;
+
+    // Wait for the state
+    if (action.phase == 0) {
+      if (air() < action.from) continue;
+      action.phase = 1;
+    }
+    if (action.phase == 1) {
+      if (action.state < 0) {
+        action.seen_cycle = cycle_;
+        action.phase = 2;
+      } else {
+        const uint32_t state = read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_MASK;
+        if (static_cast<int>(state) == action.state) {
+          action.seen_cycle = cycle_;
+          action.phase = 2;
+          bench_.progress("channel %d in %s at %.6f s", channel, state_name(state), air());
+        } else if (air() > action.until) {
+          fail("line %d: channel %d never read %s from %.3f s to %.3f s (last %s)", action.line, channel,
+               state_name(static_cast<uint32_t>(action.state)), action.from, action.until, state_name(state));
+          action.phase = 5;
+          continue;
+        } else {
+          continue;
+        }
+      }
+    }
+
+    // Commit or abort after the delay
+    if (action.phase == 2) {
+      if (cycle_ < action.seen_cycle + action.delay) {
+        action.next_cycle = action.seen_cycle + action.delay;
+        continue;
+      }
+      const uint32_t before = read(status_register(channel, WR_CHAN_STATE));
+      action.state_before = before & WR_STATE_MASK;
+      action.old_epoch = static_cast<uint16_t>(before >> WR_STATE_EPOCH_SHIFT);
+      commit({channel}, action.abort, action.change);
+      action.act_cycle = cycle_;
+      action.act_air = air();
+      action.new_epoch = epoch_;
+      action.last_state = static_cast<int>(action.state_before);
+      action.trail = state_name(action.state_before);
+      bench_.progress("line %d: %s of channel %d in %s (epoch %u) %" PRIu64 " cycles after it read %s", action.line,
+                      action.abort ? "abort" : "commit", channel, state_name(action.state_before), action.old_epoch,
+                      cycle_ - action.seen_cycle, action.state < 0 ? "any state" : state_name(action.state));
+
+      // A pending channel refuses shadow writes and keeps its shadow
+      const uint32_t after = read(status_register(channel, WR_CHAN_STATE));
+      if (!action.abort && (after & WR_STATE_PENDING)) {
+        const uint16_t address = shadow_register(channel, WR_CHAN_CFG);
+        const wr::ApbResult result = apb(true, address, settings_[channel].cfg_word() ^ 0x00010000u);
+        if (result.error) cover("shadow_write_refused");
+        if (!result.error) fail("line %d: channel %d took a shadow write while pending", action.line, channel);
+        if (read(address) != settings_[channel].cfg_word())
+          fail("line %d: channel %d: a refused shadow write changed CFG", action.line, channel);
+      }
+      action.phase = 3;
+    }
+
+    // Adoption, or a pending commit held while the burst is on the air
+    if (action.phase == 3) {
+      const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+      const auto epoch = static_cast<uint16_t>(state >> WR_STATE_EPOCH_SHIFT);
+      const double since = static_cast<double>(cycle_ - action.act_cycle) / wr::kClockHz;
+      if (static_cast<int>(state & WR_STATE_MASK) != action.last_state) {
+        action.last_state = static_cast<int>(state & WR_STATE_MASK);
+        action.trail += format(" %s@%.3f", state_name(state), air());
+      }
+      const bool adopted = (state & WR_STATE_PENDING) == 0 && static_cast<int16_t>(epoch - action.new_epoch) >= 0;
+      if (adopted) {
+        action.latency = since;
+        const double frames = static_cast<double>(cycle_ - action.seen_cycle) / frame_cycles;
+        bench_.progress("line %d: channel %d adopted epoch %u %.3f ms after the %s (%.1f frames after it read %s), "
+                        "states %s",
+                        action.line, channel, epoch, since * 1e3, action.abort ? "abort" : "commit", frames,
+                        action.state < 0 ? "any state" : state_name(action.state), action.trail.c_str());
+        if (action.hold > 0.0 && since < action.hold)
+          fail("line %d: channel %d adopted %.3f s after a commit in %s, while its burst was on the air for at "
+               "least %.3f s",
+               action.line, channel, since, state_name(action.state_before), action.hold);
+        if (action.drain_adopt && frames > 256.0 + 2.0)
+          fail("line %d: channel %d adopted %.1f frames after it read DRAIN, later than the end of DRAIN (256 "
+               "frames after the frame was complete)",
+               action.line, channel, frames);
+        if (epoch == epoch_) {
+          const wr::ChannelSettings& expected = settings_[channel];
+          const uint32_t active[4] = {read(status_register(channel, WR_CHAN_ACTIVE_CFG)),
+                                      read(status_register(channel, WR_CHAN_ACTIVE_SEARCH)),
+                                      read(status_register(channel, WR_CHAN_ACTIVE_SYNC)),
+                                      read(status_register(channel, WR_CHAN_ACTIVE_LOOP))};
+          const uint32_t wanted[4] = {expected.cfg_word(), expected.search_word(), expected.sync(),
+                                      expected.loop_word()};
+          for (int word = 0; word < 4; ++word)
+            if (active[word] != wanted[word])
+              fail("line %d: channel %d: active word %d is 0x%08x after adoption, expected 0x%08x", action.line,
+                   channel, word, active[word], wanted[word]);
+          const uint32_t expected_state = expected.enable ? WR_STATE_SEARCH : WR_STATE_OFF;
+          if ((state & WR_STATE_MASK) != expected_state)
+            fail("line %d: channel %d in %s at its adoption, expected %s", action.line, channel, state_name(state),
+                 state_name(expected_state));
+        }
+        action.phase = action.rest ? 4 : 5;
+        if (action.rest) {
+          action.rest_until = air();
+          for (const wr::ExpectedBurst& burst : scoreboard_.bursts(channel))
+            if (burst.spec.start <= action.act_air && burst.end >= action.act_air)
+              action.rest_until = std::min(burst.end + wr::chain_delay(burst.spec.rate) + 0.002, end_time_);
+          action.trail = state_name(state);
+          action.last_state = static_cast<int>(state & WR_STATE_MASK);
+          action.next_cycle = cycle_ + 8000;
+        }
+        continue;
+      }
+      if (action.adopt > 0.0 && since > action.adopt) {
+        fail("line %d: channel %d not adopted %.3f s after the %s in %s (states %s)", action.line, channel, since,
+             action.abort ? "abort" : "commit", state_name(action.state_before), action.trail.c_str());
+        action.phase = 5;
+      } else if (action.adopt <= 0.0 && since >= action.hold) {
+        bench_.progress("line %d: channel %d still pending %.3f s after the commit in %s, states %s", action.line,
+                        channel, since, state_name(action.state_before), action.trail.c_str());
+        action.phase = 5;
+      }
+      action.next_cycle = cycle_ + 400;
+      continue;
+    }
+
+    // The rest of a burst aborted in progress must not be decoded as a burst of its own
+    if (action.phase == 4) {
+      const uint32_t state = read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_MASK;
+      if (static_cast<int>(state) != action.last_state) {
+        action.last_state = static_cast<int>(state);
+        action.trail += format(" %s@%.3f", state_name(state), air());
+      }
+      if (state == WR_STATE_FRAME || state == WR_STATE_DRAIN) {
+        fail("line %d: channel %d reached %s at %.6f s on the rest of the burst that the abort at %.6f s discarded "
+             "in %s, so that burst is decoded a second time (states %s)",
+             action.line, channel, state_name(state), air(), action.act_air, state_name(action.state_before),
+             action.trail.c_str());
+        action.phase = 5;
+      } else if (air() >= action.rest_until) {
+        bench_.progress("line %d: channel %d after the abort until %.3f s: states %s", action.line, channel,
+                        action.rest_until, action.trail.c_str());
+        action.phase = 5;
+      }
+      action.next_cycle = cycle_ + 8000;
+    }
+  }
+}
+
+// In progress follows the state that the abort ended, and a burst aborted in progress gets no other record
+void Env::state_action_summary() {
+  for (const StateAction& action : state_actions_) {
+    if (action.phase < 3) {
+      fail("line %d: channel %d: the %s was never made", action.line, action.channel,
+           action.abort ? "abort" : "commit");
+      continue;
+    }
+
+    // Watches still open when the run ended
+    if (action.phase == 3 && action.adopt > 0.0)
+      fail("line %d: channel %d not adopted by the end of the run (states %s)", action.line, action.channel,
+           action.trail.c_str());
+    if (action.phase == 3 && action.adopt <= 0.0)
+      bench_.progress("line %d: channel %d still pending at the end of the run, states %s", action.line, action.channel,
+                      action.trail.c_str());
+    if (action.phase == 4)
+      bench_.progress("line %d: channel %d after the abort until the end of the run: states %s", action.line,
+                      action.channel, action.trail.c_str());
+    if (!action.abort) continue;
+    const wr::Record* found = nullptr;
+    for (const wr::Record& record : scoreboard_.records(action.channel))
+      if (record.status() == WR_RS_ABORTED && record.epoch() == action.old_epoch) found = &record;
+    if (found == nullptr) {
+      fail("line %d: channel %d: no ABORTED record with epoch %u for the abort in %s", action.line, action.channel,
+           action.old_epoch, state_name(action.state_before));
+      continue;
+    }
+    const bool inside = action.state_before >= WR_STATE_TIMING && action.state_before <= WR_STATE_FRAME;
+    const bool idle = action.state_before <= WR_STATE_SEARCH;
+    bench_.progress("line %d: channel %d aborted in %s at %.6f s: ABORTED record epoch %u, in progress %d", action.line,
+                    action.channel, state_name(action.state_before), action.act_air, found->epoch(),
+                    found->in_progress() ? 1 : 0);
+    if (inside && !found->in_progress())
+      fail("line %d: channel %d: abort in %s without the in-progress flag", action.line, action.channel,
+           state_name(action.state_before));
+    if (idle && found->in_progress())
+      fail("line %d: channel %d: abort in %s with the in-progress flag", action.line, action.channel,
+           state_name(action.state_before));
+    if (!inside || !found->in_progress()) continue;
+    for (const wr::ExpectedBurst& burst : scoreboard_.bursts(action.channel))
+      if (burst.spec.start <= action.act_air && burst.end >= action.act_air && burst.decoded)
+        fail("line %d: channel %d burst at %.6f s has a decoded record after its in-progress ABORTED record",
+             action.line, action.channel, burst.spec.start);
+  }
 }
 
 bool Env::writes_in_flight() const {
@@ -1502,6 +1746,7 @@ bool Env::plan() {
       } else if (name == "burst") {
         const int channel = static_cast<int>(directive.integer("channel", 0));
         const wr::BurstSpec burst = make_burst(directive, channel, directive.number("at", 0.05, plan_rng_));
+        if (directive.integer("open", 0) != 0) open_bursts_.insert({channel, burst.start});
         generator_.add_burst(burst);
         scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
       } else if (name == "train") {
@@ -1512,6 +1757,7 @@ bool Env::plan() {
           double start = first + plan_rng_.uniform(0.0, stagger);
           for (int n = 0; n < count; ++n) {
             const wr::BurstSpec burst = make_burst(directive, channel, start);
+            if (directive.integer("open", 0) != 0) open_bursts_.insert({channel, burst.start});
             generator_.add_burst(burst);
             scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
             start = wr::BurstGenerator::end_time(burst) + directive.number("gap", 0.05, plan_rng_);
@@ -1577,6 +1823,33 @@ bool Env::plan() {
           add_event(times[n], abort ? "abort" : "commit", true,
                     [this, picked, abort, change] { commit(picked, abort, change); });
         }
+      } else if (name == "on_state") {
+        static const std::map<std::string, int> states = {
+            {"any", -1}, {"off", WR_STATE_OFF}, {"search", WR_STATE_SEARCH}, {"timing", WR_STATE_TIMING},
+            {"track", WR_STATE_TRACK}, {"frame", WR_STATE_FRAME}, {"drain", WR_STATE_DRAIN}};
+        StateAction action;
+        action.line = directive.line;
+        action.channel = static_cast<int>(directive.integer("channel", 0));
+        const auto state = states.find(directive.text("state", "any"));
+        if (state == states.end()) {
+          fail("%s line %d: unknown state %s", file_.path().c_str(), directive.line, directive.text("state").c_str());
+          return false;
+        }
+        action.state = state->second;
+        action.abort = directive.integer("abort", 0) != 0;
+        action.change = SettingsChange::from(directive);
+        action.from = directive.number("from", 0.1);
+        action.until = directive.number("until", action.from + 0.5);
+        action.delay = directive.integer("delay", 0, plan_rng_);
+        action.hold = directive.number("hold", 0.0);
+        action.adopt = directive.number("adopt", 0.0);
+        action.drain_adopt = directive.integer("drain_adopt", 0) != 0;
+        action.rest = directive.integer("rest", 0) != 0;
+        if (directive.has("rate")) planned_rates_[action.channel][action.from] = static_cast<int>(directive.integer("rate", 0));
+        touched.insert(action.channel);
+        for (double time = action.from; time < action.until + 0.01; time += 0.01)
+          scoreboard_.plan_disturbance(action.channel, std::min(time, action.until));
+        if (!reference_) state_actions_.push_back(action);
       } else if (name == "expect_cover") {
         // Checked by final_checks once the run is over
       } else if (name == "abort_drain") {
@@ -1671,7 +1944,7 @@ bool Env::plan() {
   if (!check_rates()) return false;
 
   for (const wr::BurstSpec& burst : generator_.bursts())
-    if (wr::BurstGenerator::end_time(burst) > end_time_ - 0.06) {
+    if (wr::BurstGenerator::end_time(burst) > end_time_ - 0.06 && !open_bursts_.count({burst.channel, burst.start})) {
       fail("%s: burst on channel %d ends at %.3f s, too close to the end of the run at %.3f s",
                    file_.path().c_str(), burst.channel, wr::BurstGenerator::end_time(burst), end_time_);
       return false;
@@ -1679,6 +1952,11 @@ bool Env::plan() {
 
   // A burst near a disturbance has no exact expectation
   scoreboard_.settle(0.12, 0.03);
+
+  // A burst left on the air at the end of the run has no expected record
+  for (int channel = 0; channel < wr::kChannels; ++channel)
+    for (wr::ExpectedBurst& burst : scoreboard_.bursts(channel))
+      if (open_bursts_.count({channel, burst.spec.start})) burst.certain = false;
   for (int ring = 0; ring < 4; ++ring) {
     coalescing_[ring].count = rings_[ring].coalesce_count;
     coalescing_[ring].timeout = rings_[ring].coalesce_timeout;
@@ -1736,6 +2014,7 @@ void Env::run() {
     }
     tick();
     service();
+    if (!state_actions_.empty() && cycle_ >= next_state_poll_) step_state_actions();
   }
   host_service();
   wall_ = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
@@ -1821,6 +2100,7 @@ void Env::final_checks() {
         fail("%s line %d: cover point %s was not hit", file_.path().c_str(), directive->line, point.c_str());
     }
   global_summary();
+  state_action_summary();
   if (!adoption_latency_.empty()) {
     const double worst = *std::max_element(adoption_latency_.begin(), adoption_latency_.end());
     bench_.progress("summary: %zu adoptions, the slowest %.3f ms after its COMMIT", adoption_latency_.size(), worst * 1e3);
