@@ -295,6 +295,18 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Isolation target: six 8-byte bursts back to back on all 32 channels, 200 random commits and 20 aborts on channels 16 to 31.
      - 2 x 2.50
      - full
+   * - ``top_slow_states``
+     - Commits and aborts at 31.25, 62.5 and 125 symbols/s made once the channel's status reads SEARCH, TIMING, TRACK or FRAME, on 15 channels with one burst each that outlasts the run: aborts with In progress and the rest of the discarded burst, commits (rate, threshold, range, disable) held pending through the burst with the shadow locked, a second commit to a pending channel and a later abort that adopts the first commit's settings. Channels 0 to 15 decode 8- and 16-byte trains at 250 to 1,000 symbols/s meanwhile, checked exactly.
+     - 2.60
+     - full
+   * - ``top_slow_reset``
+     - Reset while channels at 31.25, 62.5, 125 and 500 symbols/s are inside bursts, a commit is held pending and aborted records are on the bus; bursts at 250 to 1,000 symbols/s after it beside the rest of the slow bursts, an abort and a commit in TIMING on that rest.
+     - 2.12
+     - full
+   * - ``top_drain_race``
+     - Aborts and commits a random 0 to 6,000 cycles after the status first reads DRAIN at 125 and 250 symbols/s, commits in TRACK and FRAME held until the burst ends, and a rate change in DRAIN followed by a burst at the new rate. Meanwhile 24 channels at 500 and 1,000 symbols/s fill rings of four, two and eight slots with the AXI manager stalled on half the cycles: ring 1 with COALESCE_COUNT 3 and a timeout of 24,000 cycles, ring 2 with COALESCE_COUNT 4 and its consumer held for 0.6 s, ring 3 with COALESCE_COUNT 0, each ring's record bit checked against the coalescing model.
+     - 3.00
+     - full
 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
 ``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
@@ -307,6 +319,31 @@ The make target runs seed 1.
 
 Each run prints its progress every 50 ms of air, then a summary with the cycle count, wall time, simulation speed and the cover points it hit.
 The summary also gives, for each symbol rate with decoded records, the worst frequency, stamp and Es/N0 errors next to that rate's tolerances.
+
+Host actions timed by the channel state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The other cases commit and abort at fixed times, so at the slow rates few of their actions land in a given state of a burst.
+``top_slow_states``, ``top_drain_race`` and ``top_slow_reset`` use ``on_state``, which polls the channel's STATE every 200 cycles and acts once it reads the wanted state.
+They are in the full set (``make test-top-full``, or ``make FULL=1 run-top_NAME`` for one) and ran once each with seed 1 on the release RTL (commit 661dea7) on the full-size build.
+A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can run, so those bursts outlast the run and only their states and ABORTED records are checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Case
+     - Checks
+     - Result
+   * - ``top_slow_states``
+     - 11 aborts in SEARCH, TIMING, TRACK and FRAME at 31.25 to 125 symbols/s, each with In progress as the state requires, adoption at once and the committed settings in the status. Commits in TIMING, TRACK and FRAME held pending for 0.1 to 1.0 s with the shadow locked. A commit in SEARCH while a preamble is on the air adopted after 512 frames. Decoded trains on channels 0 to 15.
+     - FAIL (seed 1, 208,400,826 cycles): the rest of a burst aborted in TIMING is decoded again on channels 22 and 26 (see the known issues). Every other check passed: 62 of 62 bursts on channels 0 to 15 decoded, 11 ABORTED records with the In progress flag the state requires, and no header-only record. The rests of the bursts aborted on channels 23 and 27 were detected again and ran out of timing without a NO_TIMING record, as the suppression rule requires.
+   * - ``top_drain_race``
+     - Aborts 397 to 4,427 cycles after the status first read DRAIN, commits adopted at the end of DRAIN, commits in TRACK and FRAME held until the burst ends, a rate change in DRAIN and a burst at the new rate, rings of four, two and eight slots under 50 % AXI stalls with their coalescing checked.
+     - PASS (seed 1, 240,000,819 cycles): 124 of 124 bursts decoded. The abort 397 cycles into DRAIN discarded the decode (In progress set), the three later ones followed the decoded record (In progress clear). Both commits in DRAIN adopted 256.0 frames after DRAIN was read, and the commits in TRACK and FRAME 4 ms after the burst's DRAIN began. AW or W stalled on 53 % of busy cycles, ring 1 wrapped 10 times, and 12,094 reads of IRQ_STATUS matched the coalescing model on rings 1 to 3 with none undecided.
+   * - ``top_slow_reset``
+     - A reset of 1,994 cycles (drawn from 16 to 4,000) at 0.45 s while channels at 31.25 to 500 symbols/s are inside bursts, a commit at 125 symbols/s is held pending and channels 24 to 27 have just been aborted, with a record write on the bus. Register reset values after it, and new bursts at 250 to 1,000 symbols/s beside the rest of the slow bursts. Channel 16 is aborted in TIMING on the rest of its 31.25 symbols/s burst, and channel 17 takes a commit in TIMING at 62.5 symbols/s.
+     - PASS (seed 1, 170,000,819 cycles): 36 of 36 bursts decoded, 364 registers at their reset values, In progress set on the abort in TIMING, the commit held pending for 0.3 s. The rests of the cut bursts gave two NO_TIMING records (channels 18 and 20) and one LOST_LOCK record (channel 5).
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,6 +478,18 @@ Requirements and findings
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
      - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s
      -
+   * - Commits and aborts in every state of a burst at 31.25, 62.5 and 125 symbols/s: In progress, shadow lock, adoption when the burst ends, a second commit to a pending channel, no second record of a burst aborted in progress
+     - ``top_slow_states`` (full set)
+     - ``commit``, ``commit_abort``, ``shadow_write_refused``, ``record_in_progress``
+   * - An abort or commit racing the decoded record at the end of a frame, adoption at the end of DRAIN
+     - ``top_drain_race`` (full set)
+     - ``record_ABORTED``, ``record_in_progress``
+   * - Ring wrap-around and staging under AXI stalls, with COALESCE_COUNT above the ring's slot count, records from 24 channels at mixed rates
+     - ``top_drain_race`` (full set)
+     - ``axi_writes_outstanding_max``
+   * - Reset while slow-rate channels are inside bursts and a commit is held pending, with the rest of the slow bursts on the air after it
+     - ``top_slow_reset`` (full set)
+     - ``reset_in_traffic``, ``reset_with_write_in_flight``
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
