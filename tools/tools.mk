@@ -20,8 +20,19 @@ endif
 SIM_OPTIONS := --cc --exe --build --assert \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal --build-jobs $(BUILD_JOBS) \
-	-CFLAGS -O2 -CFLAGS -I$(ROOT)/dv/common \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS -I$(ROOT)/dv/common
+
+# C++ optimisation of a build
+# Builds named in SIM_FAST_BUILDS link with link-time optimisation, which lets the model inline
+# the runtime's assertion-control lookups that every bound checker calls on each evaluation.
+# The level goes only through OPT_*, because -CFLAGS -O would override it in the model's files.
+SIM_CXX_OPTIONS  := -CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+SIM_FAST_OPTIONS := -O3 -CFLAGS -flto -LDFLAGS -flto=$(BUILD_JOBS) -LDFLAGS -O3 \
+	-MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O3 OPT_GLOBAL=-O3"
+sim_cxx_options   = $(if $(filter $(call test_build,$(1)),$(SIM_FAST_BUILDS)),$(SIM_FAST_OPTIONS),$(SIM_CXX_OPTIONS))
+
+# Model threads of a build (NAME_THREADS), which lint never sees
+sim_thread_options = $(if $($(1)_THREADS),--threads $($(1)_THREADS))
 
 # Coverage needs Verilator, because Poppy counts no lines or branches
 ifeq ($(COVERAGE),1)
@@ -30,6 +41,10 @@ $(error COVERAGE=1 needs SIM=verilator)
 endif
 SIM_OPTIONS += --coverage-line --coverage-user
 SIM_VARIANT := verilator-coverage
+
+# Link-time optimisation of the instrumented model costs more in its build than it saves
+# in the few runs of a coverage build, so every coverage build keeps -O2.
+SIM_FAST_OPTIONS := $(SIM_CXX_OPTIONS)
 else
 SIM_VARIANT := $(SIM)
 endif
@@ -57,7 +72,7 @@ $(addprefix build-,$(TESTS)): build-%:
 	@mkdir -p $(call sim_dir,$*)
 	@echo "build $* ($(call test_variant,$*)$(if $($*_BUILD), in $(call sim_dir,$*)))"
 	@{ flock 9 || { echo "error: no lock on $(call sim_dir,$*)"; exit 1; }; \
-	   $(call test_tool,$*) $(SIM_OPTIONS) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
+	   $(call test_tool,$*) $(SIM_OPTIONS) $(call sim_cxx_options,$*) $(call sim_thread_options,$*) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
 		--top-module $($*_TOP) --Mdir $(call sim_dir,$*) \
 		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
 		> $(call sim_dir,$*)/build.log 2>&1 \
