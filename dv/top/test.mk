@@ -12,6 +12,9 @@ TOP_CPP := dv/top/tb_top.cpp dv/top/case_file.cpp dv/common/wr_air.cpp dv/common
 # 10,000 cycles a second, thirty times slower than Verilator, so these runs use
 # Verilator.
 
+# The shared builds of tb_top run about a billion cycles in CI, so they take the faster C++ options
+SIM_FAST_BUILDS += tb_top tb_top_full
+
 # $(1): case name, $(2): time limit in seconds
 define top_test
 TESTS += top_$(1)
@@ -32,17 +35,15 @@ TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 co
                 global_settings:700 agc_interferer:600 mixed_rates:1260
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060 rates_full:9600
 
-# The full-size cases run on a build of their own with Verilator's threads and
-# stronger optimisation of the model and its C++. It compiles the same sources
-# with the same checks, so the CI build is unchanged.
+# The full-size cases run on a build of their own, which can take model threads
+# (TOP_FULL_THREADS). It compiles the same sources with the same checks and
+# options as the CI build.
 TOP_FULL_THREADS ?= 1
-TOP_FULL_OPTIMISE := -O3 --threads $(TOP_FULL_THREADS)
 
 # $(1): case name
 define top_full_build
-top_$(1)_BUILD  := tb_top_full
-top_$(1)_FLAGS  := $(TOP_FULL_OPTIMISE)
-top_$(1)_CFLAGS += -O3
+top_$(1)_BUILD   := tb_top_full
+top_$(1)_THREADS := $(TOP_FULL_THREADS)
 endef
 
 $(foreach item,$(TOP_CI_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
