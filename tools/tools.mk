@@ -42,8 +42,8 @@ endif
 SIM_OPTIONS += --coverage-line --coverage-user
 SIM_VARIANT := verilator-coverage
 
-# Link-time optimisation of the instrumented model costs more in its build than it saves
-# in the few runs of a coverage build, so every coverage build keeps -O2.
+# Every coverage build keeps -O2, because link-time optimisation of the instrumented model
+# lengthens its build by more than the few coverage runs can save.
 SIM_FAST_OPTIONS := $(SIM_CXX_OPTIONS)
 else
 SIM_VARIANT := $(SIM)
