@@ -194,6 +194,12 @@ EQUIV_DIR     := build/equiv/$(DESIGN)
 EQUIV_NETLIST ?= $(SYNTH_NETLIST)
 EQUIV_WALL_S  ?= 1800
 
+# Reset of the job: the port, its active level and the cycles it is held (16, the minimum of the interface).
+# Without it the whole block's proof finds no relation between the registers of the two netlists.
+EQUIV_RESET        ?= rst_n
+EQUIV_RESET_LEVEL  ?= 0
+EQUIV_RESET_CYCLES ?= 16
+
 .PHONY: equiv
 equiv:
 	@test -f $(EQUIV_NETLIST) || { echo "error: no netlist $(EQUIV_NETLIST); run make synth first"; exit 1; }
@@ -216,8 +222,11 @@ equiv:
 		&& echo "golden_x: dont_care" || echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   $(if $(EQUIV_RESET),echo "reset: {$(EQUIV_RESET): $(EQUIV_RESET_LEVEL)}"; \
+	   echo "reset_cycles: $(EQUIV_RESET_CYCLES)";) \
 	   echo "hints: ['stages']"; \
 	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	   echo "threads: $(NPROC)"; \
 	 } > $(EQUIV_DIR)/job.yaml
 	@echo "prove $(EQUIV_NETLIST) equal to the RTL of $(DESIGN)"
 	@cd $(EQUIV_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
