@@ -32,6 +32,12 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 export PRE_CTS_TCL        = $(SYN_DIR)pre_cts.tcl
 
+# Raise the hold margin of the whole block to 0.3 ns. With 0.2 ns the data inputs of the
+# burst RAM macro in wr_ctx, one gate after s2_event, miss hold at the slow corner by the open timer.
+ifeq ($(DESIGN_NAME),wr_top)
+export HOLD_SLACK_MARGIN = 0.3
+endif
+
 # Fill with filler cells alone, because the decap cells break rule M1.b
 export USE_FILL   = 1
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
