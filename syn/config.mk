@@ -26,6 +26,12 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL          = $(SYN_DIR)pdn.tcl
 
+# Widen the macro halo of wr_acqbuf to 40 um. With 20 um the detailed route left shorts
+# in the narrow gap where the corners of two SRAM macros of the ring meet.
+ifeq ($(DESIGN_NAME),wr_acqbuf)
+export MACRO_PLACE_HALO = 40 40
+endif
+
 # Timing repair
 export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.0
