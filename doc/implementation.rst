@@ -48,6 +48,35 @@ The other units' RTL is the same on both commits, so their rows in the unit tabl
    * - ``top_axi_error`` on the same netlist
      - PASS, 7,999,993 cycles.
 
+Release layout and proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit 75e1fb7 has the RTL of 661dea7.
+It holds the reset for 16 cycles in the job of ``make equiv`` and lays out ``wr_top`` with a hold margin of 0.3 ns in ``syn/config.mk``, keeping 0.2 ns for the units.
+The runs below were made on it, except the last, which ran on commit c5a4a54 after it had widened the macro halo of ``wr_acqbuf``. The whole-block runs used cores 4 to 7 of the eight, and the unit runs ran beside them on the same cores (``NPROC=2``).
+The load average of the machine was 16 to 18 throughout.
+
+.. list-table:: Runs on commit 75e1fb7
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make equiv NPROC=3 EQUIV_WALL_S=3000 EQUIV_NETLIST=<routed netlist>`` of ``wr_top`` whole, on the second layout above
+     - Failed: no answer at the end of its 3,000 s budget (exit status 2). With the reset held, the proof no longer stops for want of a relation between the registers, but 28,642 compare points were still undecided when the budget ran out. The proof got 1,786 s of processor time on its 3 threads in the 3,000 s, at a peak of 8.9 GB.
+   * - ``make -o synth pnr NPROC=3`` (``wr_top`` whole, hold margin 0.3 ns from ``syn/config.mk``)
+     - Layout check passed in 1,909 s. Die 39.90 mm^2, utilization 0.44, setup slack 1.32 ns, hold slack 0.164 ns, no violation, global route overflow, router DRC error, antenna violation or unrouted net. This is the release layout of the whole block (under Whole block).
+   * - ``DESIGN=wr_top sta -no_init -exit syn/report_corners.tcl`` on that layout
+     - Setup 1.22 ns slow and 4.20 ns fast, hold 0.13 ns slow and 0.12 ns fast, in 296 s. The same figures as on the second layout above.
+   * - ``make pnr``, ``syn/report_corners.tcl`` and ``make equiv`` for ``wr_trk``, ``wr_ddc``, ``wr_chan``, ``wr_vit``, ``wr_fsync`` and ``wr_tsrch`` (``NPROC=2``)
+     - Every layout check passed, and every routed netlist was proved equal to its RTL. The figures are in the unit tables.
+   * - ``make pnr DESIGN=wr_acqbuf DESIGN_LIST=syn/blocks/wr_acqbuf.f NPROC=2``
+     - Failed after 1,562 s: 804 router DRC errors and 70 nets in antenna violation, in the gap where the corners of two ring macros meet (under Units). ``make equiv`` of its routed netlist passed.
+   * - ``make -o synth pnr DESIGN=wr_acqbuf DESIGN_LIST=syn/blocks/wr_acqbuf.f NPROC=2 MACRO_PLACE_HALO='40 40'``
+     - Layout check passed in 176 s, setup slack 2.23 ns, hold slack 0.178 ns. The macro halo of 40 um then went into ``syn/config.mk`` for ``wr_acqbuf`` alone, at commit c5a4a54, and the run below repeated it from there.
+   * - ``make -o synth pnr DESIGN=wr_acqbuf DESIGN_LIST=syn/blocks/wr_acqbuf.f NPROC=2`` on c5a4a54, with the halo of 40 um from ``syn/config.mk``
+     - Layout check passed in 187 s, with the same figures as the run before. ``syn/report_corners.tcl`` and ``make equiv`` of the routed netlist passed (unit tables).
+
 Commands
 --------
 
@@ -64,7 +93,7 @@ Commands
    * - ``make pnr``
      - The same for ``wr_top`` whole.
    * - ``make equiv DESIGN=wr_fft DESIGN_LIST=syn/blocks/wr_fft.f EQUIV_NETLIST=build/pnr/wr_fft/results/ihp-sg13g2/wr_fft/base/6_final.v``
-     - Proves the routed netlist of the unit equal to its RTL. Only exit status 0 passes.
+     - Proves the routed netlist of the unit equal to its RTL, from a reset that holds ``rst_n`` low for 16 cycles. Only exit status 0 passes.
    * - ``DESIGN=wr_fft sta -no_init -exit syn/report_corners.tcl``
      - Reports the worst setup and hold slack of a routed unit at each corner, and its ten latest endpoints at the slow corner, with OpenSTA on the routed netlist and its parasitics. Run it from the top of the repository.
    * - ``make run-top_axi_error top_axi_error_F=syn/gls/wr_top_gls.f top_axi_error_SIM= SIM_ROOT=build/gls/sim RUN_ROOT=build/gls/run top_axi_error_TIMEOUT=3600``
@@ -334,20 +363,20 @@ Units
 ~~~~~
 
 Every unit was laid out at full size with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f`` and passed every item of the layout check.
-Each row below is a layout of the unit's RTL as it stands at commit f2bdf97, the release candidate.
-``wr_ingress`` was laid out on f2bdf97 itself, after its AGC moved to windows of 16 blocks and its samples gained the AGC gain.
-``wr_chan``, ``wr_ddc`` and ``wr_trk`` were laid out after they gained the gain that travels with the samples to the tracker, and again on f2bdf97, which gave the same figures. Their rows and run times are those of the runs on f2bdf97.
-``wr_ctx`` and ``wr_regs`` were laid out after the channel control core was split and the shadow reset values moved into the shared package.
-The RTL of these five units has not changed since those runs.
 
-The RTL of ``wr_acqbuf``, ``wr_fft``, ``wr_tsrch``, ``wr_fsync``, ``wr_vit`` and ``wr_dma`` has not changed since their rows were measured (``wr_fft`` at commit e7739a3, the other five in earlier runs), so their rows stand.
-Since then the shared interfaces have gained a gain field, which only ``wr_ingress``, ``wr_chan``, ``wr_ddc`` and ``wr_trk`` drive or read, and the shared package has gained the shadow reset values, which only ``wr_ctx`` and ``wr_regs`` use.
-``wr_acqbuf``, ``wr_tsrch``, ``wr_fsync`` and ``wr_vit`` take the tap interface but leave its gain unread.
+``wr_chan``, ``wr_ddc``, ``wr_trk``, ``wr_acqbuf``, ``wr_vit``, ``wr_fsync`` and ``wr_tsrch`` were laid out again on commit 75e1fb7, whose RTL is that of the release, and their rows give those runs.
+``wr_chan``, ``wr_ddc`` and ``wr_trk`` gave the same figures as on f2bdf97, so only their run times changed.
+``wr_vit``, ``wr_fsync`` and ``wr_tsrch`` take the tap interface but leave its gain unread. Their earlier rows were measured before the interface gained the gain field. The new runs differ from them by up to 117 cells, and their setup slack is up to 0.29 ns less (``wr_fsync``), with every slack still positive at both corners.
+``wr_acqbuf`` takes the tap interface too. It failed the layout check on 75e1fb7 and passed on commit c5a4a54, which widens its macro halo (see below). Its row is the run on c5a4a54, whose time excludes synthesis (``make -o synth pnr``).
+
+``wr_ingress`` was laid out on f2bdf97, after its AGC moved to windows of 16 blocks and its samples gained the AGC gain. Its layout on the release RTL is in the table of runs on commit 661dea7.
+``wr_ctx`` and ``wr_regs`` were laid out after the channel control core was split and the shadow reset values moved into the shared package, and their RTL has not changed since.
+The RTL of ``wr_fft`` and ``wr_dma`` has not changed since their rows were measured (``wr_fft`` at commit e7739a3, ``wr_dma`` in an earlier run), apart from the shared interfaces' gain field, which neither drives nor reads, and the shared package's shadow reset values, which neither uses.
 
 Cells and registers are those of the unit's own synthesis, which ``make pnr`` runs first.
 Slack is the worst over both corners, as ``make pnr`` reports it.
 Run times are wall-clock times on eight cores shared with other jobs, synthesis included.
-``wr_ingress`` used ``NPROC=2``, and ``wr_chan``, ``wr_ddc``, ``wr_trk``, ``wr_fft`` and ``wr_ctx`` used ``NPROC=3``.
+The runs on 75e1fb7 and ``wr_ingress`` used ``NPROC=2``, and ``wr_fft`` and ``wr_ctx`` used ``NPROC=3``.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -374,15 +403,15 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 0, 0, 0
      - 300
    * - ``wr_acqbuf``
-     - 15,260
+     - 14,424
      - 3,213
      - 12
      - 8.59
-     - 0.41
-     - 2.33
-     - 0.187
+     - 0.40
+     - 2.23
+     - 0.178
      - 0, 0, 0
-     - 163
+     - 187
    * - ``wr_dma``
      - 20,070
      - 4,319
@@ -412,17 +441,17 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 4.26
      - 0.161
      - 0, 0, 0
-     - 285
+     - 486
    * - ``wr_tsrch``
-     - 33,543
+     - 33,660
      - 7,089
      - 7
      - 5.40
      - 0.41
-     - 4.00
-     - 0.169
+     - 3.74
+     - 0.141
      - 0, 0, 0
-     - 300
+     - 261
    * - ``wr_chan``
      - 35,073
      - 5,661
@@ -432,27 +461,27 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 4.04
      - 0.172
      - 0, 0, 0
-     - 187
+     - 333
    * - ``wr_vit``
-     - 35,591
+     - 35,563
      - 7,677
      - 1
-     - 2.92
+     - 2.93
      - 0.41
-     - 3.75
-     - 0.180
+     - 3.72
+     - 0.176
      - 0, 0, 0
-     - 123
+     - 348
    * - ``wr_fsync``
-     - 35,973
+     - 36,069
      - 8,292
      - 5
      - 4.71
      - 0.41
-     - 3.20
-     - 0.193
+     - 2.91
+     - 0.181
      - 0, 0, 0
-     - 127
+     - 323
    * - ``wr_fft``
      - 66,412
      - 11,784
@@ -472,7 +501,7 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 3.48
      - 0.163
      - 0, 0, 0
-     - 321
+     - 719
    * - ``wr_ctx``
      - 54,703
      - 11,189
@@ -484,7 +513,12 @@ Run times are wall-clock times on eight cores shared with other jobs, synthesis 
      - 0, 0, 0
      - 601
 
-The units sum to 421,826 cells, about 10,600 more than ``wr_top``, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+The units sum to 421,175 cells, about 9,900 more than ``wr_top`` in the synthesis above, mostly because each unit keeps outputs that ``wr_top`` leaves unread (such as the window stamp of ``wr_fft``).
+
+On 75e1fb7 the detailed route of ``wr_acqbuf`` ended with 804 faults (641 shorts, 162 spacing faults and one cut short, with 70 nets in antenna violation), after 1,562 s, and the final report stopped because the extraction keeps no parasitics of a layout with shorts.
+The faults lie in one area of about 40 um by 40 um near (880, 2280) um, in the gap of about 25 um where the corners of two SRAM macros of the ring meet, and the global route had already left 29 gcell edges over capacity there.
+The earlier layout of ``wr_acqbuf`` passed on RTL whose tap interface had no gain field.
+``syn/config.mk`` therefore widens the macro halo of ``wr_acqbuf`` from 20 to 40 um, which moves the macros apart, and the layout then passed.
 
 ``syn/report_corners.tcl`` splits the slack by corner.
 The open timer reads the routed netlist with the layout's parasitics.
@@ -506,10 +540,10 @@ Every row comes from the layout in the unit table.
      - 5.74
      - 0.16
    * - ``wr_acqbuf``
-     - 2.25
-     - 0.29
-     - 6.94
-     - 0.14
+     - 2.16
+     - 0.35
+     - 6.80
+     - 0.15
    * - ``wr_dma``
      - 2.31
      - 0.30
@@ -526,25 +560,25 @@ Every row comes from the layout in the unit table.
      - 5.58
      - 0.14
    * - ``wr_tsrch``
-     - 3.77
-     - 0.26
-     - 7.11
-     - 0.13
+     - 3.58
+     - 0.22
+     - 7.24
+     - 0.12
    * - ``wr_chan``
      - 3.61
      - 0.34
      - 5.65
      - 0.15
    * - ``wr_vit``
-     - 3.74
-     - 0.35
-     - 5.80
-     - 0.15
+     - 3.71
+     - 0.33
+     - 5.56
+     - 0.16
    * - ``wr_fsync``
-     - 3.16
-     - 0.37
-     - 7.15
-     - 0.19
+     - 2.88
+     - 0.36
+     - 7.05
+     - 0.15
    * - ``wr_fft``
      - 2.23
      - 0.18
@@ -567,8 +601,11 @@ The latest endpoints of ``wr_ctx`` are at 2.09 ns, those of ``wr_fft`` at 2.23 n
 Whole block
 ~~~~~~~~~~~
 
-``make pnr`` on ``wr_top`` whole, at commit f2bdf97, passed every item of the layout check in 50 minutes (2,990 s) on eight cores shared with other jobs (``NPROC=3``).
-It laid out the netlist of ``make synth`` above, which ``make -o synth pnr`` kept instead of synthesizing again, so the time excludes synthesis.
+The release layout of ``wr_top`` whole is ``make -o synth pnr NPROC=3`` on commit 75e1fb7, which laid out the netlist of ``make synth`` on the release RTL (the table of runs on commit 661dea7) and passed every item of the layout check in 1,909 s.
+``make -o synth pnr`` keeps that netlist instead of synthesizing again, so the time excludes synthesis.
+``syn/config.mk`` repairs hold to a margin of 0.3 ns for ``wr_top`` and 0.2 ns for a unit.
+With 0.2 ns two data inputs of an SRAM macro of the burst RAM in ``wr_ctx`` missed hold at the slow corner by 0.02 ns in the open timer, on the first layout of the release RTL.
+The routed netlist of this layout is the same, byte for byte, as that of the second layout of that table, which took the 0.3 ns margin from the command line.
 
 .. list-table:: Layout of ``wr_top`` (``make pnr``)
    :header-rows: 1
@@ -577,18 +614,18 @@ It laid out the netlist of ``make synth`` above, which ``make -o synth pnr`` kep
    * - Figure
      - Value
    * - Die
-     - 39.85 mm^2, utilization 0.41
+     - 39.90 mm^2, utilization 0.44
    * - Worst setup slack
-     - +1.21 ns at the slow corner, from an SRAM macro of the acquisition ring to ``u_acqbuf.windows.rd_data[13]``
+     - +1.32 ns at the slow corner, from ``paddr[5]`` to ``prdata[1]`` (the combinational APB read). The latest path between registers, from a bank macro of ``wr_fft`` to ``u_fft.u_engine.u_butterfly.sum_re[15]``, has the same slack.
    * - Worst hold slack
-     - +0.13 ns at the fast corner, from ``u_tsrch.s6_offset[78]`` to a macro of the offset words of ``wr_tsrch``
+     - +0.16 ns at the fast corner, from ``u_dma.u_writer.current_ring[1]`` to a macro of the staging RAM of ``wr_dma``
    * - Slack by corner (``syn/report_corners.tcl``)
-     - Setup 1.16 ns slow and 4.21 ns fast, hold 0.13 ns slow and 0.10 ns fast
+     - Setup 1.22 ns slow and 4.20 ns fast, hold 0.13 ns slow and 0.12 ns fast
    * - Router DRC errors, antenna violations, unrouted nets
      - 0, 0, 0
 
-At the slow corner the open timer lists as latest endpoints ``u_acqbuf.windows.rd_data[13]`` (1.16 ns), two bits of the butterfly difference in ``wr_fft`` (1.17 and 1.20 ns) and ``prdata[3]`` (1.20 ns, the combinational APB read).
-The open timer left out five antenna diodes that the parasitics name but the routed netlist does not hold.
+At the slow corner the open timer lists as latest endpoints ``prdata[1]``, ``prdata[3]`` and ``prdata[2]`` (1.22 to 1.29 ns, the combinational APB read), then the window sums of the AGC and a DC estimate in ``wr_ingress`` (1.46 to 1.60 ns) and ``u_fft.u_engine.u_butterfly.sum_re[15]`` (1.60 ns).
+The open timer left out 45 antenna diodes that the parasitics name but the routed netlist does not hold.
 
 Equivalence
 -----------
@@ -596,7 +633,8 @@ Equivalence
 Each routed unit was proved equal to its RTL with ``make equiv`` and ``EQUIV_NETLIST`` set to the routed netlist.
 The proof of the routed ``wr_top`` as a whole ended without an answer, which counts as a failure (see the last section).
 Each proof ran on the layout of the same row in the unit table.
-The RTL of ``wr_acqbuf``, ``wr_tsrch``, ``wr_fsync`` and ``wr_vit`` now has one input more than their proven netlists, the unread gain of the tap interface.
+The proofs of the units laid out on 75e1fb7 hold ``rst_n`` low for the first 16 cycles, as the job of ``make equiv`` now does, and so claim equality from the reset on.
+The other units were proved by the earlier job, which held no reset and claims equality from every power-up.
 The SRAM macros are compared at their pins.
 Times are wall-clock times under the load of other jobs. The proof of ``wr_ctx`` took 1,645 s of its 1,800 s budget at a load average above 30, where it had taken 208 s on an earlier layout.
 
@@ -611,25 +649,25 @@ Times are wall-clock times under the load of other jobs. The proof of ``wr_ctx``
    * - ``wr_ingress``
      - Equal, 87 s
      - ``wr_chan``
-     - Equal, 42 s
+     - Equal, 46 s
    * - ``wr_acqbuf``
-     - Equal, 4 s
+     - Equal, 7 s
      - ``wr_vit``
-     - Equal, 43 s
+     - Equal, 62 s
    * - ``wr_dma``
      - Equal, 9 s
      - ``wr_fsync``
-     - Equal, 29 s
+     - Equal, 33 s
    * - ``wr_regs``
      - Equal, 70 s
      - ``wr_fft``
      - Equal, 76 s
    * - ``wr_ddc``
-     - Equal, 141 s
+     - Equal, 137 s
      - ``wr_trk``
-     - Equal, 203 s
+     - Equal, 402 s
    * - ``wr_tsrch``
-     - Equal, 62 s
+     - Equal, 26 s
      - ``wr_ctx``
      - Equal, 1,645 s
 
@@ -661,4 +699,4 @@ Not run or not finished
 * Longer top-level cases on the netlist. At the 4,800 cycles/s of these runs, ``top_one_burst`` (39 million cycles) would take over two hours.
 * Gate-level simulation of the routed netlists.
 * KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
-* Equivalence of the routed ``wr_top`` as a whole failed. ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` on the layout of commit f2bdf97 ended without an answer at the end of its 1,800 s budget (exit status 2, 1,804 s for the target), which counts as a failure. An earlier run on an older layout ended the same way. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.
+* Equivalence of the routed ``wr_top`` as a whole failed. On the release layout, ``make equiv NPROC=3 EQUIV_WALL_S=3000`` with the reset held for 16 cycles ended without an answer at the end of its budget (exit status 2), with 28,642 compare points undecided. On the layout of commit f2bdf97 the job without a reset ran out its 1,800 s budget, and on the first layout of the release RTL it stopped after 2,418 s of 3,300 s, having found no relation between the registers. A budget longer than 3,000 s, or a run on a machine without other jobs, was not tried. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.
