@@ -26,11 +26,23 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL          = $(SYN_DIR)pdn.tcl
 
+# Widen the macro halo of wr_acqbuf to 40 um. With 20 um the detailed route left shorts
+# in the narrow gap where the corners of two SRAM macros of the ring meet.
+ifeq ($(DESIGN_NAME),wr_acqbuf)
+export MACRO_PLACE_HALO = 40 40
+endif
+
 # Timing repair
 export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 export PRE_CTS_TCL        = $(SYN_DIR)pre_cts.tcl
+
+# Raise the hold margin of the whole block to 0.3 ns. With 0.2 ns the data inputs of the
+# burst RAM macro in wr_ctx, one gate after s2_event, miss hold at the slow corner by the open timer.
+ifeq ($(DESIGN_NAME),wr_top)
+export HOLD_SLACK_MARGIN = 0.3
+endif
 
 # Fill with filler cells alone, because the decap cells break rule M1.b
 export USE_FILL   = 1
