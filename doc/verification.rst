@@ -183,7 +183,7 @@ Tests
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.14 million cycles a second (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 10.6 s of air takes over an hour of processor time.
+With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 10.6 s of air takes over an hour of processor time.
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 

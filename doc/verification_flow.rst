@@ -427,9 +427,9 @@ Full-size top-level runs
 ------------------------
 
 ``make test-top-full`` runs the cases of ``TOP_FULL_CASES`` in ``dv/top/test.mk`` on a build of their own, ``build/sim/tb_top_full/verilator``.
-That build compiles the same file list, checkers and harness as the CI build of ``tb_top``, with Verilator's ``-O3`` and the C++ at ``-O3`` instead of ``-O2``, so the CI build and its results are unchanged.
-It keeps ``--x-assign unique`` and ``--x-initial unique``, because a faster setting would stop the runs from starting in a random state.
-``TOP_FULL_THREADS`` sets Verilator's ``--threads`` and is 1 unless you give it.
+That build compiles the same file list, checkers, harness and options as the CI build of ``tb_top``, and differs only in that ``TOP_FULL_THREADS`` sets Verilator's ``--threads`` (1 unless you give it).
+Both builds are listed in ``SIM_FAST_BUILDS`` and take Verilator's ``-O3``, the C++ at ``-O3`` and link-time optimisation, while every other build keeps the C++ at ``-O2`` (``tools/README.rst`` gives the options).
+They keep ``--assert``, ``--x-assign unique`` and ``--x-initial unique``, because a faster setting would drop checks or stop the runs from starting in a random state.
 
 ``top_rates_full`` is the longest run, because its two 31.25 symbols/s bursts take 11.7 s of air, which is about 0.96 billion cycles.
 At about 0.17 million cycles per second of processor time it needs about 95 minutes of a whole core, and far longer when the machine is shared.
@@ -439,24 +439,33 @@ On the release RTL, ``make test-top-full`` ran its four cases side by side on a 
 Build both first with ``make build-top_one_burst`` and ``make FULL=1 build-top_rates_full``.
 Compare the processor-time figures when other jobs share the machine.
 
-The figures below came from two runs of ``make top-speed`` while other jobs kept every core busy, so only the processor-time figures compare.
+The figures below are processor seconds of builds that ran side by side while other jobs kept every core busy (about 0.155 to 0.160 million cycles per processor-second before and 0.180 to 0.185 after on the longer cases).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 40 15 15 15 15
 
-   * - Build
-     - Options
-     - Million cycles per processor-second
-   * - ``tb_top`` (CI)
-     - Verilator's default optimisation, C++ ``-O2``
-     - 0.138 and 0.166
-   * - ``tb_top_full``
-     - Verilator ``-O3``, C++ ``-O3``, one thread
-     - 0.160 and 0.178
+   * - Options of ``tb_top``
+     - Build, 2 jobs
+     - ``speed.case``
+     - ``top_one_burst``
+     - ``top_isolation``
+   * - Verilator's default optimisation, C++ ``-O2`` (before)
+     - 81 s
+     - 28.3 s
+     - 243 s
+     - 929 s
+   * - Verilator ``-O3``, C++ ``-O3`` and link-time optimisation (now)
+     - 104 s
+     - 23.0 s
+     - 210 s
+     - 806 s
 
-The full-size build is therefore 7 to 16 % faster, which is not much more than the spread between the two runs.
+``top_registers``, ``top_one_burst``, ``top_global_settings`` and ``top_isolation`` gave the same cycle counts and the same logs, apart from wall-time figures, on both builds.
+Link-time optimisation is the only option that lets the model inline the runtime's assertion-control lookup, which every bound checker calls on each evaluation, but ``-O3`` does most of the work.
+The coverage build keeps ``-O2``, because its link with link-time optimisation took longer than the four top-level cases of ``make coverage`` could win back.
+
 Two other steps were tried by hand and are not used:
 
 * With ``TOP_FULL_THREADS=3`` the model of ``top_one_burst`` did not reach 65,536 cycles in two minutes of wall time on the loaded machine, where one thread ran about 2 million. Each evaluation waits for all three threads, which on busy cores probably costs more than the threads save. Measure it again on an idle machine before you turn it on.
-* GCC's profile-guided optimisation, trained on ``speed.case`` and measured on the same case, took 18.5 s of processor time against 19.1 s for the ``-O3`` build run just after it. That gain is within the spread of these measurements.
+* GCC's profile-guided optimisation, trained on ``speed.case`` on top of link-time optimisation, took 18.6 s of processor time on the same case against 23.0 s, but needs two builds and a training run, and it was measured only on its own training case.
