@@ -27,6 +27,7 @@ TIMEOUT_SCALE ?= 1
 test_timeout = $(shell echo $$(( $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) * $(TIMEOUT_SCALE) )))
 
 include tools/tools.mk
+include syn/signoff.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
@@ -55,6 +56,9 @@ help:
 	@echo "make synth        synthesis of $(TOP)"
 	@echo "make pnr          place and route (DESIGN=$(TOP) or a unit, with DESIGN_LIST)"
 	@echo "make equiv        prove the synthesized netlist equal to the RTL"
+	@echo "make drc          KLayout DRC of a routed GDS (DESIGN=$(TOP) or a unit), violations by rule"
+	@echo "make lvs          KLayout LVS of a routed GDS against the netlist of its DEF"
+	@echo "make gls-routed   reset check and top_registers on the routed netlist of $(TOP)"
 	@echo "make coverage     unit tests and four top-level cases under Verilator with line and branch coverage"
 	@echo "make formal       the declared proofs"
 	@echo "make mutants      the mutant table against its tests (MUTANT_UNITS=\"dma regs\" for some units)"
