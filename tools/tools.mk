@@ -231,3 +231,30 @@ gls-reset:
 	@mkdir -p build/gls
 	@cd build/gls && poppy sim -nospecify --top tb_reset_check -F $(ROOT)/syn/gls/reset_check.f \
 		> reset_check.log 2>&1; status=$$?; tail -n 3 reset_check.log; exit $$status
+
+# Reset check and one top-level case on a routed netlist of wr_top.
+# The file lists are those of the synthesized netlist, with the routed netlist in its place
+# and every other relative path made absolute, because they are written one folder away.
+GLS_ROUTED_DIR     := build/gls_routed
+GLS_ROUTED_NETLIST ?= $(PNR_RESULTS)/6_final.v
+GLS_ROUTED_CASE    ?= top_registers
+GLS_ROUTED_TIMEOUT ?= 3600
+
+.PHONY: gls-routed
+gls-routed:
+	@test -f $(GLS_ROUTED_NETLIST) || { echo "error: no routed netlist $(GLS_ROUTED_NETLIST); run make pnr first"; exit 1; }
+	@mkdir -p $(GLS_ROUTED_DIR)
+	@for list in reset_check wr_top_gls; do \
+		grep -qx '../../build/synth/wr_top/wr_top.v' syn/gls/$$list.f \
+			|| { echo "error: syn/gls/$$list.f names no synthesized netlist"; exit 1; }; \
+		sed -e 's|^../../build/synth/wr_top/wr_top.v$$|$(abspath $(GLS_ROUTED_NETLIST))|' \
+			-e 's|^\([^/$$+ ][^ ]*\)$$|$(ROOT)/syn/gls/\1|' syn/gls/$$list.f > $(GLS_ROUTED_DIR)/$$list.f; \
+	done
+	@echo "reset check of $(GLS_ROUTED_NETLIST)"
+	@cd $(GLS_ROUTED_DIR) && poppy sim -nospecify --top tb_reset_check -F reset_check.f \
+		> reset_check.log 2>&1; status=$$?; tail -n 3 reset_check.log; exit $$status
+	@echo "$(GLS_ROUTED_CASE) on $(GLS_ROUTED_NETLIST)"
+	@$(MAKE) --no-print-directory run-$(GLS_ROUTED_CASE) \
+		$(GLS_ROUTED_CASE)_F=$(GLS_ROUTED_DIR)/wr_top_gls.f $(GLS_ROUTED_CASE)_SIM= \
+		SIM_ROOT=$(GLS_ROUTED_DIR)/sim RUN_ROOT=$(GLS_ROUTED_DIR)/run \
+		$(GLS_ROUTED_CASE)_TIMEOUT=$(GLS_ROUTED_TIMEOUT)
