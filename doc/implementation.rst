@@ -7,6 +7,7 @@ Because ``wr_top`` synthesizes to 413,351 cells, past the 40,000 cells up to whi
 No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
+The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Release RTL
@@ -69,6 +70,12 @@ Commands
      - Reports the worst setup and hold slack of a routed unit at each corner, and its ten latest endpoints at the slow corner, with OpenSTA on the routed netlist and its parasitics. Run it from the top of the repository.
    * - ``make run-top_axi_error top_axi_error_F=syn/gls/wr_top_gls.f top_axi_error_SIM= SIM_ROOT=build/gls/sim RUN_ROOT=build/gls/run top_axi_error_TIMEOUT=3600``
      - Runs the top-level case ``axi_error`` on the netlist of ``make synth``, with the kit's cell models and the SRAM models of ``dv/common/cell_models``, in the default simulator.
+   * - ``make drc DESIGN=wr_fft``
+     - Runs the kit's KLayout DRC (``run_drc.py`` of the PDK, where it lies) on the routed GDS in ``build/pnr/wr_fft``, in ``DRC_JOBS`` parts (``NPROC`` unless given), and lists the violations by rule with ``syn/drc_summary.py``. Results are in ``build/signoff/wr_fft``. Every rule table, the density rules and the extra rules run unless ``DRC_OPTIONS`` says otherwise (for example ``--disable_extra_rules``). A violation, or a table that did not run, fails.
+   * - ``make lvs DESIGN=wr_fft``
+     - Writes the netlist of the routed DEF with OpenROAD (``syn/write_cdl.tcl``), adds the kit's cell and SRAM netlists, and compares it with the routed GDS by the kit's KLayout LVS (``run_lvs.py``, deep mode). Only the deck's report that the netlists match passes.
+   * - ``make gls-routed``
+     - Runs the reset check and ``top_registers`` on the routed netlist of ``wr_top`` (``6_final.v`` in ``build/pnr/wr_top``), with the file lists of the synthesized netlist runs. ``GLS_ROUTED_CASE`` names another top-level case, and ``GLS_ROUTED_NETLIST`` another netlist.
 
 The file lists in ``syn/blocks`` name ``rtl/common.f`` and the unit's own files, one list per unit.
 ``wr_dma`` and ``wr_regs`` have no list of their own, so their lists name their files.
@@ -655,10 +662,84 @@ The netlist ran at 1,500 to 5,000 cycles/s, depending on the load of other jobs,
 
 ``make gls-reset`` runs the reset check after ``make synth``.
 
+Sign-off checks
+---------------
+
+The kit's KLayout decks check the merged GDS of a routed design, and the routed netlist of ``wr_top`` runs the reset check and top-level cases in the default simulator.
+Every check below ran on a layout of the release RTL (commit 661dea7) from the runs at the top of this document: the unit layout of ``wr_ingress`` and the second layout of ``wr_top`` whole, with a hold margin of 0.3 ns.
+Run times are wall-clock times on a machine loaded to a load average near 20 by other jobs, with the runs confined to three cores.
+
+.. list-table:: Sign-off runs on commit 661dea7
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make drc DESIGN=wr_ingress DRC_JOBS=3``
+     - Failed, 15 violations of 9 density rules (table below), in 5,965 s. Every other rule table, the extra rules and the pin, off-grid, angle and forbidden-layer checks found nothing. The 37 rule tables and the density rules ended within 48 minutes, and the extra rules, which run on one core, took the rest.
+   * - ``make lvs DESIGN=wr_ingress``
+     - PASS in 3,791 s: the netlists match, with no warning or error and every top-level port labelled. The deck took 14 minutes to extract the devices and 49 minutes to map its RF MOS models, and compared in seconds.
+   * - ``make gls-routed NPROC=1``, reset check
+     - PASS in 27 s. The same outputs as on the netlist of ``make synth``: every handshake and interrupt output known for the 4,000 cycles after reset, and a known EPOCH read.
+   * - ``make gls-routed NPROC=1``, ``top_registers``
+     - PASS, 4,799,994 cycles in 1,977 s (2,430 cycles/s), after a build of 2 minutes. Its event, record and coverage lines equal those of the run on the netlist of ``make synth`` at the same commit line for line. The progress lines, which are printed by wall time, and the speed figures differ.
+
+Every rule table of the DRC deck passed on ``wr_ingress`` but the density rules, which fail on every metal layer up to Metal5 and on Activ.
+The flow's fill (``USE_FILL``) adds metal fill on Metal2 to TopMetal2 only (60,620 shapes on datatype 22), none on Metal1 and no Activ or GatPoly fill, and it leaves the densities below.
+
+.. list-table:: DRC violations of ``wr_ingress`` (``make drc DESIGN=wr_ingress``)
+   :header-rows: 1
+   :widths: 15 45 15 25
+
+   * - Rule
+     - Requirement
+     - Violations
+     - Found
+   * - ``AFil.g``
+     - Global Activ density at least 35 %
+     - 1
+     - 27.4 %
+   * - ``M1.j``
+     - Global Metal1 density at least 35 %
+     - 1
+     - 22.4 %
+   * - ``M2.j``
+     - Global Metal2 density at least 35 %
+     - 1
+     - 19.1 %
+   * - ``M3.j``
+     - Global Metal3 density at least 35 %
+     - 1
+     - 22.5 %
+   * - ``M4.j``
+     - Global Metal4 density at least 35 %
+     - 1
+     - 26.2 %
+   * - ``M5.j``
+     - Global Metal5 density at least 35 %
+     - 1
+     - 34.2 %
+   * - ``M1Fil.h``
+     - Metal1 with its fill at least 25 % in every 800 x 800 um window
+     - 3
+     - 22.4 % lowest
+   * - ``M2Fil.h``
+     - The same for Metal2
+     - 3
+     - 19.1 % lowest
+   * - ``M3Fil.h``
+     - The same for Metal3
+     - 3
+     - 22.5 % lowest
+
+The whole block's GDS (1.26 GB, 39.9 mm^2) had no DRC.
+The rule tables of ``wr_ingress`` took 48 minutes on three cores for 0.64 mm^2, so the whole block, about 60 times the area, could not finish in the time the release had, even with ``--disable_extra_rules``.
+
 Not run or not finished
 ------------------------
 
 * Longer top-level cases on the netlist. At the 4,800 cycles/s of these runs, ``top_one_burst`` (39 million cycles) would take over two hours.
-* Gate-level simulation of the routed netlists.
-* KLayout DRC and LVS of the merged GDS. The router's own DRC check is the only layout rule check.
+* ``top_axi_error`` on the routed netlist of ``wr_top``. At the 2,430 cycles/s of ``top_registers`` its 8.0 million cycles would take about 55 minutes, which did not fit in the time left for the release. No routed unit netlist ran on its own, and no netlist run used the layout's delays.
+* KLayout DRC of the whole block's GDS and of the eleven other unit layouts. The router's own DRC is the only rule check of these layouts.
+* LVS of the whole block and of the eleven other unit layouts.
 * Equivalence of the routed ``wr_top`` as a whole failed. ``make equiv EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` on the layout of commit f2bdf97 ended without an answer at the end of its 1,800 s budget (exit status 2, 1,804 s for the target), which counts as a failure. An earlier run on an older layout ended the same way. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.
