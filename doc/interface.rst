@@ -246,7 +246,7 @@ Record header, as four little-endian 64-bit words:
      - Inverted: the sync word was received inverted.
    * - 2
      - 57
-     - In progress: the abort discarded a burst whose own record had not been written, so that burst gets no other record.
+     - In progress: the abort discarded a burst whose own record had not been written. The discarded part gets no other record. If the abort came before the burst's sync word ended, the rest of the burst can still give one record under the new epoch (Channel settings, commit and abort).
    * - 2
      - 58
      - Has payload.
@@ -372,6 +372,14 @@ The channel's burst is ended, any record or decode of the old epoch is discarded
 Its In progress flag is set if the abort discarded a burst whose record had not been written, and clear otherwise, for example in DRAIN after the decoded record went out.
 No other channel's state, records or timing are affected by a commit or an abort.
 
+The part of a burst that an abort discarded gets no record of its own.
+The channel searches with its new settings at once, and the rest of the burst is received like any other signal, so In progress tells you that a burst was discarded, not that it has left the air.
+If the abort came before the last sample of the burst's sync word entered ``s_axis_tdata``, the channel can find that rest and write one record for it, DECODED or with another status.
+This record carries the new epoch, under which the whole rest was received, and counts as the burst's record.
+Its payload, node, length, sync stamp, frequency and Es/N0 are those of the burst and are checked like any other record's.
+The channel can also miss the rest, for example when too little of the preamble is left, and the burst then has no record after the ABORTED one.
+An abort after the sync word ended leaves the burst no other record.
+
 When requests meet on one channel:
 
 .. list-table::
@@ -389,7 +397,7 @@ When requests meet on one channel:
    * - An abort while the channel's frame is being decoded.
      - The decode is discarded and the ABORTED record carries the old epoch with In progress set.
    * - A burst's result and an abort in the same cycle.
-     - The abort wins, and the burst gets the ABORTED record only.
+     - The abort wins, and the ABORTED record is written in place of the burst's record.
    * - An abort in DRAIN after the frame's decoded record was written.
      - The decoded record stands, and the ABORTED record follows it with In progress clear.
    * - A shadow write to a locked channel.
