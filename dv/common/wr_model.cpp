@@ -275,6 +275,18 @@ bool Scoreboard::remains_on_air(int channel) const {
   return false;
 }
 
+// An abort that discarded the burst in progress before the end of its sync word, and
+// whose ABORTED record came before this one. The channel searched again at once, so
+// this record is of the rest of the burst.
+const ChannelAction* Scoreboard::abort_before_sync(int channel, const ExpectedBurst& burst) const {
+  const ChannelAction* found = nullptr;
+  for (const ChannelAction& action : actions_[channel])
+    if (action.abort && action.recorded && action.in_progress && action.stage == stage_ &&
+        action.time > burst.spec.start && action.time <= burst.sync_end + kSyncMargin)
+      found = &action;
+  return found;
+}
+
 void Scoreboard::settle(double margin_before, double margin_after) {
   for (int channel = 0; channel < kChannels; ++channel) {
     for (ExpectedBurst& burst : bursts_[channel]) {
@@ -289,7 +301,7 @@ void Scoreboard::settle(double margin_before, double margin_after) {
   }
 }
 
-void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool strict) {
+void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool strict, const ChannelAction* rest) {
   const BurstSpec& spec = burst.spec;
   const int channel = spec.channel;
   const std::string where =
@@ -305,8 +317,18 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   if (record.payload != spec.frame.payload) fail("payload differs");
   if (!record.has_payload() || record.in_progress()) fail("flags");
 
-  // Epoch under which the whole burst was received
-  if (strict) {
+  // The rest of a burst that an abort discarded before its sync word carries the
+  // abort's epoch, or that of a later commit made before the sync word
+  if (rest) {
+    bool allowed = false;
+    for (const ChannelAction& action : actions_[channel])
+      if (action.stage == rest->stage && action.time >= rest->time && action.time <= burst.sync_end + kSyncMargin &&
+          action.epoch == record.epoch())
+        allowed = true;
+    if (!allowed)
+      fail(format("epoch %u, expected %u, the epoch of the abort at %.6f s that discarded the start of the burst",
+                  record.epoch(), rest->epoch, rest->time));
+  } else if (strict) {
     const uint16_t expected = epoch_at(channel, spec.start);
     if (record.epoch() != expected) fail(format("epoch %u, expected %u", record.epoch(), expected));
   } else {
@@ -418,13 +440,20 @@ void Scoreboard::observe(const Record& record, double now) {
             ++decoded_after_reset_;
             note_(format("channel %d burst at %.6f s, cut by a reset, decoded from its rest", channel, burst.spec.start));
           }
-          check_decoded(record, burst, burst.certain);
+          const ChannelAction* rest = abort_before_sync(channel, burst);
+          if (rest) {
+            ++decoded_after_abort_;
+            note_(format("channel %d burst at %.6f s, aborted at %.6f s before its sync word, decoded from its rest "
+                         "under epoch %u",
+                         channel, burst.spec.start, rest->time, record.epoch()));
+          }
+          check_decoded(record, burst, burst.certain, rest);
 
           // An abort after the sync word ends the burst or finds its record written, so
           // no record of the burst follows the ABORTED one
           for (const ChannelAction& action : actions_[channel])
-            if (action.abort && action.recorded && action.stage == stage_ && action.time > burst.sync_end + 0.002 &&
-                action.time < drain_end(burst.spec.rate, burst.end))
+            if (action.abort && action.recorded && action.stage == stage_ &&
+                action.time > burst.sync_end + kSyncMargin && action.time < drain_end(burst.spec.rate, burst.end))
               fail(format("decoded record after the ABORTED record of the abort at %.6f s inside the burst",
                           action.time));
           return;

@@ -23,6 +23,10 @@ constexpr double kFrameSeconds = 16.0 / kSampleRate;
 constexpr double kAdoptSeconds = 512.0 * kFrameSeconds;
 constexpr double kDrainSeconds = 256.0 * kFrameSeconds;
 
+// An abort this close after the end of a burst's sync word on the air still counts as
+// one before it
+constexpr double kSyncMargin = 0.002;
+
 inline int ring_of(int channel) { return channel / 8; }
 
 // Search window length and hop per rate
@@ -217,6 +221,7 @@ class Scoreboard {
 
   int decoded() const { return decoded_; }
   int decoded_after_reset() const { return decoded_after_reset_; }
+  int decoded_after_abort() const { return decoded_after_abort_; }
   int aborted() const { return aborted_; }
   int spurious() const { return spurious_; }
   int missed() const { return missed_; }
@@ -234,7 +239,8 @@ class Scoreboard {
   bool quiet_between(int channel, double from, double to) const;
   bool alone(int channel, const ChannelAction& action, const ExpectedBurst& burst) const;
   bool remains_on_air(int channel) const;
-  void check_decoded(const Record& record, ExpectedBurst& burst, bool strict);
+  const ChannelAction* abort_before_sync(int channel, const ExpectedBurst& burst) const;
+  void check_decoded(const Record& record, ExpectedBurst& burst, bool strict, const ChannelAction* rest);
 
   Report error_;
   Report note_;
@@ -254,6 +260,7 @@ class Scoreboard {
   bool spurious_allowed_ = false;
   int decoded_ = 0;
   int decoded_after_reset_ = 0;
+  int decoded_after_abort_ = 0;
   int aborted_ = 0;
   int spurious_ = 0;
   int missed_ = 0;

@@ -329,6 +329,8 @@ class Env {
     uint16_t new_epoch = 0;
     double latency = -1.0;
     double rest_until = 0.0;
+    bool rest_may_decode = false;
+    int rest_decodes = 0;
     std::string trail;
     int last_state = -1;
   };
@@ -841,8 +843,11 @@ void Env::step_state_actions() {
         if (action.rest) {
           action.rest_until = air();
           for (const wr::ExpectedBurst& burst : scoreboard_.bursts(channel))
-            if (burst.spec.start <= action.act_air && burst.end >= action.act_air)
+            if (burst.spec.start <= action.act_air && burst.end >= action.act_air) {
               action.rest_until = std::min(burst.end + wr::chain_delay(burst.spec.rate) + 0.002, end_time_);
+              action.rest_may_decode = action.abort && action.state_before < WR_STATE_FRAME &&
+                                       action.act_air <= burst.sync_end + wr::kSyncMargin;
+            }
           action.trail = state_name(state);
           action.last_state = static_cast<int>(state & WR_STATE_MASK);
           action.next_cycle = cycle_ + 8000;
@@ -862,19 +867,36 @@ void Env::step_state_actions() {
       continue;
     }
 
-    // The rest of a burst aborted in progress must not be decoded as a burst of its own
+    // The rest of a burst aborted before its sync word may be decoded once under the
+    // new epoch, and the rest of one aborted later never
     if (action.phase == 4) {
       const uint32_t state = read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_MASK;
+      const bool decoding = state == WR_STATE_FRAME || state == WR_STATE_DRAIN;
+      const bool was_decoding = action.last_state == WR_STATE_FRAME || action.last_state == WR_STATE_DRAIN;
       if (static_cast<int>(state) != action.last_state) {
         action.last_state = static_cast<int>(state);
         action.trail += format(" %s@%.3f", state_name(state), air());
       }
-      if (state == WR_STATE_FRAME || state == WR_STATE_DRAIN) {
+      if (decoding && !was_decoding) ++action.rest_decodes;
+      if (decoding && !action.rest_may_decode) {
         fail("line %d: channel %d reached %s at %.6f s on the rest of the burst that the abort at %.6f s discarded "
-             "in %s, so that burst is decoded a second time (states %s)",
+             "in %s after its sync word, so that burst is decoded a second time (states %s)",
              action.line, channel, state_name(state), air(), action.act_air, state_name(action.state_before),
              action.trail.c_str());
         action.phase = 5;
+      } else if (action.rest_decodes > 1) {
+        fail("line %d: channel %d reached %s at %.6f s a second time on the rest of the burst that the abort at "
+             "%.6f s discarded in %s (states %s)",
+             action.line, channel, state_name(state), air(), action.act_air, state_name(action.state_before),
+             action.trail.c_str());
+        action.phase = 5;
+      } else if (decoding && !was_decoding) {
+        bench_.progress("line %d: channel %d reached %s at %.6f s on the rest of the burst that the abort at %.6f s "
+                        "discarded in %s before its sync word, so it may write one record of that burst under epoch "
+                        "%u",
+                        action.line, channel, state_name(state), air(), action.act_air,
+                        state_name(action.state_before), action.new_epoch);
+        cover("frame_on_rest_after_abort");
       } else if (air() >= action.rest_until) {
         bench_.progress("line %d: channel %d after the abort until %.3f s: states %s", action.line, channel,
                         action.rest_until, action.trail.c_str());
@@ -885,7 +907,8 @@ void Env::step_state_actions() {
   }
 }
 
-// In progress follows the state that the abort ended, and a burst aborted in progress gets no other record
+// In progress follows the state that the abort ended, and a burst aborted in progress after its sync word gets no
+// other record
 void Env::state_action_summary() {
   for (const StateAction& action : state_actions_) {
     if (action.phase < 3) {
@@ -925,10 +948,17 @@ void Env::state_action_summary() {
       fail("line %d: channel %d: abort in %s with the in-progress flag", action.line, action.channel,
            state_name(action.state_before));
     if (!inside || !found->in_progress()) continue;
-    for (const wr::ExpectedBurst& burst : scoreboard_.bursts(action.channel))
-      if (burst.spec.start <= action.act_air && burst.end >= action.act_air && burst.decoded)
-        fail("line %d: channel %d burst at %.6f s has a decoded record after its in-progress ABORTED record",
+    for (const wr::ExpectedBurst& burst : scoreboard_.bursts(action.channel)) {
+      if (burst.spec.start > action.act_air || burst.end < action.act_air || !burst.decoded) continue;
+      if (action.state_before < WR_STATE_FRAME && action.act_air <= burst.sync_end + wr::kSyncMargin)
+        bench_.progress("line %d: channel %d burst at %.6f s, aborted before its sync word, has a decoded record of "
+                        "its rest",
+                        action.line, action.channel, burst.spec.start);
+      else
+        fail("line %d: channel %d burst at %.6f s has a decoded record after its in-progress ABORTED record, although "
+             "the abort came after its sync word",
              action.line, action.channel, burst.spec.start);
+    }
   }
 }
 
@@ -2092,6 +2122,8 @@ void Env::final_checks() {
   report_rates();
   if (scoreboard_.decoded_after_reset() > 0)
     cover("decoded_after_reset_from_rest", static_cast<uint64_t>(scoreboard_.decoded_after_reset()));
+  if (scoreboard_.decoded_after_abort() > 0)
+    cover("decoded_after_abort_from_rest", static_cast<uint64_t>(scoreboard_.decoded_after_abort()));
   cover("axi_writes_outstanding_max", static_cast<uint64_t>(memory_.max_outstanding()));
   cover("axi_error_responses", error_responses_);
   for (const auto& [name, count] : covers_) bench_.progress("cover %s %" PRIu64, name.c_str(), count);
