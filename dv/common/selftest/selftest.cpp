@@ -539,6 +539,48 @@ void test_scoreboard() {
     check(count == 1, "unexpected header-only record caught");
   }
 
+  // The rest of a burst aborted in progress: one record of it passes after an abort
+  // before the sync word, and nothing after a later abort
+  struct RestCase {
+    const char* name;
+    double abort_time;
+    int records;
+    uint16_t epoch;
+    bool caught;
+  };
+  const RestCase rests[] = {
+      {"rest decoded under the abort's epoch passes", 0.078, 1, 2, false},
+      {"no record of the rest passes", 0.078, 0, 2, false},
+      {"rest decoded under the old epoch caught", 0.078, 1, 1, true},
+      {"second record of the rest caught", 0.078, 2, 2, true},
+      {"rest decoded after an abort past the sync word caught", sync_end + 0.01, 1, 2, true},
+  };
+  for (const RestCase& item : rests) {
+    int count = 0;
+    std::string text;
+    wr::Scoreboard rest([&](const std::string& what) { ++count, text = what; }, [](const std::string&) {});
+    rest.stamp_of = board.stamp_of;
+    rest.add_burst(burst, true);
+    rest.plan_disturbance(4, item.abort_time);
+    rest.commit(4, 0.0, 1, false, true);
+    rest.settle(0.12, 0.03);
+    rest.commit(4, item.abort_time, 2, true, false);
+
+    wr::Record aborted;
+    aborted.words[0] = 1u | (static_cast<uint64_t>(WR_RS_ABORTED) << 4) | (4ULL << 8) | (1ULL << 16);
+    aborted.words[2] = WR_REC_FLAG_IN_PROGRESS;
+    rest.observe(aborted, item.abort_time + 0.001);
+    for (int n = 0; n < item.records; ++n) {
+      wr::Record record = good();
+      record.words[0] = (record.words[0] & ~(0xFFFFFFFFULL << 16)) | (static_cast<uint64_t>(item.epoch) << 16) |
+                        (static_cast<uint64_t>(n + 1) << 32);
+      rest.observe(record, 1.0);
+    }
+    rest.finish(1.0, true);
+    check((count > 0) == item.caught, std::string(item.name) + (count && !item.caught ? ": " + text : std::string()));
+    if (!item.caught && item.records == 1) check(rest.decoded_after_abort() == 1, "rest counted");
+  }
+
   // An abort gets exactly one ABORTED record with the old epoch
   {
     int count = 0;
