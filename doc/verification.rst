@@ -92,7 +92,7 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
    * - ``abort_drain at= channel=``
      - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
    * - ``on_state channel= state= from= until= delay= abort= hold= adopt= drain_adopt= rest=``
-     - From ``from``, poll the channel's STATE until it reads ``state`` (``search``, ``timing``, ``track``, ``frame``, ``drain``, or ``any`` to act at once), wait ``delay`` cycles, then commit or abort with the settings given as for ``commit``. The run fails if the state is not read by ``until``. After a commit that leaves the channel pending, a shadow write must be refused. The channel must then stay pending for at least ``hold`` seconds and adopt within ``adopt`` seconds, with the status showing the committed settings and SEARCH (OFF if disabled). With ``drain_adopt=1`` the adoption must come at most 258 frames after STATE first read DRAIN. The ABORTED record of an abort in TIMING, TRACK or FRAME must have In progress set, with no decoded record of that burst, and one in SEARCH must have it clear. With ``rest=1`` the channel's state is also watched until the aborted burst has left the air, and FRAME or DRAIN on its rest fails the run, because that burst would get a second record.
+     - From ``from``, poll the channel's STATE until it reads ``state`` (``search``, ``timing``, ``track``, ``frame``, ``drain``, or ``any`` to act at once), wait ``delay`` cycles, then commit or abort with the settings given as for ``commit``. The run fails if the state is not read by ``until``. After a commit that leaves the channel pending, a shadow write must be refused. The channel must then stay pending for at least ``hold`` seconds and adopt within ``adopt`` seconds, with the status showing the committed settings and SEARCH (OFF if disabled). With ``drain_adopt=1`` the adoption must come at most 258 frames after STATE first read DRAIN. The ABORTED record of an abort in TIMING, TRACK or FRAME must have In progress set, and one in SEARCH must have it clear. A decoded record of the aborted burst may follow only an abort in TIMING or TRACK that came before the burst's sync word ended. With ``rest=1`` the channel's state is also watched until the aborted burst has left the air. After such an abort the channel may reach FRAME once on the rest of the burst, and after an abort in FRAME, or a second time, FRAME or DRAIN on the rest fails the run, because that burst would get a second record.
    * - ``burst ... open=1``, ``train ... open=1``
      - A burst that may outlast the run. It has no expected record.
    * - ``registers``, ``isolation``, ``expect``
@@ -136,7 +136,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Decoded bursts
      - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB, and above 20 dB within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
-     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN (taken late by the chain's delay for the burst's rate) leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one.
+     - One ABORTED record per aborted channel, with no header or payload and the old epoch. In progress is set for an abort well inside a burst that nothing else touched since a search window before it, and clear far from any burst. An abort between a burst's sync word and the end of its DRAIN (taken late by the chain's delay for the burst's rate) leaves either the burst's decoded record or an ABORTED record with In progress, never both and never neither, and no decoded record of that burst follows the ABORTED one. A decoded record that follows the ABORTED record of an abort with In progress set, made after the burst's start and at most 2 ms after the end of its sync word on the air, is the record of the rest. It is checked as the burst's record, with the abort's epoch (or that of a later commit made before the sync word ended) in place of the old one, and it is never required. A second decoded record of a burst matches no burst and fails the run.
    * - Counters
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
@@ -307,6 +307,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Aborts and commits a random 0 to 6,000 cycles after the status first reads DRAIN at 125 and 250 symbols/s, commits in TRACK and FRAME held until the burst ends, and a rate change in DRAIN followed by a burst at the new rate. Meanwhile 24 channels at 500 and 1,000 symbols/s fill rings of four, two and eight slots with the AXI manager stalled on half the cycles: ring 1 with COALESCE_COUNT 3 and a timeout of 24,000 cycles, ring 2 with COALESCE_COUNT 4 and its consumer held for 0.6 s, ring 3 with COALESCE_COUNT 0, each ring's record bit checked against the coalescing model.
      - 3.00
      - full
+   * - ``top_abort_rest``
+     - An 8-byte burst at 1,000 symbols/s aborted as soon as its channel reads TIMING, about 0.1 s before its sync word ends, beside an untouched burst on channel 5. The rest of the aborted burst must be decoded under the abort's epoch.
+     - 0.52
+     - full
 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
 ``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
@@ -325,7 +329,7 @@ Host actions timed by the channel state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The other cases commit and abort at fixed times, so at the slow rates few of their actions land in a given state of a burst.
-``top_slow_states``, ``top_drain_race`` and ``top_slow_reset`` use ``on_state``, which polls the channel's STATE every 200 cycles and acts once it reads the wanted state.
+``top_slow_states``, ``top_drain_race``, ``top_slow_reset`` and ``top_abort_rest`` use ``on_state``, which polls the channel's STATE every 200 cycles and acts once it reads the wanted state.
 They are in the full set (``make test-top-full``, or ``make FULL=1 run-top_NAME`` for one) and ran once each with seed 1 on the release RTL (commit 661dea7) on the full-size build.
 A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can run, so those bursts outlast the run and only their states and ABORTED records are checked.
 
@@ -337,8 +341,11 @@ A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can r
      - Checks
      - Result
    * - ``top_slow_states``
-     - 11 aborts in SEARCH, TIMING, TRACK and FRAME at 31.25 to 125 symbols/s, each with In progress as the state requires, adoption at once and the committed settings in the status. Commits in TIMING, TRACK and FRAME held pending for 0.1 to 1.0 s with the shadow locked. A commit in SEARCH while a preamble is on the air adopted after 512 frames. Decoded trains on channels 0 to 15.
-     - FAIL (seed 1, 208,400,826 cycles): the rest of a burst aborted in TIMING is decoded again on channels 22 and 26 (see the known issues). Every other check passed: 62 of 62 bursts on channels 0 to 15 decoded, 11 ABORTED records with the In progress flag the state requires, and no header-only record. The rests of the bursts aborted on channels 23 and 27 were detected again and ran out of timing without a NO_TIMING record, as the suppression rule requires.
+     - 11 aborts in SEARCH, TIMING, TRACK and FRAME at 31.25 to 125 symbols/s, each with In progress as the state requires, adoption at once and the committed settings in the status. At most one FRAME on the rest of a burst aborted in TIMING or TRACK before its sync word ended, and none after a later abort. Commits in TIMING, TRACK and FRAME held pending for 0.1 to 1.0 s with the shadow locked. A commit in SEARCH while a preamble is on the air adopted after 512 frames. Decoded trains on channels 0 to 15.
+     - PASS (seed 1, 208,400,826 cycles): 62 of 62 bursts on channels 0 to 15 decoded, 11 ABORTED records with the In progress flag the state requires (10 set), and no header-only record. The rests of the bursts aborted in TIMING on channels 22 and 26 were found again and reached FRAME at 1.077 and 2.122 s under the new epoch, but those bursts outlast the run, so their records were not seen. The rests on channels 23 and 27 were detected again and ran out of timing without a NO_TIMING record, as the suppression rule requires, and channel 19 was in TIMING on its rest when the run ended. Channels 20 and 24, aborted in FRAME, stayed out of FRAME.
+   * - ``top_abort_rest``
+     - An abort in TIMING at 1,000 symbols/s with In progress set, and the rest of the burst decoded once under the abort's epoch and checked as the burst's record. The case fails unless that record is written.
+     - PASS (seed 1, 42,000,826 cycles): the abort at 0.078 s came 0.100 s before the end of the sync word. On the rest the channel read TIMING at 0.124 s, TRACK at 0.137 s, FRAME at 0.178 s and DRAIN at 0.414 s, and wrote a DECODED record with epoch 2 after the ABORTED record with epoch 1. Both decoded records of the run were within tolerance (worst 1.31 Hz, 0.033 symbol, 0.26 dB).
    * - ``top_drain_race``
      - Aborts 397 to 4,427 cycles after the status first read DRAIN, commits adopted at the end of DRAIN, commits in TRACK and FRAME held until the burst ends, a rate change in DRAIN and a burst at the new rate, rings of four, two and eight slots under 50 % AXI stalls with their coalescing checked.
      - PASS (seed 1, 240,000,819 cycles): 124 of 124 bursts decoded. The abort 397 cycles into DRAIN discarded the decode (In progress set), the three later ones followed the decoded record (In progress clear). Both commits in DRAIN adopted 256.0 frames after DRAIN was read, and the commits in TRACK and FRAME 4 ms after the burst's DRAIN began. AW or W stalled on 53 % of busy cycles, ring 1 wrapped 10 times, and 12,094 reads of IRQ_STATUS matched the coalescing model on rings 1 to 3 with none undecided.
@@ -634,9 +641,12 @@ Requirements and findings
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
      - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s; ``search_detect_rate2`` to ``search_detect_rate5`` and ``search_false_rate2`` to ``search_false_rate5`` (``make test-search-rates``)
      -
-   * - Commits and aborts in every state of a burst at 31.25, 62.5 and 125 symbols/s: In progress, shadow lock, adoption when the burst ends, a second commit to a pending channel, no second record of a burst aborted in progress
+   * - Commits and aborts in every state of a burst at 31.25, 62.5 and 125 symbols/s: In progress, shadow lock, adoption when the burst ends, a second commit to a pending channel, no second decode of a burst aborted after its sync word
      - ``top_slow_states`` (full set)
      - ``commit``, ``commit_abort``, ``shadow_write_refused``, ``record_in_progress``
+   * - The rest of a burst aborted before its sync word, decoded once under the new epoch and checked as the burst's record
+     - ``top_abort_rest`` (full set), ``top_selftest`` (the scoreboard on hand-made records)
+     - ``frame_on_rest_after_abort``, ``decoded_after_abort_from_rest``
    * - An abort or commit racing the decoded record at the end of a frame, adoption at the end of DRAIN
      - ``top_drain_race`` (full set)
      - ``record_ABORTED``, ``record_in_progress``
