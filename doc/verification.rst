@@ -659,9 +659,10 @@ Requirements and findings
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
-Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest``, ``abort_in_drain_after_record``, ``gain_target_step``, ``timebase_step_change``, ``coalescing_change`` and ``power_settled_check``.
-The first three need a reset or an abort around decoded bursts, and the other four a change of a global setting while channels hold lock, which only the long cases reach.
+Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_after_reset_from_rest``, ``abort_in_drain_after_record``, ``gain_target_step``, ``timebase_step_change``, ``coalescing_change``, ``power_settled_check``, ``frame_on_rest_after_abort`` and ``decoded_after_abort_from_rest``.
+The first three need a reset or an abort around decoded bursts, and the next four a change of a global setting while channels hold lock, which only the long cases reach.
 ``make coverage`` leaves them to ``top_reset_traffic`` and ``top_global_settings`` in ``make test``, whose case files name them in ``expect_cover`` lines, so a case fails if one of its points is not hit.
+The last two need the rest of an aborted burst to be decoded, which only ``top_abort_rest`` of the full set reaches (``make FULL=1 run-top_abort_rest``, outside CI), and its case file names them in an ``expect_cover`` line.
 
 Open points in the specification
 --------------------------------

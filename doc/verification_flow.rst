@@ -216,6 +216,7 @@ The whole run takes about 43 minutes of processor time, so on 8 free cores its w
 On 2 cores (``taskset -c 2,3 make coverage COVERAGE_JOBS=2``) of a machine loaded by other work, a run took 34 minutes and reached 3,507 of 3,516 lines (99.7 %) and 1,327 of 1,345 branches (98.7 %), with 21 of the 24 cover points of the plan hit and the other three measured outside the run.
 The earlier CI runs counted lines only through the blocks that list them, and reached 99.6 % of the lines (3,501) and 98.7 % of the branches on the same tests.
 On the release RTL, whose tracker, DDC and AGC gained the gain path and the attack, the coverage step of the 2-core CI run of the Continuous integration section reached 3,628 of 3,638 lines (99.7 %) and 1,369 of 1,389 branches (98.6 %), with 21 of the 28 cover points of the plan hit and the other seven measured outside the run, in 1,901 s.
+Without the statistical lane and search tests (see Repeated trials), the same step took 899 s in a later 2-core CI run of the release RTL, with the same line, branch and cover figures.
 
 Mutants
 -------
