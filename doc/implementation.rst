@@ -65,6 +65,8 @@ The load average of the machine was 16 to 18 throughout.
      - Result
    * - ``make equiv NPROC=3 EQUIV_WALL_S=3000 EQUIV_NETLIST=<routed netlist>`` of ``wr_top`` whole, on the second layout above
      - Failed: no answer at the end of its 3,000 s budget (exit status 2). With the reset held, the proof no longer stops for want of a relation between the registers, but 28,642 compare points were still undecided when the budget ran out. The proof got 1,786 s of processor time on its 3 threads in the 3,000 s, at a peak of 8.9 GB.
+   * - ``make equiv NPROC=3 EQUIV_WALL_S=5400 EQUIV_NETLIST=<routed netlist>`` of ``wr_top`` whole, on the same layout, a second attempt with a longer budget
+     - Failed: no answer at the end of its 5,400 s budget (exit status 2), after 9,437 s of processor time on its 3 threads at a peak of 9.9 GB, at a load average of about 6 to 10. The same 28,642 compare points were undecided as in the first attempt, so the longer budget gave no progress on them.
    * - ``make -o synth pnr NPROC=3`` (``wr_top`` whole, hold margin 0.3 ns from ``syn/config.mk``)
      - Layout check passed in 1,909 s. Die 39.90 mm^2, utilization 0.44, setup slack 1.32 ns, hold slack 0.164 ns, no violation, global route overflow, router DRC error, antenna violation or unrouted net. This is the release layout of the whole block (under Whole block).
    * - ``DESIGN=wr_top sta -no_init -exit syn/report_corners.tcl`` on that layout
@@ -780,4 +782,4 @@ Not run or not finished
 * ``top_axi_error`` on the routed netlist of ``wr_top``. At the 2,430 cycles/s of ``top_registers`` its 8.0 million cycles would take about 55 minutes, which did not fit in the time left for the release. No routed unit netlist ran on its own, and no netlist run used the layout's delays.
 * KLayout DRC of the whole block's GDS and of the eleven other unit layouts. The router's own DRC is the only rule check of these layouts.
 * LVS of the whole block and of the eleven other unit layouts.
-* Equivalence of the routed ``wr_top`` as a whole failed. On the release layout, ``make equiv NPROC=3 EQUIV_WALL_S=3000`` with the reset held for 16 cycles ended without an answer at the end of its budget (exit status 2), with 28,642 compare points undecided. On the layout of commit f2bdf97 the job without a reset ran out its 1,800 s budget, and on the first layout of the release RTL it stopped after 2,418 s of 3,300 s, having found no relation between the registers. A budget longer than 3,000 s, or a run on a machine without other jobs, was not tried. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.
+* Equivalence of the routed ``wr_top`` as a whole failed. On the release layout, ``make equiv NPROC=3 EQUIV_WALL_S=3000`` with the reset held for 16 cycles ended without an answer at the end of its budget (exit status 2), with 28,642 compare points undecided. On the layout of commit f2bdf97 the job without a reset ran out its 1,800 s budget, and on the first layout of the release RTL it stopped after 2,418 s of 3,300 s, having found no relation between the registers. A second attempt with a budget of 5,400 s, on a less loaded machine, ended the same way with the same 28,642 compare points undecided. Each of the twelve units was proved equal to its RTL on its own layout, but those proofs do not take the place of a proof of the whole block.

@@ -368,61 +368,70 @@ Note that Verilator rebuilds the whole folder when its command line changes, the
 Run time
 ~~~~~~~~
 
-CI aims at half an hour on 8 cores, and a CI machine may stop a run after 120 minutes.
-The table gives three runs of ``.ci/run`` on a clean clone with an empty ``HOME``.
-The first ran on the tree before the release work, on 8 cores with nothing else running, and took 31.5 minutes.
-The second ran on the same tree restricted to 2 cores (``taskset -c 0,1``), while other jobs kept the other six cores busy, and took 5,122 s (85.4 minutes).
-The third ran on the release tree, restricted to 2 cores in the same way and beside the same kind of load, and took 6,566 s (109.4 minutes).
-Both trees ended with every test passed.
+CI aims at half an hour, and a CI machine, which may have only 2 cores, may stop a run after 120 minutes.
+The table gives runs of ``.ci/run`` on a clean clone with an empty ``HOME``.
+Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept the other six cores busy, and every run ended with every test passed.
+
+* Before the release work, the tree took 5,122 s (85.4 minutes) on 2 cores, and 31.5 minutes on 8 free cores.
+* The first release tree took 6,566 s (109.4 minutes) on 2 cores.
+* The release tree as it stands took 5,368 s (89.5 minutes) on 2 cores, and 2,523 s (42.1 minutes) on 6 cores that it shared with an equivalence check on three of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 14 18 20
+   :widths: 30 14 14 14 14 14
 
    * - Step
-     - 8 cores, before
      - 2 cores, before
-     - 2 cores, release
+     - 2 cores, first release tree
+     - 2 cores, release tree
+     - 6 cores, release tree
      - Make target
    * - Lint
-     - 4 s
      - 8 s
      - 9 s
+     - 8 s
+     - 5 s
      - ``make lint``
    * - Elaboration checks
      - 1 s
      - 1 s
      - 1 s
+     - 0 s
      - ``make elab``
    * - Proofs
-     - 12 s
      - 15 s
      - 13 s
+     - 17 s
+     - 11 s
      - ``make formal``
    * - Mutants, with all three proofs from scratch
-     - 261 s
      - 692 s
      - 692 s
+     - 687 s
+     - 346 s
      - ``make mutants``
    * - Coverage
-     - 668 s
      - 1,422 s
      - 1,901 s
+     - 1,095 s
+     - 664 s
      - ``make coverage``
    * - Tests
-     - about 945 s
      - about 2,980 s
      - about 3,930 s
+     - about 3,550 s
+     - about 1,490 s
      - ``make test``
 
-On 8 cores the longest test was ``top_reset_traffic`` (83.6 million cycles, 594 s), and ``top_isolation`` took 840 s while it shared the cores with the other cases.
-On 2 cores the tests of the earlier tree took 5,848 s of processor time, 4,837 s of it in the top-level cases and 1,011 s in the unit tests.
-The longest were ``top_isolation`` (821 s, 72.4 million cycles and its reference run), ``top_reset_traffic`` (497 s) and ``top_back_to_back`` (374 s).
+Three changes took the release tree from 109.4 to 89.5 minutes on 2 cores without dropping a check.
+The coverage run leaves out the statistical lane and search tests, whose lines and branches shorter tests reach (see Repeated trials), which took the coverage step from 1,901 s to 899 s in a 2-core run of that change alone (5,554 s in all).
+The top-level builds take ``-O3`` and link-time optimisation (see Full-size top-level runs), which took the summed run time of the top-level cases in ``make test`` from 6,637 s to 5,593 s.
+The test runner builds each shared folder once and no longer rebuilds it before each of its tests, which removed a race in which a test found no binary.
+The coverage step's 1,095 s in the last 2-core run, against 899 s in the run before, is the spread of a shared machine, because its builds and tests did not change.
 
-``make ci`` now takes the verdicts of the coverage run's four top-level cases instead of running them again (see Test runner), which saves about 387 s of processor time.
-The release adds four top-level cases to CI, ``top_mixed_rates`` (126 million cycles, 767 s on 2 cores), ``top_reset_random``, which the harness used to refuse before it ran, ``top_global_settings`` and ``top_agc_interferer``, and two search-lane tests of 72 and 89 million cycles.
-Together they cost more than the shared verdicts save, so on 2 cores the release tree passes the aim of 90 minutes (see the known issues).
-Taking the verdicts of the unit tests from the coverage run as well would save about 8 minutes more on 2 cores, but those tests would then run in CI only on Verilator, not in the four-state default simulator.
+On 2 cores the longest tests were ``top_isolation`` (720 s, 72.4 million cycles and its reference run), ``top_mixed_rates`` (647 s, 126 million cycles) and ``top_reset_traffic`` (410 s).
+``make ci`` takes the verdicts of the coverage run's four top-level cases instead of running them again (see Test runner).
+Taking the verdicts of the unit tests from the coverage run as well would save several minutes more on 2 cores, but those tests would then run in CI only on Verilator, not in the four-state default simulator.
 
 Full-size top-level runs
 ------------------------
@@ -435,6 +444,7 @@ They keep ``--assert``, ``--x-assign unique`` and ``--x-initial unique``, becaus
 ``top_rates_full`` is the longest run, because its two 31.25 symbols/s bursts take 11.7 s of air, which is about 0.96 billion cycles.
 At about 0.17 million cycles per second of processor time it needs about 95 minutes of a whole core, and far longer when the machine is shared.
 On the release RTL, ``make test-top-full`` ran its four cases side by side on a machine shared with other jobs: ``top_rates_full`` passed in 959.6 million cycles and 6,059 s (0.16 million cycles a second), ``top_capacity_full`` in 2,681 s, ``top_isolation_full`` in 1,782 s and ``top_payload_lengths`` in 1,326 s.
+The cases added to the set later, ``top_slow_states``, ``top_drain_race``, ``top_slow_reset`` and ``top_abort_rest``, each ran once on the same RTL with the faster options, at 0.09 to 0.11 million cycles a second of wall time on the loaded machine (``doc/verification.rst`` gives their results).
 
 ``make top-speed`` runs ``dv/tests/cases/speed.case`` (all 32 channels searching noise for 50 ms of air) on both builds and prints their speed in million cycles per second of wall time and of processor time.
 Build both first with ``make build-top_one_burst`` and ``make FULL=1 build-top_rates_full``.

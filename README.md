@@ -25,7 +25,7 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - Records with a per-channel sequence number, the epoch of the settings, a sync stamp to 1/16 symbol, frequency, Es/N0, peak and floor, in four rings with interrupt coalescing.
 - Shadow configuration with commit and abort per channel, adopted at each channel's next idle point.
 - Global settings (gain target, timebase step, coalescing, ring addresses) that change while channels hold lock.
-- An AGC with a fast attack of up to 8 dB a power block and a dead band judged on 16-block windows, whose every gain step travels with the samples to the trackers, so a burst keeps its lock and its Es/N0 estimate while the gain moves.
+- An AGC with a fast attack of up to 8 dB a power block and a dead band judged on 16-block windows, whose every gain step travels with the samples to the trackers, so a burst keeps its lock while the gain moves, and its Es/N0 estimate while the gain moves by at most 16 steps (8 dB) within one tracking sample (see the known issues).
 
 The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
@@ -53,11 +53,15 @@ Each figure names the make target that measured it.
 | False detections over 2,001 noise-only windows of 2,048 points | at most 1e-3 per window | 0 | `make run-search_false` |
 | Detection probability at Es/N0 = 3 dB, 31.25 symbols/s, threshold 18.0, 128 bursts | at least 0.9 | 0.984 | `make run-search_detect_rate0` |
 | False detections at 31.25 symbols/s, threshold 18.0, over 2,001 noise-only windows | at most 1e-3 per window | 0 | `make run-search_false_rate0` |
+| Detection probability at Es/N0 = 3 dB, 125, 250, 500 and 1,000 symbols/s, threshold 24.0, 512 bursts each | at least 0.9 | 0.998, 0.994, 0.996 and 0.994 | `make test-search-rates` |
+| False detections at 125, 250, 500 and 1,000 symbols/s, threshold 24.0, over 2,000 noise-only windows each | at most 1e-3 per window | 0 at every rate | `make test-search-rates` |
 | Frequency error of the first hit at 3 dB, offsets across the bin | at most 0.25 bin RMS | 0.165 bin | `make run-search_detect` |
 | Frequency error at +/-1.5 kHz, 3 dB, 65 bursts | at most 0.25 bin RMS | 0.181 bin | `make run-search_detect` |
 | Frequency error of the first hit at 20, 25 and 30 dB, 288 bursts | at most 0.25 bin RMS | 0.124 bin | `make run-search_strong` |
 | Es/N0 error from 3 to 20 dB, bursts shaped by the DDC filters, 32 a point | within 1.5 dB | mean plus 3 deviations at most 1.31 dB | `make run-lane_estimates_ddc` |
 | Es/N0 error with AGC steps of +6, -6 and -20 dB and back in mid-frame, 62.5 and 1,000 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst 1.15 dB, every burst decoded | `make run-lane_gain_steps` |
+| Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | missed: worst -6.44 dB at 20 dB, every burst decoded with no loss of lock (known issue) | `make FULL=1 run-lane_gain_attack` |
+| Es/N0 of strong bursts, 20 to 40 dB, 62.5 and 1,000 symbols/s, 16 a point | within 1.5 dB of the true value or of 24.08 dB, whichever is lower | missed: 3 of 288 bursts outside, at 24 and 25 dB (known issue) | `make run-lane_estimates_strong` |
 | FFT SQNR against NumPy at 2,048 points | at least 50 dB | 58.2 dB | `make run-fft_sqnr` |
 | Worst search result after its window, 32 channels at 2,048 points | at most 8 ms | 5.55 ms | `make run-fft_sched` |
 | Channelizer passband ripple and stopband | 0.5 dB, 60 dB | 0.0009 dB, 74.4 dB | `make run-chan_mask` |
@@ -71,7 +75,7 @@ The top-level tests run the whole block from the C++ burst generator and check e
 They cover one burst, all 32 channels at once, back-to-back bursts, bursts at 250, 500 and 1,000 symbols/s at once with a commit that moves a channel from one rate to another, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that switches on and off, AXI error responses, a reset in traffic and a reset at a random time, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
 
 The full-size runs (`make test-top-full`) are outside CI.
-Each ran once on the release RTL (commit 661dea7) on the full-size build:
+Each ran once, with seed 1, on the release RTL (commit 661dea7) on the full-size build:
 
 | Case | Target | Result | Cycles |
 | --- | --- | --- | --- |
@@ -79,12 +83,19 @@ Each ran once on the release RTL (commit 661dea7) on the full-size build:
 | `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 53 % of busy cycles | 396,400,819 |
 | `top_payload_lengths` | payloads of 8 to 128 bytes, one length a channel, all 32 channels at once | PASS: 32 of 32 decoded | 194,800,828 |
 | `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors at 31.25 symbols/s 0.05 Hz, 0.040 symbol and 0.43 dB, and over all rates 0.093 symbol and 1.18 dB | 959,600,822 |
+| `top_drain_race` | aborts and commits a few thousand cycles after DRAIN begins, rings of 2 to 8 slots wrapping, the AXI manager stalled on half the cycles, coalescing | PASS: 124 of 124 decoded, commits in DRAIN adopted as specified | 240,000,819 |
+| `top_slow_reset` | a reset while channels at 31.25 to 125 symbols/s are inside bursts, a commit is pending and a record write is on the bus | PASS: 36 of 36 bursts after the reset decoded, every register back at its reset value | 170,000,819 |
+| `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,826 |
+| `top_abort_rest` | an abort before a burst's sync word, after which the channel finds and decodes the rest of the burst under the new epoch | PASS: the rest decoded with the new epoch, within every tolerance | 42,000,826 |
 
 Synthesis of the whole block on the release RTL (`make synth`) gives 413,351 cells and a timing estimate of +0.11 ns at the slow corner.
 That is past the 40,000 cells at which a block is laid out whole, so the release layout runs unit by unit from one configuration and constraint file.
-Every unit routed at full size with no DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), and each routed netlist was proved equal to its RTL (`make equiv`).
-The whole block also routed on the release RTL (`make -o synth pnr HOLD_SLACK_MARGIN=0.3`), with worst slacks of +1.32 ns for setup and +0.164 ns for hold, and at least +0.12 ns of hold at both corners in the open timer (see the known issues).
-The synthesized netlist passed `top_registers` and `top_axi_error`, and leaves reset with every control output known (`make gls-reset`).
+Every unit routed at full size with no router DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), and each routed netlist was proved equal to its RTL (`make equiv`).
+The seven units whose RTL or tap interface changed for the gain path were laid out and proved again on the release RTL, `wr_acqbuf` with a macro halo of 40 um.
+The whole block also routed on the release RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it), with worst slacks of +1.32 ns for setup and +0.164 ns for hold, and at least +0.12 ns of hold at both corners in the open timer.
+The equivalence check of the routed whole block ended without an answer (see the known issues).
+The synthesized netlist passed `top_registers` and `top_axi_error`, the routed netlist of the whole block passed `top_registers` (`make gls-routed`), and both leave reset with every control output known (`make gls-reset`).
+The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
@@ -93,15 +104,14 @@ The synthesized netlist passed `top_registers` and `top_axi_error`, and leaves r
 None of them is data corruption or a hang.
 At the time of writing it holds these:
 
-- The detection threshold of 24.0 at 125 to 1,000 symbols/s has not been measured at 3 dB or over 2,000 noise-only windows.
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
+- Above 20 dB the Es/N0 estimate reads further below the true value as the Es/N0 rises (about 1.1 dB low at 24 dB on bursts through the DDC's filters), so a few bursts at 21 to 25 dB miss the tolerance (`lane_estimates_strong`). The cause is the symbol timing's slip loop and the halfbands' transition loss, not the estimator's arithmetic. No top-level case sends bursts at 20 to 25 dB.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
-- The Es/N0 field is specified and checked only from 3 to 20 dB.
+- When the AGC's attack puts more than 16 gain steps into one tracking sample (62.5 symbols/s and below), the tracker applies 8 dB at once and the Es/N0 estimate of a burst in progress can read up to 6.4 dB low, while the burst still decodes (`lane_gain_attack`). With power blocks shorter than 1,024 samples the DDC can also apply some gain steps early to channels below 250 symbols/s (`lane_gain_short_blocks`). A tracker change that mends the first was tried and is not in the release RTL.
 - The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it.
-- With power blocks shorter than 1,024 samples, or when the attack takes more than 16 gain steps off within one tracking sample (62.5 symbols/s and below), a tracker can apply part of a gain change too early or as 8 dB, which can bias the Es/N0 estimate of a burst in progress. No test covers these cases.
+- A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
 - The full-size runs are outside CI and ran once each, one seed each.
-- KLayout DRC and LVS of the merged GDS and gate-level runs of the routed netlists have not been run.
+- KLayout DRC and LVS ran only on the `wr_ingress` layout, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlist of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer, which counts as a failure. The unit netlists are proved.
-- The whole block's first layout on the release RTL passed the router's timing but read -0.02 ns of hold slack at the slow corner in the open timer. A second layout with a hold margin of 0.3 ns instead of 0.2 ns passed (`doc/implementation.rst`).
-- On 2 cores, `.ci/run` of the release tree took 6,566 s (109.4 minutes), past the aim of 90 minutes.
+- On 2 cores, `.ci/run` takes about 90 minutes (5,368 s with other jobs on the machine's other cores), three times the aim of half an hour and 30 minutes inside the limit of a CI run.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
