@@ -374,7 +374,7 @@ Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept t
 
 * Before the release work, the tree took 5,122 s (85.4 minutes) on 2 cores, and 31.5 minutes on 8 free cores.
 * The first release tree took 6,566 s (109.4 minutes) on 2 cores.
-* The release tree as it stands took 5,368 s (89.5 minutes) on 2 cores, and 2,523 s (42.1 minutes) on 6 cores that it shared with an equivalence check on three of them.
+* The release tree took 5,368 s (89.5 minutes) on 2 cores, on commit 9c48957, which lacks only the sign-off targets and the harness's checks of the rest of an aborted burst, and 2,523 s (42.1 minutes) on 6 cores that it shared with an equivalence check on three of them, on commit 6bdf4ae, which has both.
 
 .. list-table::
    :header-rows: 1
