@@ -237,6 +237,7 @@ In TRACK and FRAME ``wr_trk`` sends one symbol per symbol period on ``wr_symbol_
 ``esn0`` reads 0 until 48 symbols after the start of TRACK.
 ``locked`` is the result of the last 32-symbol lock window.
 ``wr_trk`` brings its raw-unit state to each new ``gain`` as it arrives, so the soft values, the loops and the Es/N0 estimate do not see an AGC step.
+It moves the state by at most 16 steps (8 dB) a tap sample and finishes a larger change on the samples that follow.
 
 Only the top module ``wr_trk`` sits on ``wr_tap_if``, ``wr_symbol_if`` and ``wr_event_if``.
 Inside the unit the symbol accumulation, the carrier and timing loops, the lock detector, the Es/N0 moments, the Es/N0 ratio and the gain change are the modules ``wr_trk_accum``, ``wr_trk_loop``, ``wr_trk_lock``, ``wr_trk_moments``, ``wr_trk_esn0`` and ``wr_trk_gain``, which talk on named ports and are described with the unit.

@@ -141,11 +141,13 @@ The tracker therefore brings its raw state to each new gain as the samples bring
 ``taps.gain`` is the gain step in force at the centre of the tap sample, aligned by ``wr_ddc`` to the chain's group delay for the rate, and the symbol state holds the gain its sums are in.
 
 * A sample whose gain differs from the state's, and that does not end a symbol, rescales the prompt (both rails) and the amplitude average by 10^(d / 40) after the sample is added, where d is the difference in steps, and the state takes the new gain.
-* The ratio comes from a 33-entry table of round(2^14 x 10^(d / 40)) for d = -16 to 16. A larger difference is applied as 16 steps (8 dB), and the amplitude average follows the rest as it would without the correction.
+* The ratio comes from a 33-entry table of round(2^14 x 10^(d / 40)) for d = -16 to 16. A larger difference moves the state by 16 steps (8 dB), and the samples that follow take the rest, 16 steps a sample, so the state always reaches the new gain.
 * The products are rounded down. The prompt saturates at +/-2^20, one bit short of its field, so the samples still to come in the symbol cannot overflow it, and the amplitude saturates at 2^22 - 1.
 * A sample that ends a symbol leaves the change to the next sample, so the amplitude update of the symbol never meets a rescale.
 
 The sample on which the change is applied counts in the old gain, an error of 1/16 of a step in one symbol.
+A change of more than 16 steps leaves the samples until the state has caught up counting in a gain between the two, which costs a few samples of one symbol.
+At 62.5 symbols/s and below a tap sample lasts 1 ms or more, so the attack (16 steps a 1 ms block) puts up to 32 steps into one sample, and shorter power blocks put more.
 The early, late and boundary sums stay in raw units, because a step between their samples only bends one timing error by a share of a step, which the slip accumulator absorbs.
 
 Limiting how fast the gain moves was the other choice.

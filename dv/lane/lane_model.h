@@ -567,7 +567,8 @@ class TrkModel {
       c.pq = pq;
       c.count += 1;
       // Bring the prompt and the amplitude to a new AGC gain. A symbol end leaves
-      // the change to the next sample.
+      // the change to the next sample, and a change of more than 16 steps is
+      // finished on the samples after this one.
       if (tap.gain != c.gain) {
         const int delta = std::max(-kGainStepMax, std::min(kGainStepMax, tap.gain - c.gain));
         const int64_t ratio = gain_ratio_entry(delta);
@@ -576,7 +577,7 @@ class TrkModel {
         c.pi = saturate(floor_shift(c.pi * ratio, kGainFraction), kPromptW - 1);
         c.pq = saturate(floor_shift(c.pq * ratio, kGainFraction), kPromptW - 1);
         c.amp = std::min(floor_shift(c.amp * ratio, kGainFraction), (int64_t(1) << kAmpW) - 1);
-        c.gain = tap.gain;
+        c.gain += delta;
       }
     }
     c.phase = phase_next;

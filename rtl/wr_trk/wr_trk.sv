@@ -92,6 +92,7 @@ module wr_trk
   logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
   logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
   logic         [        AMP_W-1:0] s7_gained_amp;
+  logic         [       GAIN_W-1:0] s7_gained_gain;
   moments_t                         s7_moments;
   late_work_t                       s7_work;
 
@@ -429,7 +430,8 @@ module wr_trk
       .s5_amp         (s5_ctx.amp),
       .s7_prompt_i    (s7_gained_prompt_i),
       .s7_prompt_q    (s7_gained_prompt_q),
-      .s7_amp         (s7_gained_amp)
+      .s7_amp         (s7_gained_amp),
+      .s7_gain        (s7_gained_gain)
   );
 
   // A symbol's last sample leaves the change to the next sample, so the amplitude update at
@@ -440,7 +442,7 @@ module wr_trk
       s7_ctx_gained.prompt_i = s7_gained_prompt_i;
       s7_ctx_gained.prompt_q = s7_gained_prompt_q;
       s7_ctx_gained.amp      = s7_gained_amp;
-      s7_ctx_gained.gain     = sample_gain[7];
+      s7_ctx_gained.gain     = s7_gained_gain;
     end
   end
 

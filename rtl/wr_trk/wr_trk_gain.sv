@@ -12,10 +12,12 @@ module wr_trk_gain
     input  logic        [   AMP_W-1:0] s5_amp,
     output logic signed [PROMPT_W-1:0] s7_prompt_i,
     output logic signed [PROMPT_W-1:0] s7_prompt_q,
-    output logic        [   AMP_W-1:0] s7_amp
+    output logic        [   AMP_W-1:0] s7_amp,
+    output logic        [  GAIN_W-1:0] s7_gain
 );
 
-  // Ratios cover changes of up to 8 dB, and a larger change is applied as 8 dB
+  // Ratios cover changes of up to 8 dB. A larger change moves the gain by 8 dB and leaves the
+  // rest to the following samples, so the sums never lose part of a step.
   localparam int unsigned DELTA_W = GAIN_W + 1;
   localparam int unsigned STEP_MAX = 16;
   localparam int unsigned FRACTION = 14;
@@ -31,6 +33,9 @@ module wr_trk_gain
   logic        [                 5:0] ratio_index;
   logic        [                15:0] ratio;
   logic        [                15:0] s5_ratio;
+  logic        [          GAIN_W-1:0] applied_gain;
+  logic        [          GAIN_W-1:0] s5_gain;
+  logic        [          GAIN_W-1:0] s6_gain;
   logic signed [PROMPT_PRODUCT_W-1:0] product_i;
   logic signed [PROMPT_PRODUCT_W-1:0] product_q;
   logic signed [   AMP_PRODUCT_W-1:0] product_amp;
@@ -56,8 +61,14 @@ module wr_trk_gain
       .value(ratio)
   );
 
+  // Take the gain that the ratio reaches
+  assign applied_gain = GAIN_W'(s4_context_gain + GAIN_W'(ratio_index) - GAIN_W'(STEP_MAX));
+
   always_ff @(posedge clk) begin
     s5_ratio <= ratio;
+    s5_gain  <= applied_gain;
+    s6_gain  <= s5_gain;
+    s7_gain  <= s6_gain;
   end
 
   // Multiply, two stages each
