@@ -36,6 +36,18 @@ Ports
      - in
      - 32
      - I in bits 15:0 and Q in bits 31:16, each a 12-bit two's complement value sign-extended to 16 bits.
+   * - ``s_axis_b_tvalid``
+     - in
+     - 1
+     - Antenna B's IQ stream valid.
+   * - ``s_axis_b_tready``
+     - out
+     - 1
+     - High whenever the block is out of reset, low in reset, whatever B_ENABLE is.
+   * - ``s_axis_b_tdata``
+     - in
+     - 32
+     - Antenna B's samples, in the format of ``s_axis_tdata``.
    * - ``m_axi_aw*``
      - out
      - 
@@ -92,12 +104,12 @@ AW and W are independent, so the first W beat can come before its AW.
 Reset
 -----
 
-While ``rst_n`` is low, ``s_axis_tready`` and ``pready`` are low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and both interrupts are low.
+While ``rst_n`` is low, ``s_axis_tready``, ``s_axis_b_tready`` and ``pready`` are low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and both interrupts are low.
 Reset returns every register to the value in the register map, every channel to OFF, every ring to unapplied, and the timebase to zero.
 A record or AXI write in progress when reset is asserted is lost.
 There is one reset domain, so nothing in the block keeps state across a reset.
 The rest of a burst that is still on the air after the reset is received like any other signal, so it can give a decoded record, if enough of its preamble is left, or a header-only record.
-In the first cycle after ``rst_n`` rises the block accepts a stream transfer and an APB access.
+In the first cycle after ``rst_n`` rises the block accepts a transfer on each stream and an APB access.
 
 IQ stream and channels
 ----------------------
@@ -112,6 +124,70 @@ This holds for power blocks of 1,024 samples or more (POWER_LOG2 of 10 or more, 
 The stream is split into 32 channels 32 kHz apart.
 Channel k is centred at (k + 1/2) x 32 kHz from the stream's 0 Hz for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.
 A burst on channel k may have its carrier anywhere within +/-1.5 kHz of the centre and a symbol clock within +/-20 ppm.
+
+Antenna B and combining
+-----------------------
+
+The block can receive from two antennas on the same sample clock.
+``s_axis_*`` carries antenna A and ``s_axis_b_*`` antenna B, and a design that ties ``s_axis_b_tvalid`` low and leaves B_ENABLE clear behaves exactly as one with antenna A alone.
+Each channel selects its antenna with its ANTENNA setting: A alone (the reset value), B alone, or both combined by maximal-ratio combining.
+ANTENNA is a shadow setting like the others, so it is adopted at the channel's next idle point or at once with abort, and it belongs to the epoch.
+
+Front end
+~~~~~~~~~
+
+Antenna B has its own FIFO, DC remover, power meter and AGC, with the common CTRL and GAIN_TARGET settings, and reports POWER_B, GAIN_B and OVERFLOWS_B as antenna A reports POWER, GAIN and OVERFLOWS.
+A sample dropped at B's full FIFO sets the B overflow bit of IRQ_STATUS.
+Each antenna's gain moves on its own, and every channel follows the steps of each antenna that it uses.
+
+While B_ENABLE (CTRL bit 12) is clear, antenna B's front end is held at its reset state with its clock stopped.
+``s_axis_b_tready`` stays high, and B's samples are dropped without being counted.
+POWER_B and GAIN_B then read their reset values.
+Setting B_ENABLE starts B's front end from that reset state.
+
+Pairing
+~~~~~~~
+
+Antenna A's samples define the channelizer frames and their stamps, as without antenna B.
+B's samples are paired with A's by count, never by arrival time.
+When B starts, which is at its first sample after B_ENABLE is set or after B was declared lost, that sample is paired with the A sample that reaches the channelizer in the same cycle, or with the next one if none does.
+From then on B's sample n is paired with A's sample n.
+The front ends of A and B have the same latency, so a B sample accepted at ``s_axis_b_tdata`` in the same cycle as an A sample is paired with it.
+
+B's samples wait in a skew buffer of 64 samples.
+A B sample may arrive up to 32 samples ahead of its A sample.
+A sample that arrives further ahead is dropped.
+At the end of each A frame the channelizer waits up to 600 cycles for the B samples paired with the frame's 16 A samples.
+A B sample still missing then is taken as zero, and it is dropped when it arrives.
+So a B stream that is late, stalls or runs ahead never moves the pairing.
+A frame in which any of B's 16 samples was taken as zero is a slip, counted in B_SLIPS.
+
+After B_LOSS_FRAMES consecutive slips, B is declared lost.
+B_STATUS then shows LOST, the B lost bit of IRQ_STATUS is set, and lane B is absent for every channel.
+B's next sample starts it again with a fresh pairing, which clears LOST and sets PAIRED.
+Slips are not counted while B is lost, before it first starts, or while B_ENABLE is clear.
+
+Lane B is absent in a frame while B_ENABLE is clear, before B first starts, while B is lost, and in a frame that is a slip.
+For a channel in the B setting an absent B gives zero samples, so the channel finds nothing.
+For a combined channel an absent lane has weight zero, so the channel receives as with A alone, and a commit, B_ENABLE or a B outage never silences it.
+A search window of a combined channel uses B only when B was present in every frame of the window.
+
+Nothing that antenna B does changes a sample, state, timing or record of a channel whose ANTENNA setting is A.
+
+Combined search and tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a combined channel each antenna's search window is normalised by its own noise floor, and the detection runs on the sum of the two normalised powers.
+The two antennas can therefore have different gains and noise levels, and a dead antenna, or one whose gain is 13 dB above the other's, costs detection sensitivity but never hides the other antenna's burst.
+An antenna whose window is all zeros, or that is absent, adds nothing.
+Set THRESHOLD for a combined channel from the combined rows of the threshold table.
+
+The timing search weights each antenna's energy by its noise floor from the search hit.
+The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols, and combines the antennas with weights proportional to each antenna's gain over its noise variance.
+The carrier loop, the timing loop, the lock detector, the Es/N0 estimate and the soft symbols all work on the combined signal.
+A reference antenna keeps the combined signal's phase continuous when the antennas' relative phase turns, including through antiphase.
+The record's Es/N0 of a combined burst is that of the combined symbols, which is the sum of the two antennas' Es/N0.
+In the A and B settings the search, the timing search and the tracker use their one antenna exactly as a receiver with one antenna does.
 
 Bursts
 ------
@@ -192,6 +268,25 @@ Each figure comes from one seed of the search-lane harness, and the tests of rat
      - 0 in 2,019 windows
      - ``make test-search-rates`` (``search_detect_rate5``, ``search_false_rate5``)
 
+For a combined channel the search is designed to detect a burst at Es/N0 = 1.5 dB on each antenna, with independent noise and phases, with a probability of at least 0.9, with at most 1e-3 false detections a window and a frequency error of at most 0.25 bin RMS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 20 20 22
+
+   * - Rate code
+     - Symbols/s
+     - THRESHOLD, combined
+     - Detection at 1.5 dB each
+     - False detections a window
+     - Make target
+   * - 1
+     - 62.5
+     - 16.0 (0x1000)
+     - not yet measured
+     - not yet measured
+     - ``make run-search_combined_detect``, ``make run-search_combined_false``
+
 Records
 -------
 
@@ -221,6 +316,9 @@ Record header, as four little-endian 64-bit words:
      - 12:8
      - Channel.
    * - 0
+     - 14:13
+     - ANTENNA setting under which the burst was received (0 A, 1 B, 2 combined, 3 as written).
+   * - 0
      - 31:16
      - Epoch of the settings under which the whole burst was received.
    * - 0
@@ -242,6 +340,9 @@ Record header, as four little-endian 64-bit words:
      - 47:32
      - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete. It saturates at 0xFFFF (24.08 dB) and never wraps.
    * - 2
+     - 55:48
+     - B share: antenna B's share of the combined signal-to-noise ratio at the end of the frame, in 1/256 (below). 0 if the frame was never complete.
+   * - 2
      - 56
      - Inverted: the sync word was received inverted.
    * - 2
@@ -261,6 +362,15 @@ Record header, as four little-endian 64-bit words:
      - Search noise floor (mean |X|^2 over the search range) at the block exponent.
 
 Reserved bits are written as 0.
+
+In a combined record the search fields are in units of the antennas' own noise floors.
+Each antenna's power |X_i(k)|^2 is divided by F_i, the mean of |X_i|^2 over every bin in the search range, and P(k) is the sum over the antennas that have weight (an antenna that is absent or whose F_i is 0 has none).
+Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each rounded down and saturating at 0xFFFFFFFF, and the exponent field reads 0.
+With noise alone the floor of a combined record is therefore near 8,192 with both antennas and near 4,096 with one.
+
+B share is round(256 x S_B / (S_A + S_B)), saturating at 255, where S_A and S_B are the tracker's estimates of each antenna's Es/N0 at the end of the frame.
+It reads 0 in an A record and 255 in a B record whose frame was complete.
+A combined record with B absent at the end of the frame reads 0.
 
 Record status:
 
@@ -300,6 +410,8 @@ The checks on a record are these.
 Payload, node, length, status, channel, epoch and sequence number must match exactly.
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
+For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios), or A's alone where B was absent at the end of the frame.
+The B share of a combined burst whose two antennas are each at 3 dB or more must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.
 The sync stamp must be within 1/8 symbol of the time at which the last sample of the sync word's last symbol entered ``s_axis_tdata``, as stamped by the timebase.
@@ -448,7 +560,7 @@ Global registers:
      - CTRL
      - RW
      - 0x00000AA0
-     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off.
+     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off. 12: B_ENABLE, antenna B's front end runs.
    * - 0x008
      - GAIN_TARGET
      - RW
@@ -468,7 +580,7 @@ Global registers:
      - IRQ_STATUS
      - W1C
      - 0
-     - 3:0: ring record. 7:4: ring error. 11:8: ring drop. 12: overflow. 13: missed window. 14: PPS. 15: late result.
+     - 3:0: ring record. 7:4: ring error. 11:8: ring drop. 12: overflow. 13: missed window. 14: PPS. 15: late result. 16: B lost. 17: B overflow.
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -504,6 +616,16 @@ Global registers:
      - RO
      - 0
      - Search, header or decode results that arrived after the frame at which they were due, saturating. It stays 0 unless the design is overloaded beyond its budgets.
+   * - 0x038
+     - POWER_B
+     - RO
+     - 0
+     - As POWER, for antenna B.
+   * - 0x03C
+     - GAIN_B
+     - RO
+     - 0x00000030
+     - As GAIN, for antenna B.
    * - 0x040
      - TB_STEP_NS
      - RW
@@ -549,6 +671,26 @@ Global registers:
      - RO
      - 0
      - Bits 63:32.
+   * - 0x064
+     - OVERFLOWS_B
+     - RO
+     - 0
+     - Antenna B's input samples dropped at its full FIFO, saturating.
+   * - 0x068
+     - B_SLIPS
+     - RO
+     - 0
+     - Frames in which a B sample was taken as zero, saturating.
+   * - 0x06C
+     - B_LOSS_FRAMES
+     - RW
+     - 0x00000010
+     - 7:0: consecutive slips after which B is declared lost. 0 acts as 1.
+   * - 0x070
+     - B_STATUS
+     - RO
+     - 0
+     - 0: PAIRED, B has started and is not lost. 1: LOST, B was declared lost and has not started again. Both read 0 while B_ENABLE is clear.
 
 Ring registers, at 0x100 + 0x40 x n for ring n:
 
@@ -647,7 +789,7 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
      - CFG
      - RW
      - 0x0080021A
-     - 0: ENABLE. 3:1: RATE, r = 0 to 5. 5:4: TIMING_BLOCK, 8 x (n + 1) symbols. 10:8: TOLERANCE, sync word bit errors. 23:16: LENGTH_LIMIT, bytes.
+     - 0: ENABLE. 3:1: RATE, r = 0 to 5. 5:4: TIMING_BLOCK, 8 x (n + 1) symbols. 10:8: TOLERANCE, sync word bit errors. 23:16: LENGTH_LIMIT, bytes. 25:24: ANTENNA, 0 A, 1 B, 2 combined (3 acts as A).
    * - 0x04
      - SEARCH
      - RW
@@ -662,7 +804,7 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
      - LOOP
      - RW
      - 0x00004495
-     - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off.
+     - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off. 18:16: COMBINE_SPAN, the combiner's averaging span of 2^(n+4) symbols.
 
 The shadow words of a pending channel are locked.
 Channel status, at 0x2000 + 0x20 x c for channel c, read-only.

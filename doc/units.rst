@@ -78,6 +78,56 @@ Token fields:
    * - ``coded_length``
      - The frame length in coded symbols, from the decoded header. Zero until the header result has been applied.
 
+Antenna B and the two lanes
+---------------------------
+
+``wr_ingress_b`` holds antenna B's ``wr_ingress`` behind its own clock gate.
+While ``global_cfg.b_enable`` is clear the gate is closed and the instance is held in reset, except that the gate is open while ``rst_n`` is low and for the cycles its reset needs after B_ENABLE clears.
+Its ``s_axis_tready`` is high whenever ``rst_n`` is high.
+Its stream's ``frame_end`` and ``stamp`` carry nothing, because A defines the frames.
+
+``wr_chan`` pairs B's samples with A's by count under the rules of the interface specification (Antenna B and combining, Pairing), with ``B_SKEW_SAMPLES``, ``B_LEAD_SAMPLES`` and ``B_WAIT_CYCLES`` from ``wr_pkg``.
+It runs the filter and FFT for A and then for B in every frame, also while B is absent, when B's inputs are zero.
+``frames.done`` comes exactly ``CHAN_FRAME_DELAY`` cycles after the cycle in which A's sample with ``frame_end`` entered ``wr_chan``, whatever B does, so no stamp or schedule depends on B.
+A read returns A's output in ``rd_i`` and ``rd_q`` and B's in ``rd_i_b`` and ``rd_q_b``.
+With the pulse come ``gain_b``, the gain of B's sample paired with the frame's last A sample (its last value when that sample is zero), and ``b_present``, which is set when lane B is present in the frame.
+``wr_chan`` pulses ``b_slip`` for every slip, pulses ``b_lost`` when B is declared lost, and holds ``b_paired`` while B has started and is not lost.
+
+From ``wr_ddc`` on every lane unit has two datapath lanes in lockstep, with the same slot, schedule, token and context address and separate data memories.
+Lane 0 carries the channel's one antenna in the A and B settings and antenna A in the combined setting.
+Lane 1 carries antenna B in the combined setting and is idle in the others.
+A lane's registers are enabled only in slots of a channel that uses it, so lane 1 only works for combined channels.
+A unit whose lane 0 sees a channel in the A or B setting behaves exactly as the single-antenna design.
+
+In ``wr_ddc`` lane 0 mixes ``rd_i`` and ``rd_q`` in the A and combined settings and ``rd_i_b`` and ``rd_q_b`` in the B setting, and lane 1 mixes ``rd_i_b`` and ``rd_q_b``.
+Both lanes use the channel's one NCO phase.
+Each lane's delay lines and partial sums are cleared with lane 0's.
+``gain`` on the tap bus is the gain of lane 0's antenna and ``lane1_gain`` that of B, each found as described for ``gain`` below from that antenna's frame gains.
+``lane1_valid`` is set in a slot of a combined channel whose frame had ``b_present`` set.
+``lane1_search_i``, ``lane1_search_q``, ``lane1_track_i`` and ``lane1_track_q`` are lane 1's taps, valid with ``search_valid`` and ``track_valid`` in such a slot.
+
+``wr_acqbuf`` keeps a ring and a quantiser scale for each lane.
+Lane 1's ring and scale follow lane 0's rules and restart with them, so a lane that was unused never starts at a stale scale.
+A window request of a combined channel has ``combined`` set, and ``lane1_present`` when every slot that wrote one of the window's samples had ``lane1_valid`` set.
+``lane1_scale_first`` and ``lane1_scale_second`` are lane 1's scales.
+A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
+
+``wr_fft`` transforms both lanes of a combined window in lockstep, each with its own block exponent.
+A first pass over the bins in range forms each lane's floor F_i, the mean of |X_i|^2 over all of them, and the sequential divider forms its reciprocal.
+The second pass forms P(k) as the interface specification defines it for combined records (Records), and the threshold, peak, floor, spread test and interpolation run on P as they run on |X|^2 for one lane, the interpolation on the square root of P.
+A lane with weight in P has its bit of ``lane_weighted`` set.
+``lane_shift`` gives each weighted lane's floor as a power of two relative to the lower one: with L_i = 2 e_i + the position of the leading one of F_i at the lane's block exponent e_i, ``lane_shift[i]`` is L_i - min(L_0, L_1), saturating at 31.
+A window of a channel in the A or B setting is processed exactly as in the single-antenna design, with ``lane_weighted`` = 01 and both shifts 0.
+``wr_ctx`` copies ``lane_weighted`` and ``lane_shift`` of the hit into every later token of the burst.
+
+``wr_tsrch`` integrates and dumps each lane at the 16 offsets, and forms each block energy as (|S_0|^2 >> ``lane_shift[0]``) + (|S_1|^2 >> ``lane_shift[1]``), taking a lane only while its bit of ``lane_weighted`` is set and, for lane 1, ``lane1_valid`` is set.
+The block sums, totals and sum of totals are one bit wider than for one lane, so two full-scale lanes never wrap.
+
+``wr_trk`` derotates both lanes with the channel's one carrier oscillator and combines them in ``wr_trk_combine``, described with the unit.
+Lane 1 has weight zero in every tap sample whose slot has ``lane1_valid`` clear, and its estimates restart when it returns.
+``b_share`` on the symbol interface is B's share as the record defines it, from the estimates at that symbol.
+``wr_fsync`` sends ``b_share`` of the frame's last coded symbol in ``aux[23:16]`` of ``EV_FRAME_COMPLETE``, and ``wr_ctx`` writes it into the record.
+
 Taps
 ----
 
@@ -212,7 +262,7 @@ The source holds an event until ``ready``.
      - None. A sync was found while the channel's previous frame was still owned by ``wr_vit``.
    * - ``EV_FRAME_COMPLETE``
      - ``wr_fsync``
-     - ``data[31:0]``: the tracked carrier frequency as an NCO word. ``aux[15:0]``: Es/N0.
+     - ``data[31:0]``: the tracked carrier frequency as an NCO word. ``aux[15:0]``: Es/N0. ``aux[23:16]``: B share.
    * - ``EV_HEADER``
      - ``wr_vit``
      - ``data[15:0]``: node ID (15:8) and length (7:0). ``frame``: the job's frame.

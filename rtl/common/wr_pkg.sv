@@ -58,6 +58,15 @@ package wr_pkg;
   localparam int unsigned FFT_LOG2_W = 4;
   localparam int unsigned RING_READ_LATENCY = 2;
 
+  // Antenna B pairing, in input samples and cycles
+  localparam int unsigned B_SKEW_SAMPLES = 64;
+  localparam int unsigned B_LEAD_SAMPLES = 32;
+  localparam int unsigned B_WAIT_CYCLES = 600;
+  localparam int unsigned CHAN_FRAME_DELAY = 1600;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned SHARE_W = 8;
+  localparam int unsigned LANE_SHIFT_W = 5;
+
   // Fixed application counts, in the channel's own frames
   localparam int unsigned HIT_APPLY_FRAMES = 512;
   localparam int unsigned HEADER_APPLY_FRAMES = 32;
@@ -156,6 +165,11 @@ package wr_pkg;
     RS_ABORTED   = 4'd7
   } record_status_e;
 
+  // Antenna setting of a channel; code 3 is reserved and acts as A
+  localparam logic [1:0] ANTENNA_A = 2'd0;
+  localparam logic [1:0] ANTENNA_B = 2'd1;
+  localparam logic [1:0] ANTENNA_COMBINED = 2'd2;
+
   // Per-channel settings, shadow and active
   typedef struct packed {
     logic                  enable;
@@ -170,6 +184,8 @@ package wr_pkg;
     logic [3:0]            loop_ki;
     logic [3:0]            timing_gain;
     logic [3:0]            lock_windows;
+    logic [1:0]            antenna;
+    logic [2:0]            combine_span;
   } chan_cfg_t;
 
   // Shadow settings after reset, which are also a channel's active settings before its first adoption
@@ -185,17 +201,19 @@ package wr_pkg;
       loop_kp: 4'h5,
       loop_ki: 4'h9,
       timing_gain: 4'h4,
-      lock_windows: 4'h4
+      lock_windows: 4'h4,
+      antenna: ANTENNA_A,
+      combine_span: 3'd0
   };
 
   // Register words of a channel's settings, indexed by register: CFG, SEARCH, SYNC, LOOP
   function automatic logic [3:0][31:0] settings_words(input chan_cfg_t cfg);
     settings_words[0] = {
-      8'd0, cfg.length_limit, 5'd0, cfg.tolerance, 2'd0, cfg.timing_block, cfg.rate, cfg.enable
+      6'd0, cfg.antenna, cfg.length_limit, 5'd0, cfg.tolerance, 2'd0, cfg.timing_block, cfg.rate, cfg.enable
     };
     settings_words[1] = {cfg.threshold, 6'd0, cfg.search_range};
     settings_words[2] = cfg.sync_word;
-    settings_words[3] = {16'd0, cfg.lock_windows, cfg.timing_gain, cfg.loop_ki, cfg.loop_kp};
+    settings_words[3] = {13'd0, cfg.combine_span, cfg.lock_windows, cfg.timing_gain, cfg.loop_ki, cfg.loop_kp};
   endfunction
 
   // Slot token, wr_ctx to wr_ddc and on to the lane
@@ -210,6 +228,8 @@ package wr_pkg;
     logic [NCO_W-1:0]       nco_word;
     logic [3:0]             timing_offset;
     logic [CODED_LEN_W-1:0] coded_length;
+    logic [LANES-1:0]       lane_weighted;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   } token_t;
 
   // Detection result, wr_fft to wr_ctx
@@ -223,6 +243,8 @@ package wr_pkg;
     logic [EXP_W-1:0]     exponent;
     logic [FRAME_W-1:0]   window_frame;
     logic [STAMP_W-1:0]   window_stamp;
+    logic [LANES-1:0]     lane_weighted;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   } detection_t;
 
   // Lane and decoder events
@@ -247,6 +269,10 @@ package wr_pkg;
     logic [STAMP_W-1:0]     end_stamp;
     logic [9:0]             search_range;
     logic [15:0]            threshold;
+    logic                   combined;
+    logic                   lane1_present;
+    logic [2:0]             lane1_scale_first;
+    logic [2:0]             lane1_scale_second;
   } window_req_t;
 
   // Soft symbol, wr_trk to wr_fsync
@@ -259,6 +285,7 @@ package wr_pkg;
     logic [NCO_W-1:0]     loop_word;
     logic [ESN0_W-1:0]    esn0;
     logic                 locked;
+    logic [SHARE_W-1:0]   b_share;
   } symbol_t;
 
   // Decoder job, wr_fsync to wr_vit
@@ -276,7 +303,7 @@ package wr_pkg;
     logic [PEAK_W-1:0]    peak;
     logic [EXP_W-1:0]     exponent;
     logic [2:0]           flags;
-    logic [7:0]           reserved;
+    logic [SHARE_W-1:0]   b_share;
     logic [ESN0_W-1:0]    esn0;
     logic [NCO_W-1:0]     frequency;
     logic [STAMP_W-1:0]   stamp;
@@ -284,7 +311,8 @@ package wr_pkg;
     logic [NODE_W-1:0]    node;
     logic [SEQ_W-1:0]     sequence_number;
     logic [EPOCH_W-1:0]   epoch;
-    logic [2:0]           reserved_low;
+    logic                 reserved_low;
+    logic [1:0]           antenna;
     logic [CHANNEL_W-1:0] channel;
     record_status_e       status;
     logic [2:0]           reserved_valid;
@@ -310,6 +338,8 @@ package wr_pkg;
     logic        agc_freeze;
     logic [3:0]  power_log2;
     logic [3:0]  dc_shift;
+    logic        b_enable;
+    logic [7:0]  b_loss_frames;
   } global_cfg_t;
 
   // Ring settings, wr_regs to wr_dma

@@ -18,10 +18,12 @@ interface wr_window_if;
   logic [RING_ADDR_W-1:0] rd_word;
   logic                   rd_valid;
   logic [31:0]            rd_data;
+  logic [31:0]            rd_data_lane1;
 
   modport acqbuf(output req_valid, output req, input req_ready, output clear_valid,
                  output clear_channel, input rd_en, input rd_channel, input rd_word,
-                 output rd_valid, output rd_data);
+                 output rd_valid, output rd_data, output rd_data_lane1);
   modport fft(input req_valid, input req, output req_ready, input clear_valid, input clear_channel,
-              output rd_en, output rd_channel, output rd_word, input rd_valid, input rd_data);
+              output rd_en, output rd_channel, output rd_word, input rd_valid, input rd_data,
+              input rd_data_lane1);
 endinterface

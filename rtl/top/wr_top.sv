@@ -11,6 +11,11 @@ module wr_top
     output logic              s_axis_tready,
     input  logic [AXIS_W-1:0] s_axis_tdata,
 
+    // IQ stream from the second antenna
+    input  logic              s_axis_b_tvalid,
+    output logic              s_axis_b_tready,
+    input  logic [AXIS_W-1:0] s_axis_b_tdata,
+
     // Record writes, AXI4 manager
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -54,6 +59,7 @@ module wr_top
 
   // Unit boundaries
   wr_sample_if samples ();
+  wr_sample_if samples_b ();
   wr_frame_if frames ();
   wr_token_if tokens ();
   wr_tap_if taps ();
@@ -79,6 +85,14 @@ module wr_top
   logic                      missed_window;
   logic                      late_result;
 
+  // Antenna B front end and pairing status
+  logic                      overflow_event_b;
+  logic        [       31:0] power_level_b;
+  logic        [       15:0] gain_level_b;
+  logic                      b_slip;
+  logic                      b_lost;
+  logic                      b_paired;
+
   // Front end
   wr_ingress u_ingress (
       .clk           (clk),
@@ -94,11 +108,29 @@ module wr_top
       .gain_level    (gain_level)
   );
 
+  wr_ingress_b u_ingress_b (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_b_tvalid),
+      .s_axis_tready (s_axis_b_tready),
+      .s_axis_tdata  (s_axis_b_tdata),
+      .samples       (samples_b),
+      .global_cfg    (global_cfg),
+      .overflow_event(overflow_event_b),
+      .power_level   (power_level_b),
+      .gain_level    (gain_level_b)
+  );
+
   wr_chan u_chan (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .samples(samples),
-      .frames (frames)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .samples   (samples),
+      .samples_b (samples_b),
+      .global_cfg(global_cfg),
+      .frames    (frames),
+      .b_slip    (b_slip),
+      .b_lost    (b_lost),
+      .b_paired  (b_paired)
   );
 
   wr_ddc u_ddc (
@@ -230,6 +262,12 @@ module wr_top
       .gain_level    (gain_level),
       .missed_window (missed_window),
       .late_result   (late_result),
+      .overflow_event_b(overflow_event_b),
+      .power_level_b (power_level_b),
+      .gain_level_b  (gain_level_b),
+      .b_slip        (b_slip),
+      .b_lost        (b_lost),
+      .b_paired      (b_paired),
       .irq_records   (irq_records),
       .irq_events    (irq_events)
   );
