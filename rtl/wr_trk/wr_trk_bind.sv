@@ -1,13 +1,15 @@
 // Tracker checker bind
 
 bind wr_trk wr_trk_checker #(
-    .DEPTH(11)
+    .DEPTH(13)
 ) u_trk_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tap_accept(tap_accept),
     .tap_channel(taps.token.channel),
     .stage_valid({
+      s13_valid,
+      s12_valid,
       s11_valid,
       s10_valid,
       s9_valid,
@@ -32,7 +34,9 @@ bind wr_trk wr_trk_checker #(
         s8_tag.channel,
         s9_tag.channel,
         s10_tag.channel,
-        s11_channel
+        s11_tag.channel,
+        s12_tag.channel,
+        s13_channel
     }
     ),
     .event_push(event_push),

@@ -3,7 +3,7 @@
 module wr_trk_checker
   import wr_pkg::*;
 #(
-    parameter int unsigned DEPTH = 11
+    parameter int unsigned DEPTH = 13
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -36,7 +36,7 @@ module wr_trk_checker
   assert property (@(posedge clk) disable iff (!rst_n) tap_accept |-> !in_flight)
   else $error("%m: channel %0d sample arrived while its update was in flight", tap_channel);
 
-  // Finish the write-back a fixed eleven cycles after the tap
+  // Finish the write-back a fixed thirteen cycles after the tap
   a_update_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid[0] |-> ##(DEPTH - 1) stage_valid[DEPTH-1])
