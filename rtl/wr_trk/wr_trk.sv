@@ -22,6 +22,7 @@ module wr_trk
   logic                             tap_first_track;
   logic                             tap_armed;
   logic                             tap_accept;
+  logic                             tap_combined;
 
   // Stages 1 to 4: derotation
   logic                             s1_valid;
@@ -31,7 +32,7 @@ module wr_trk
   tag_t                             s1_tag;
   logic signed  [        TAP_W-1:0] s1_sample_i;
   logic signed  [        TAP_W-1:0] s1_sample_q;
-  logic         [       GAIN_W-1:0] sample_gain        [1:9];
+  logic         [       GAIN_W-1:0] sample_gain        [1:7];
   oscillator_t                      oscillator_read;
   oscillator_t                      s1_oscillator;
 
@@ -66,7 +67,46 @@ module wr_trk
   work_t                            s4_work;
   logic         [        AMP_W-1:0] s4_amp_use;
 
-  // Stages 5 and 6: lane combination
+  // Lane 1 and the combiner
+  logic signed  [     PROMPT_W-1:0] s4_prompt1_i;
+  logic signed  [     PROMPT_W-1:0] s4_prompt1_q;
+  logic signed  [       EDGE_W-1:0] s4_boundary0_q;
+  logic signed  [       EDGE_W-1:0] s4_boundary1_i;
+  logic signed  [       EDGE_W-1:0] s4_boundary1_q;
+  logic                             s4_absent;
+  weights_t                         weights_read;
+  weights_t                         s4_weights;
+  combine_tag_t                     combine_stage      [4:10];
+  symbol_ctx_t                      s4_ctx_combined;
+  logic         [        AMP_W-1:0] s4_amp_use_combined;
+  logic signed  [   COMBINED_W-1:0] s6_sum_i;
+  logic signed  [   COMBINED_W-1:0] s6_sum_q;
+  logic signed  [   COMBINED_W-1:0] s6_sum_boundary;
+  logic         [     OFFSET_W-1:0] s6_sum_offset;
+  logic signed  [   COMBINED_W-1:0] s6_value_i;
+  logic signed  [   COMBINED_W-1:0] s6_value_q;
+  logic signed  [   COMBINED_W-1:0] s6_value_boundary;
+  logic         [     OFFSET_W-1:0] s6_value_offset;
+  logic         [        AMP_W-1:0] s6_abs_i;
+  logic         [        AMP_W-1:0] s6_magnitude;
+  logic signed  [     PROMPT_W-1:0] s6_prompt1_i;
+  logic signed  [     PROMPT_W-1:0] s6_prompt1_q;
+  logic         [       GAIN_W-1:0] s6_gain1;
+  combine_entry_t                   combine_entry;
+  logic                             combine_push;
+  oscillator_t                      s9_oscillator_turned;
+  // verilator lint_off UNUSEDSIGNAL
+  // The combiner's queue and status feed only the checker.
+  logic                             combine_ready;
+  logic                             combine_busy;
+  logic                             cover_both_weighted;
+  logic                             cover_switch;
+  logic                             cover_absent;
+  logic                             cover_below_minimum;
+  logic                             unused_tag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Stages 5 to 9: normalisation and Es/N0
   logic                             s5_valid;
   tag_t                             s5_tag;
   oscillator_t                      s5_oscillator;
@@ -81,80 +121,63 @@ module wr_trk
   symbol_ctx_t                      s6_ctx;
   moments_t                         s6_moments;
   work_t                            s6_work;
-  logic         [        AMP_W-1:0] s6_amp_use;
+  logic         [             15:0] amp_mantissa;
+  logic         [    AMP_EXP_W-1:0] amp_exponent;
 
-  // Stages 7 to 11: normalisation and Es/N0
   logic                             s7_valid;
   tag_t                             s7_tag;
   oscillator_t                      s7_oscillator;
   symbol_ctx_t                      s7_ctx;
+  symbol_ctx_t                      s7_ctx_gained;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
+  logic         [        AMP_W-1:0] s7_gained_amp;
+  logic         [       GAIN_W-1:0] s7_gained_gain;
   moments_t                         s7_moments;
-  work_t                            s7_work;
-  logic         [        AMP_W-1:0] s7_amp_use;
+  late_work_t                       s7_work;
 
   logic                             s8_valid;
   tag_t                             s8_tag;
   oscillator_t                      s8_oscillator;
   symbol_ctx_t                      s8_ctx;
   moments_t                         s8_moments;
-  work_t                            s8_work;
-  logic         [             15:0] amp_mantissa;
-  logic         [    AMP_EXP_W-1:0] amp_exponent;
+  late_work_t                       s8_work;
+  logic signed  [       NORM_W-1:0] norm_i;
+  logic signed  [       NORM_W-1:0] norm_q;
+  logic signed  [       NORM_W-1:0] norm_boundary;
 
   logic                             s9_valid;
   tag_t                             s9_tag;
   oscillator_t                      s9_oscillator;
   symbol_ctx_t                      s9_ctx;
-  symbol_ctx_t                      s9_ctx_gained;
-  logic signed  [     PROMPT_W-1:0] s9_gained_prompt_i;
-  logic signed  [     PROMPT_W-1:0] s9_gained_prompt_q;
-  logic         [        AMP_W-1:0] s9_gained_amp;
-  logic         [       GAIN_W-1:0] s9_gained_gain;
   moments_t                         s9_moments;
   late_work_t                       s9_work;
+  logic signed  [       NORM_W-1:0] s9_norm_i;
+  logic signed  [       NORM_W-1:0] s9_norm_q;
+  logic signed  [       NORM_W-1:0] s9_norm_boundary;
 
-  logic                             s10_valid;
-  tag_t                             s10_tag;
-  oscillator_t                      s10_oscillator;
-  symbol_ctx_t                      s10_ctx;
-  moments_t                         s10_moments;
-  late_work_t                       s10_work;
-  logic signed  [       NORM_W-1:0] norm_i;
-  logic signed  [       NORM_W-1:0] norm_q;
-  logic signed  [       NORM_W-1:0] norm_boundary;
-
-  logic                             s11_valid;
-  tag_t                             s11_tag;
-  oscillator_t                      s11_oscillator;
-  symbol_ctx_t                      s11_ctx;
-  moments_t                         s11_moments;
-  late_work_t                       s11_work;
-  logic signed  [       NORM_W-1:0] s11_norm_i;
-  logic signed  [       NORM_W-1:0] s11_norm_q;
-  logic signed  [       NORM_W-1:0] s11_norm_boundary;
-
-  // Stage 11 symbol step
-  oscillator_t                      s11_oscillator_next;
-  symbol_ctx_t                      s11_loop_ctx;
-  symbol_ctx_t                      s11_ctx_next;
-  logic                             s11_negative;
+  // Stage 9 symbol step
+  oscillator_t                      s9_oscillator_next;
+  symbol_ctx_t                      s9_loop_ctx;
+  symbol_ctx_t                      s9_ctx_next;
+  logic                             s9_negative;
   logic         [       NORM_W-1:0] abs_norm_i;
   logic         [       NORM_W-1:0] abs_norm_q;
-  logic         [       SOFT_W-1:0] s11_soft;
-  logic                             s11_loss_of_lock;
+  logic         [       SOFT_W-1:0] s9_soft;
+  logic                             s9_loss_of_lock;
 
-  // Stages 12 and 13: write-back and output
-  logic                             s12_valid;
-  logic                             s12_process;
-  out_tag_t                         s12_tag;
-  oscillator_t                      s12_oscillator;
-  symbol_ctx_t                      s12_ctx;
-  logic         [       SOFT_W-1:0] s12_soft;
-  logic         [       ESN0_W-1:0] s12_esn0;
-  logic                             s12_loss_of_lock;
-  logic                             s13_valid;
-  logic         [    CHANNEL_W-1:0] s13_channel;
-  moments_t                         s13_moments_next;
+  // Stages 10 and 11: write-back and output
+  logic                             s10_valid;
+  logic                             s10_process;
+  out_tag_t                         s10_tag;
+  oscillator_t                      s10_oscillator;
+  symbol_ctx_t                      s10_ctx;
+  logic         [       SOFT_W-1:0] s10_soft;
+  logic         [       ESN0_W-1:0] s10_esn0;
+  logic                             s10_loss_of_lock;
+  logic                             s11_valid;
+  logic         [    CHANNEL_W-1:0] s11_channel;
+  moments_t                         s11_moments_next;
 
   logic signed  [        NCO_W-1:0] loop_offset;
   event_entry_t                     event_entry;
@@ -170,6 +193,18 @@ module wr_trk
   // verilator lint_on UNUSEDSIGNAL
 
 
+  // The prompt holds the weighted sum within +/-(2^21 - 1)
+  function automatic logic signed [PROMPT_W-1:0] saturate_prompt(
+      input logic signed [COMBINED_W+3:0] value);
+    if (value > (COMBINED_W + 4)'((1 << (PROMPT_W - 1)) - 1)) begin
+      saturate_prompt = PROMPT_W'((1 << (PROMPT_W - 1)) - 1);
+    end else if (value < -(COMBINED_W + 4)'((1 << (PROMPT_W - 1)) - 1)) begin
+      saturate_prompt = -PROMPT_W'((1 << (PROMPT_W - 1)) - 1);
+    end else begin
+      saturate_prompt = PROMPT_W'(value);
+    end
+  endfunction
+
   // Decode the tap
   assign tap_lane_state = (taps.token.state == ST_TIMING) || (taps.token.state == ST_TRACK) ||
       (taps.token.state == ST_FRAME);
@@ -178,6 +213,7 @@ module wr_trk
   assign tap_armed = tap_first_timing ||
       (armed[taps.token.channel] && !(taps.token.first && !tap_lane_state));
   assign tap_accept = taps.valid && taps.track_valid && tap_lane_state && tap_armed;
+  assign tap_combined = (taps.token.cfg.antenna == ANTENNA_COMBINED);
 
   // Track the flags of each channel
   always_ff @(posedge clk) begin
@@ -231,6 +267,9 @@ module wr_trk
       s1_tag.timing_gain <= taps.token.cfg.timing_gain;
       s1_tag.lock_windows <= taps.token.cfg.lock_windows;
       s1_tag.nco_word <= taps.token.nco_word;
+      s1_tag.combined <= tap_combined;
+      s1_tag.antenna_b <= (taps.token.cfg.antenna == ANTENNA_B);
+      s1_tag.span <= taps.token.cfg.combine_span;
       s1_timing_offset <= taps.token.timing_offset;
       s1_sample_i <= taps.track_i;
       s1_sample_q <= taps.track_q;
@@ -249,10 +288,10 @@ module wr_trk
       .a_wdata('0),
       .a_wmask('0),
       .a_rdata(oscillator_read),
-      .b_en   (s12_valid),
+      .b_en   (s10_valid),
       .b_we   (1'b1),
-      .b_addr (s12_tag.channel),
-      .b_wdata(s12_oscillator),
+      .b_addr (s10_tag.channel),
+      .b_wdata(s10_oscillator),
       .b_wmask('1),
       .b_rdata(oscillator_unused)
   );
@@ -313,10 +352,10 @@ module wr_trk
       .a_wdata('0),
       .a_wmask('0),
       .a_rdata(symbol_read),
-      .b_en   (s12_valid),
+      .b_en   (s10_valid),
       .b_we   (1'b1),
-      .b_addr (s12_tag.channel),
-      .b_wdata(s12_ctx),
+      .b_addr (s10_tag.channel),
+      .b_wdata(s10_ctx),
       .b_wmask('1),
       .b_rdata(symbol_unused)
   );
@@ -332,10 +371,10 @@ module wr_trk
       .a_wdata('0),
       .a_wmask('0),
       .a_rdata(moments_read),
-      .b_en   (s13_valid),
+      .b_en   (s11_valid),
       .b_we   (1'b1),
-      .b_addr (s13_channel),
-      .b_wdata(s13_moments_next),
+      .b_addr (s11_channel),
+      .b_wdata(s11_moments_next),
       .b_wmask('1),
       .b_rdata(moments_unused)
   );
@@ -380,7 +419,172 @@ module wr_trk
       .s4_amp_use(s4_amp_use)
   );
 
-  // Stages 5 to 11: carry the sample through the combination and the normalisation
+  // Lane 1 in lockstep with lane 0, for combined channels only
+  wr_trk_lane1 u_lane1 (
+      .clk           (clk),
+      .tap_enable    (tap_accept && tap_combined),
+      .tap_valid     (taps.lane1_valid),
+      .tap_i         (taps.lane1_track_i),
+      .tap_q         (taps.lane1_track_q),
+      .tap_gain      (taps.lane1_gain),
+      .s1_phase_index(s1_oscillator.phase[NCO_W-1:NCO_W-10]),
+      .s2_read       (s2_valid && s2_tag.combined),
+      .s2_channel    (s2_tag.channel),
+      .s3_fresh      (s3_fresh),
+      .s3_retime     (s3_retime),
+      .s4_count      (s4_symbol.count),
+      .s4_last       (s4_symbol.last),
+      .s4_partial    (s4_symbol.partial),
+      .s4_rotated0_q (rotated_q),
+      .s7_rescale    (s7_ctx.count != '0),
+      .s8_write      (s8_valid && s8_tag.combined),
+      .s8_channel    (s8_tag.channel),
+      .s4_prompt1_i  (s4_prompt1_i),
+      .s4_prompt1_q  (s4_prompt1_q),
+      .s4_boundary0_q(s4_boundary0_q),
+      .s4_boundary1_i(s4_boundary1_i),
+      .s4_boundary1_q(s4_boundary1_q),
+      .s4_absent     (s4_absent),
+      .s6_prompt1_i  (s6_prompt1_i),
+      .s6_prompt1_q  (s6_prompt1_q),
+      .s6_gain1      (s6_gain1)
+  );
+
+  // Stage 4: the combiner's word of the last symbol, used from the channel's second symbol on
+  always_ff @(posedge clk) begin
+    s4_weights <= weights_read;
+  end
+
+  always_comb begin
+    combine_stage[4].use_weights = s4_tag.combined && s4_symbol.amp_valid && s4_work.process;
+    combine_stage[4].weigh = combine_stage[4].use_weights && s4_weights.combining;
+    combine_stage[4].absent = s4_tag.combined && s4_absent;
+    combine_stage[4].rotate = combine_stage[4].use_weights && s4_weights.rotate;
+    combine_stage[4].delta = s4_weights.delta;
+    if (s4_tag.antenna_b) begin
+      combine_stage[4].b_share = '1;
+    end else if (combine_stage[4].use_weights && !s4_absent) begin
+      combine_stage[4].b_share = s4_weights.b_share;
+    end else begin
+      combine_stage[4].b_share = '0;
+    end
+  end
+
+  // A change between lane 0 alone and the weighted sum changes the scale, so the amplitude
+  // restarts, from the combiner's S or on the way back from the symbol. A rotation of the loop
+  // mixes two phases in the next boundary sum, so that sum is skipped.
+  always_comb begin
+    s4_ctx_combined = s4_ctx;
+    s4_amp_use_combined = s4_amp_use;
+    if (s4_symbol.count == COUNT_W'(2)) begin
+      s4_ctx_combined.rotated = 1'b0;
+      if (s4_tag.combined && s4_symbol.rotated) begin
+        s4_ctx_combined.boundary_valid = 1'b0;
+      end
+    end
+    if (s4_tag.combined && s4_work.process) begin
+      s4_ctx_combined.amp_combined = combine_stage[4].weigh;
+      s4_ctx_combined.rotated = combine_stage[4].rotate;
+      if (combine_stage[4].weigh && !s4_symbol.amp_combined) begin
+        s4_ctx_combined.amp = s4_weights.amplitude;
+        s4_amp_use_combined = s4_weights.amplitude;
+      end else if (!combine_stage[4].weigh && s4_symbol.amp_combined) begin
+        s4_ctx_combined.amp_valid = 1'b0;
+        s4_amp_use_combined = s4_work.magnitude;
+      end
+    end
+  end
+
+  // Stages 4 to 6: weigh the lanes
+  wr_trk_weigh u_weigh (
+      .clk           (clk),
+      .s4_enable     (combine_stage[4].weigh),
+      .s4_weight0_i  (s4_weights.weight0_i),
+      .s4_weight0_q  (s4_weights.weight0_q),
+      .s4_weight1_i  (s4_weights.weight1_i),
+      .s4_weight1_q  (s4_weights.weight1_q),
+      .s4_offset     (s4_weights.offset),
+      .s4_absent     (s4_absent),
+      .s4_prompt0_i  (s4_work.prompt_i),
+      .s4_prompt0_q  (s4_work.prompt_q),
+      .s4_prompt1_i  (s4_prompt1_i),
+      .s4_prompt1_q  (s4_prompt1_q),
+      .s4_boundary0_i(s4_work.boundary),
+      .s4_boundary0_q(s4_boundary0_q),
+      .s4_boundary1_i(s4_boundary1_i),
+      .s4_boundary1_q(s4_boundary1_q),
+      .s6_sum_i      (s6_sum_i),
+      .s6_sum_q      (s6_sum_q),
+      .s6_boundary   (s6_sum_boundary),
+      .s6_offset     (s6_sum_offset)
+  );
+
+  // Stage 6: normalise the weighted sums with their offset, and bring them to the prompt's
+  // scale for the amplitude
+  always_comb begin
+    logic signed [COMBINED_W+3:0] shifted_i;
+    logic signed [COMBINED_W+3:0] shifted_q;
+    logic signed [PROMPT_W-1:0] prompt_i;
+    logic signed [PROMPT_W-1:0] prompt_q;
+    logic [AMP_W-1:0] abs_i;
+    logic [AMP_W-1:0] abs_q;
+    shifted_i = ((COMBINED_W + 4)'(s6_sum_i) <<< 4) >>> s6_sum_offset;
+    shifted_q = ((COMBINED_W + 4)'(s6_sum_q) <<< 4) >>> s6_sum_offset;
+    prompt_i = saturate_prompt(shifted_i);
+    prompt_q = saturate_prompt(shifted_q);
+    abs_i = AMP_W'(prompt_i < 0 ? -prompt_i : prompt_i);
+    abs_q = AMP_W'(prompt_q < 0 ? -prompt_q : prompt_q);
+    if (combine_stage[6].weigh) begin
+      s6_value_i = s6_sum_i;
+      s6_value_q = s6_sum_q;
+      s6_value_boundary = s6_sum_boundary;
+      s6_value_offset = s6_sum_offset;
+      s6_abs_i = abs_i;
+      s6_magnitude = (abs_i > abs_q) ? abs_i + (abs_q >> 1) : abs_q + (abs_i >> 1);
+    end else begin
+      s6_value_i = COMBINED_W'(s6_work.prompt_i);
+      s6_value_q = COMBINED_W'(s6_work.prompt_q);
+      s6_value_boundary = COMBINED_W'(s6_work.boundary);
+      s6_value_offset = OFFSET_W'(4);
+      s6_abs_i = s6_work.abs_i;
+      s6_magnitude = s6_work.magnitude;
+    end
+  end
+
+  // Hand each symbol end of a combined channel to the combiner
+  assign combine_push = s6_valid && s6_tag.combined && s6_work.process;
+
+  always_comb begin
+    combine_entry.channel = s6_tag.channel;
+    combine_entry.prompt0_i = s6_work.prompt_i;
+    combine_entry.prompt0_q = s6_work.prompt_q;
+    combine_entry.prompt1_i = s6_prompt1_i;
+    combine_entry.prompt1_q = s6_prompt1_q;
+    combine_entry.negative = s6_value_i < 0;
+    combine_entry.gain0 = s6_ctx.gain;
+    combine_entry.gain1 = s6_gain1;
+    combine_entry.first = !combine_stage[6].use_weights;
+    combine_entry.absent = combine_stage[6].absent;
+    combine_entry.span = s6_tag.span;
+  end
+
+  wr_trk_combine u_combine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_valid        (combine_push),
+      .entry              (combine_entry),
+      .entry_ready        (combine_ready),
+      .read_enable        (s2_valid && s2_tag.combined),
+      .read_channel       (s2_tag.channel),
+      .read_word          (weights_read),
+      .busy               (combine_busy),
+      .cover_both_weighted(cover_both_weighted),
+      .cover_switch       (cover_switch),
+      .cover_absent       (cover_absent),
+      .cover_below_minimum(cover_below_minimum)
+  );
+
+  // Stages 5 to 9: carry the sample through the normalisation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -388,255 +592,258 @@ module wr_trk
       s7_valid <= 1'b0;
       s8_valid <= 1'b0;
       s9_valid <= 1'b0;
-      s10_valid <= 1'b0;
-      s11_valid <= 1'b0;
     end else begin
       s5_valid <= s4_valid;
       s6_valid <= s5_valid;
       s7_valid <= s6_valid;
       s8_valid <= s7_valid;
       s9_valid <= s8_valid;
-      s10_valid <= s9_valid;
-      s11_valid <= s10_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     s5_tag                 <= s4_tag;
     s5_oscillator          <= s4_oscillator;
-    s5_ctx                 <= s4_ctx;
+    s5_ctx                 <= s4_ctx_combined;
     s5_moments             <= s4_moments_read;
     s5_work                <= s4_work;
-    s5_amp_use             <= s4_amp_use;
+    s5_amp_use             <= s4_amp_use_combined;
     s6_tag                 <= s5_tag;
     s6_oscillator          <= s5_oscillator;
     s6_ctx                 <= s5_ctx;
     s6_moments             <= s5_moments;
     s6_work                <= s5_work;
-    s6_amp_use             <= s5_amp_use;
     s7_tag                 <= s6_tag;
     s7_oscillator          <= s6_oscillator;
     s7_ctx                 <= s6_ctx;
     s7_moments             <= s6_moments;
-    s7_work                <= s6_work;
-    s7_amp_use             <= s6_amp_use;
+    s7_work.process        <= s6_work.process;
+    s7_work.negative       <= s6_value_i < 0;
+    s7_work.abs_i          <= s6_abs_i;
+    s7_work.magnitude      <= s6_magnitude;
+    s7_work.boundary_valid <= s6_work.boundary_valid;
     s8_tag                 <= s7_tag;
     s8_oscillator          <= s7_oscillator;
-    s8_ctx                 <= s7_ctx;
+    s8_ctx                 <= s7_ctx_gained;
     s8_moments             <= s7_moments;
     s8_work                <= s7_work;
     s9_tag                 <= s8_tag;
     s9_oscillator          <= s8_oscillator;
     s9_ctx                 <= s8_ctx;
     s9_moments             <= s8_moments;
-    s9_work.process        <= s8_work.process;
-    s9_work.negative       <= s8_work.prompt_i < 0;
-    s9_work.abs_i          <= s8_work.abs_i;
-    s9_work.magnitude      <= s8_work.magnitude;
-    s9_work.boundary_valid <= s8_work.boundary_valid;
-    s10_tag                 <= s9_tag;
-    s10_oscillator          <= s9_oscillator;
-    s10_ctx                 <= s9_ctx_gained;
-    s10_moments             <= s9_moments;
-    s10_work                <= s9_work;
-    s11_tag                 <= s10_tag;
-    s11_oscillator          <= s10_oscillator;
-    s11_ctx                 <= s10_ctx;
-    s11_moments             <= s10_moments;
-    s11_work                <= s10_work;
-    s11_norm_i              <= norm_i;
-    s11_norm_q              <= norm_q;
-    s11_norm_boundary       <= norm_boundary;
+    s9_work                <= s8_work;
+    s9_norm_i              <= norm_i;
+    s9_norm_q              <= norm_q;
+    s9_norm_boundary       <= norm_boundary;
   end
 
-  // Stages 6 to 9: bring the prompt and the amplitude to a new AGC gain
+  // Stages 4 to 7: bring the prompt and the amplitude to a new AGC gain
   always_ff @(posedge clk) begin
-    sample_gain[2:9] <= sample_gain[1:8];
+    sample_gain[2:7] <= sample_gain[1:6];
+    combine_stage[5:10] <= combine_stage[4:9];
   end
 
   wr_trk_gain u_gain (
       .clk            (clk),
-      .s6_sample_gain (sample_gain[6]),
-      .s6_context_gain(s6_ctx.gain),
-      .s7_prompt_i    (s7_ctx.prompt_i),
-      .s7_prompt_q    (s7_ctx.prompt_q),
-      .s7_amp         (s7_ctx.amp),
-      .s9_prompt_i    (s9_gained_prompt_i),
-      .s9_prompt_q    (s9_gained_prompt_q),
-      .s9_amp         (s9_gained_amp),
-      .s9_gain        (s9_gained_gain)
+      .s4_sample_gain (sample_gain[4]),
+      .s4_context_gain(s4_symbol.gain),
+      .s5_prompt_i    (s5_ctx.prompt_i),
+      .s5_prompt_q    (s5_ctx.prompt_q),
+      .s5_amp         (s5_ctx.amp),
+      .s7_prompt_i    (s7_gained_prompt_i),
+      .s7_prompt_q    (s7_gained_prompt_q),
+      .s7_amp         (s7_gained_amp),
+      .s7_gain        (s7_gained_gain)
   );
 
   // A symbol's last sample leaves the change to the next sample, so the amplitude update at
-  // stage 11 never meets a rescale
+  // stage 9 never meets a rescale
   always_comb begin
-    s9_ctx_gained = s9_ctx;
-    if (sample_gain[9] != s9_ctx.gain && s9_ctx.count != '0) begin
-      s9_ctx_gained.prompt_i = s9_gained_prompt_i;
-      s9_ctx_gained.prompt_q = s9_gained_prompt_q;
-      s9_ctx_gained.amp      = s9_gained_amp;
-      s9_ctx_gained.gain     = s9_gained_gain;
+    s7_ctx_gained = s7_ctx;
+    if (sample_gain[7] != s7_ctx.gain && s7_ctx.count != '0) begin
+      s7_ctx_gained.prompt_i = s7_gained_prompt_i;
+      s7_ctx_gained.prompt_q = s7_gained_prompt_q;
+      // An amplitude of the weighted sum counts in units of S, which no gain moves
+      if (!(s7_tag.combined && s7_ctx.amp_combined)) begin
+        s7_ctx_gained.amp = s7_gained_amp;
+      end
+      s7_ctx_gained.gain     = s7_gained_gain;
     end
   end
 
-  // Stage 7: reciprocal of the amplitude
+  // Stage 5: reciprocal of the amplitude
   wr_trk_recip #(
       .VALUE_W   (AMP_W),
       .EXPONENT_W(AMP_EXP_W)
   ) u_amp_recip (
       .clk     (clk),
-      .value   (s7_amp_use),
+      .value   (s5_amp_use),
       .mantissa(amp_mantissa),
       .exponent(amp_exponent)
   );
 
-  // Stages 7 to 12: Es/N0 from the moments
+  // Stages 5 to 10: Es/N0 from the moments
   wr_trk_esn0 u_esn0 (
       .clk             (clk),
-      .s7_mu_root      (s7_moments.mu[MU_W-1:MU_ROOT_SHIFT]),
-      .s9_m2           (s9_moments.m2),
-      .s11_moments_valid(s11_moments.valid),
-      .s12_esn0        (s12_esn0)
+      .s5_mu_root      (s5_moments.mu[MU_W-1:MU_ROOT_SHIFT]),
+      .s7_m2           (s7_moments.m2),
+      .s9_moments_valid(s9_moments.valid),
+      .s10_esn0        (s10_esn0)
   );
 
-  // Stages 8 to 10: normalise the prompt and the boundary sum
+  // Stages 6 to 8: normalise the prompt and the boundary sum
   wr_trk_scale #(
-      .VALUE_W   (PROMPT_W),
+      .VALUE_W   (COMBINED_W),
       .EXPONENT_W(AMP_EXP_W),
       .SHIFT     (15 - NORM_BITS),
       .OUT_W     (NORM_W)
   ) u_scale_i (
       .clk     (clk),
-      .value   (s8_work.prompt_i),
+      .value   (s6_value_i),
       .mantissa(amp_mantissa),
       .exponent(amp_exponent),
+      .offset  (s6_value_offset),
       .scaled  (norm_i)
   );
 
   wr_trk_scale #(
-      .VALUE_W   (PROMPT_W),
+      .VALUE_W   (COMBINED_W),
       .EXPONENT_W(AMP_EXP_W),
       .SHIFT     (15 - NORM_BITS),
       .OUT_W     (NORM_W)
   ) u_scale_q (
       .clk     (clk),
-      .value   (s8_work.prompt_q),
+      .value   (s6_value_q),
       .mantissa(amp_mantissa),
       .exponent(amp_exponent),
+      .offset  (s6_value_offset),
       .scaled  (norm_q)
   );
 
   wr_trk_scale #(
-      .VALUE_W   (EDGE_W),
+      .VALUE_W   (COMBINED_W),
       .EXPONENT_W(AMP_EXP_W),
       .SHIFT     (15 - NORM_BITS),
       .OUT_W     (NORM_W)
   ) u_scale_boundary (
       .clk     (clk),
-      .value   (s8_work.boundary),
+      .value   (s6_value_boundary),
       .mantissa(amp_mantissa),
       .exponent(amp_exponent),
+      .offset  (s6_value_offset),
       .scaled  (norm_boundary)
   );
 
-  // Stage 11: loop filter, timing slip, amplitude, lock detector and soft symbol
-  assign s11_negative = s11_work.negative;
-  assign abs_norm_i  = NORM_W'(s11_norm_i < 0 ? -s11_norm_i : s11_norm_i);
-  assign abs_norm_q  = NORM_W'(s11_norm_q < 0 ? -s11_norm_q : s11_norm_q);
+  // Stage 9: loop filter, timing slip, amplitude, lock detector and soft symbol
+  assign s9_negative = s9_work.negative;
+  assign abs_norm_i  = NORM_W'(s9_norm_i < 0 ? -s9_norm_i : s9_norm_i);
+  assign abs_norm_q  = NORM_W'(s9_norm_q < 0 ? -s9_norm_q : s9_norm_q);
 
   wr_trk_loop u_loop (
-      .tracking          (s11_tag.tracking),
-      .loop_kp           (s11_tag.loop_kp),
-      .loop_ki           (s11_tag.loop_ki),
-      .timing_gain       (s11_tag.timing_gain),
-      .s11_work           (s11_work),
-      .s11_ctx            (s11_ctx),
-      .s11_oscillator     (s11_oscillator),
-      .s11_norm_i         (s11_norm_i),
-      .s11_norm_q         (s11_norm_q),
-      .s11_norm_boundary  (s11_norm_boundary),
-      .s11_oscillator_next(s11_oscillator_next),
-      .s11_ctx_next       (s11_loop_ctx),
-      .s11_soft           (s11_soft)
+      .tracking          (s9_tag.tracking),
+      .loop_kp           (s9_tag.loop_kp),
+      .loop_ki           (s9_tag.loop_ki),
+      .timing_gain       (s9_tag.timing_gain),
+      .s9_work           (s9_work),
+      .s9_ctx            (s9_ctx),
+      .s9_oscillator     (s9_oscillator),
+      .s9_norm_i         (s9_norm_i),
+      .s9_norm_q         (s9_norm_q),
+      .s9_norm_boundary  (s9_norm_boundary),
+      .s9_oscillator_next(s9_oscillator_next),
+      .s9_ctx_next       (s9_loop_ctx),
+      .s9_soft           (s9_soft)
   );
 
   // The loop leaves the lock fields as read, so the lock detector takes the loop's state
   wr_trk_lock u_lock (
-      .symbol_end     (s11_work.process),
-      .tracking       (s11_tag.tracking),
-      .lock_windows   (s11_tag.lock_windows),
+      .symbol_end     (s9_work.process),
+      .tracking       (s9_tag.tracking),
+      .lock_windows   (s9_tag.lock_windows),
       .abs_norm_i     (abs_norm_i),
       .abs_norm_q     (abs_norm_q),
-      .s11_ctx         (s11_loop_ctx),
-      .s11_ctx_next    (s11_ctx_next),
-      .s11_loss_of_lock(s11_loss_of_lock)
+      .s9_ctx         (s9_loop_ctx),
+      .s9_ctx_next    (s9_ctx_next),
+      .s9_loss_of_lock(s9_loss_of_lock)
   );
 
-  // Stages 11 to 13: update the Es/N0 moments
+  assign unused_tag = ^{s9_tag.combined, s9_tag.antenna_b, s9_tag.span};
+
+  // Turn the loop by the angle between the old and the new reference lane
+  always_comb begin
+    s9_oscillator_turned = s9_oscillator_next;
+    if (s9_work.process && combine_stage[9].rotate) begin
+      s9_oscillator_turned.phase = s9_oscillator_next.phase +
+          {combine_stage[9].delta, {(NCO_W - ANGLE_W) {1'b0}}};
+    end
+  end
+
+  // Stages 9 to 11: update the Es/N0 moments
   wr_trk_moments u_moments (
       .clk             (clk),
-      .symbol_end      (s11_work.process),
-      .s11_negative     (s11_negative),
-      .decision_valid  (s11_ctx.decision_valid),
-      .decision        (s11_ctx.decision),
+      .symbol_end      (s9_work.process),
+      .s9_negative     (s9_negative),
+      .decision_valid  (s9_ctx.decision_valid),
+      .decision        (s9_ctx.decision),
       .abs_norm_i      (abs_norm_i),
-      .s11_moments      (s11_moments),
-      .s13_moments_next(s13_moments_next)
+      .s9_moments      (s9_moments),
+      .s11_moments_next(s11_moments_next)
   );
 
-  // Stage 12: write the oscillator and symbol state, send the symbol and any event
+  // Stage 10: write the oscillator and symbol state, send the symbol and any event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s12_valid <= 1'b0;
-      s13_valid <= 1'b0;
+      s10_valid <= 1'b0;
+      s11_valid <= 1'b0;
     end else begin
-      s12_valid <= s11_valid;
-      s13_valid <= s12_valid;
+      s10_valid <= s9_valid;
+      s11_valid <= s10_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s12_process        <= s11_work.process;
-    s12_tag.channel    <= s11_tag.channel;
-    s12_tag.epoch      <= s11_tag.epoch;
-    s12_tag.frame      <= s11_tag.frame;
-    s12_tag.stamp      <= s11_tag.stamp;
-    s12_tag.tracking   <= s11_tag.tracking;
-    s12_tag.word_shift <= s11_tag.word_shift;
-    s12_tag.nco_word   <= s11_tag.nco_word;
-    s12_oscillator     <= s11_oscillator_next;
-    s12_ctx            <= s11_ctx_next;
-    s12_soft           <= s11_soft;
-    s12_loss_of_lock   <= s11_loss_of_lock;
-    s13_channel        <= s12_tag.channel;
+    s10_process        <= s9_work.process;
+    s10_tag.channel    <= s9_tag.channel;
+    s10_tag.epoch      <= s9_tag.epoch;
+    s10_tag.frame      <= s9_tag.frame;
+    s10_tag.stamp      <= s9_tag.stamp;
+    s10_tag.tracking   <= s9_tag.tracking;
+    s10_tag.word_shift <= s9_tag.word_shift;
+    s10_tag.nco_word   <= s9_tag.nco_word;
+    s10_oscillator     <= s9_oscillator_turned;
+    s10_ctx            <= s9_ctx_next;
+    s10_soft           <= s9_soft;
+    s10_loss_of_lock   <= s9_loss_of_lock;
+    s11_channel        <= s10_tag.channel;
   end
 
   // Register the symbol at the output
-  assign loop_offset = s12_oscillator.freq >>> s12_tag.word_shift;
+  assign loop_offset = s10_oscillator.freq >>> s10_tag.word_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       symbols.valid <= 1'b0;
     end else begin
-      symbols.valid <= s12_valid && s12_process && s12_tag.tracking;
+      symbols.valid <= s10_valid && s10_process && s10_tag.tracking;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s12_valid && s12_process) begin
-      symbols.symbol.channel    <= s12_tag.channel;
-      symbols.symbol.epoch      <= s12_tag.epoch;
-      symbols.symbol.soft_value <= s12_soft;
-      symbols.symbol.frame      <= s12_tag.frame;
-      symbols.symbol.stamp      <= s12_tag.stamp;
-      symbols.symbol.loop_word  <= s12_tag.nco_word + loop_offset;
-      symbols.symbol.esn0       <= s12_esn0;
-      symbols.symbol.locked     <= s12_ctx.locked;
+    if (s10_valid && s10_process) begin
+      symbols.symbol.channel    <= s10_tag.channel;
+      symbols.symbol.epoch      <= s10_tag.epoch;
+      symbols.symbol.soft_value <= s10_soft;
+      symbols.symbol.frame      <= s10_tag.frame;
+      symbols.symbol.stamp      <= s10_tag.stamp;
+      symbols.symbol.loop_word  <= s10_tag.nco_word + loop_offset;
+      symbols.symbol.esn0       <= s10_esn0;
+      symbols.symbol.locked     <= s10_ctx.locked;
+      symbols.symbol.b_share    <= combine_stage[10].b_share;
     end
   end
 
-  assign event_push  = s12_valid && s12_loss_of_lock;
-  assign event_entry = '{channel: s12_tag.channel, epoch: s12_tag.epoch, frame: s12_tag.frame};
+  assign event_push  = s10_valid && s10_loss_of_lock;
+  assign event_entry = '{channel: s10_tag.channel, epoch: s10_tag.epoch, frame: s10_tag.frame};
 
   // Queue events until wr_ctx takes them. A channel has at most one waiting, so none is lost.
   wr_fifo #(

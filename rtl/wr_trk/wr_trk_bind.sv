@@ -1,15 +1,13 @@
 // Tracker checker bind
 
 bind wr_trk wr_trk_checker #(
-    .DEPTH(13)
+    .DEPTH(11)
 ) u_trk_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tap_accept(tap_accept),
     .tap_channel(taps.token.channel),
     .stage_valid({
-      s13_valid,
-      s12_valid,
       s11_valid,
       s10_valid,
       s9_valid,
@@ -34,9 +32,7 @@ bind wr_trk wr_trk_checker #(
         s8_tag.channel,
         s9_tag.channel,
         s10_tag.channel,
-        s11_tag.channel,
-        s12_tag.channel,
-        s13_channel
+        s11_channel
     }
     ),
     .event_push(event_push),
@@ -45,5 +41,11 @@ bind wr_trk wr_trk_checker #(
     .events_ready(events.ready),
     .events_word(events.event_word),
     .symbols_valid(symbols.valid),
-    .symbol(symbols.symbol)
+    .symbol(symbols.symbol),
+    .combine_push(combine_push),
+    .combine_ready(combine_ready),
+    .cover_both_weighted(cover_both_weighted),
+    .cover_switch(cover_switch),
+    .cover_absent(cover_absent),
+    .cover_below_minimum(cover_below_minimum)
 );

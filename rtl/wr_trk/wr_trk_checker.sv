@@ -3,7 +3,7 @@
 module wr_trk_checker
   import wr_pkg::*;
 #(
-    parameter int unsigned DEPTH = 13
+    parameter int unsigned DEPTH = 11
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -17,7 +17,13 @@ module wr_trk_checker
     input logic                    events_ready,
     input event_t                  events_word,
     input logic                    symbols_valid,
-    input symbol_t                 symbol
+    input symbol_t                 symbol,
+    input logic                    combine_push,
+    input logic                    combine_ready,
+    input logic                    cover_both_weighted,
+    input logic                    cover_switch,
+    input logic                    cover_absent,
+    input logic                    cover_below_minimum
 );
 
   logic in_flight;
@@ -36,7 +42,7 @@ module wr_trk_checker
   assert property (@(posedge clk) disable iff (!rst_n) tap_accept |-> !in_flight)
   else $error("%m: channel %0d sample arrived while its update was in flight", tap_channel);
 
-  // Finish the write-back a fixed thirteen cycles after the tap
+  // Finish the write-back a fixed eleven cycles after the tap
   a_update_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid[0] |-> ##(DEPTH - 1) stage_valid[DEPTH-1])
@@ -60,6 +66,24 @@ module wr_trk_checker
   a_symbol_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) symbols_valid |-> !$isunknown(symbol))
   else $error("%m: symbol fields unknown");
+
+  // Never drop a symbol end on its way to the combiner
+  a_combine_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) combine_push |-> combine_ready)
+  else $error("%m: combiner queue full");
+
+  // Combiner cases
+  c_both_weighted :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_both_weighted);
+
+  c_reference_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_switch);
+
+  c_lane1_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_absent);
+
+  c_below_minimum :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_below_minimum);
 
   wr_handshake_checker #(
       .WIDTH($bits(event_t))

@@ -5,15 +5,15 @@ module wr_trk_gain
   import wr_trk_pkg::*;
 (
     input  logic                       clk,
-    input  logic        [  GAIN_W-1:0] s6_sample_gain,
-    input  logic        [  GAIN_W-1:0] s6_context_gain,
-    input  logic signed [PROMPT_W-1:0] s7_prompt_i,
-    input  logic signed [PROMPT_W-1:0] s7_prompt_q,
-    input  logic        [   AMP_W-1:0] s7_amp,
-    output logic signed [PROMPT_W-1:0] s9_prompt_i,
-    output logic signed [PROMPT_W-1:0] s9_prompt_q,
-    output logic        [   AMP_W-1:0] s9_amp,
-    output logic        [  GAIN_W-1:0] s9_gain
+    input  logic        [  GAIN_W-1:0] s4_sample_gain,
+    input  logic        [  GAIN_W-1:0] s4_context_gain,
+    input  logic signed [PROMPT_W-1:0] s5_prompt_i,
+    input  logic signed [PROMPT_W-1:0] s5_prompt_q,
+    input  logic        [   AMP_W-1:0] s5_amp,
+    output logic signed [PROMPT_W-1:0] s7_prompt_i,
+    output logic signed [PROMPT_W-1:0] s7_prompt_q,
+    output logic        [   AMP_W-1:0] s7_amp,
+    output logic        [  GAIN_W-1:0] s7_gain
 );
 
   // Ratios cover changes of up to 8 dB. A larger change moves the gain by 8 dB and leaves the
@@ -32,10 +32,10 @@ module wr_trk_gain
   logic signed [         DELTA_W-1:0] delta;
   logic        [                 5:0] ratio_index;
   logic        [                15:0] ratio;
-  logic        [                15:0] s7_ratio;
+  logic        [                15:0] s5_ratio;
   logic        [          GAIN_W-1:0] applied_gain;
-  logic        [          GAIN_W-1:0] s7_gain;
-  logic        [          GAIN_W-1:0] s8_gain;
+  logic        [          GAIN_W-1:0] s5_gain;
+  logic        [          GAIN_W-1:0] s6_gain;
   logic signed [PROMPT_PRODUCT_W-1:0] product_i;
   logic signed [PROMPT_PRODUCT_W-1:0] product_q;
   logic signed [   AMP_PRODUCT_W-1:0] product_amp;
@@ -44,7 +44,7 @@ module wr_trk_gain
   logic signed [   AMP_PRODUCT_W-1:0] shifted_amp;
 
   // Look up the ratio of the change a stage ahead of the multiply
-  assign delta = $signed({1'b0, s6_sample_gain}) - $signed({1'b0, s6_context_gain});
+  assign delta = $signed({1'b0, s4_sample_gain}) - $signed({1'b0, s4_context_gain});
 
   always_comb begin
     if (delta > $signed(DELTA_W'(STEP_MAX))) begin
@@ -62,13 +62,13 @@ module wr_trk_gain
   );
 
   // Take the gain that the ratio reaches
-  assign applied_gain = GAIN_W'(s6_context_gain + GAIN_W'(ratio_index) - GAIN_W'(STEP_MAX));
+  assign applied_gain = GAIN_W'(s4_context_gain + GAIN_W'(ratio_index) - GAIN_W'(STEP_MAX));
 
   always_ff @(posedge clk) begin
-    s7_ratio <= ratio;
-    s7_gain  <= applied_gain;
-    s8_gain  <= s7_gain;
-    s9_gain  <= s8_gain;
+    s5_ratio <= ratio;
+    s5_gain  <= applied_gain;
+    s6_gain  <= s5_gain;
+    s7_gain  <= s6_gain;
   end
 
   // Multiply, two stages each
@@ -77,8 +77,8 @@ module wr_trk_gain
       .B_W(PROMPT_W)
   ) u_mult_i (
       .clk    (clk),
-      .a      ($signed({1'b0, s7_ratio})),
-      .b      (s7_prompt_i),
+      .a      ($signed({1'b0, s5_ratio})),
+      .b      (s5_prompt_i),
       .product(product_i)
   );
 
@@ -87,8 +87,8 @@ module wr_trk_gain
       .B_W(PROMPT_W)
   ) u_mult_q (
       .clk    (clk),
-      .a      ($signed({1'b0, s7_ratio})),
-      .b      (s7_prompt_q),
+      .a      ($signed({1'b0, s5_ratio})),
+      .b      (s5_prompt_q),
       .product(product_q)
   );
 
@@ -97,8 +97,8 @@ module wr_trk_gain
       .B_W(AMP_W + 1)
   ) u_mult_amp (
       .clk    (clk),
-      .a      ($signed({1'b0, s7_ratio})),
-      .b      ($signed({1'b0, s7_amp})),
+      .a      ($signed({1'b0, s5_ratio})),
+      .b      ($signed({1'b0, s5_amp})),
       .product(product_amp)
   );
 
@@ -109,23 +109,23 @@ module wr_trk_gain
 
   always_comb begin
     if (shifted_i > PROMPT_PRODUCT_W'(PROMPT_MAX)) begin
-      s9_prompt_i = PROMPT_W'(PROMPT_MAX);
+      s7_prompt_i = PROMPT_W'(PROMPT_MAX);
     end else if (shifted_i < -PROMPT_PRODUCT_W'(PROMPT_MAX + 1)) begin
-      s9_prompt_i = PROMPT_W'(-(PROMPT_MAX + 1));
+      s7_prompt_i = PROMPT_W'(-(PROMPT_MAX + 1));
     end else begin
-      s9_prompt_i = PROMPT_W'(shifted_i);
+      s7_prompt_i = PROMPT_W'(shifted_i);
     end
     if (shifted_q > PROMPT_PRODUCT_W'(PROMPT_MAX)) begin
-      s9_prompt_q = PROMPT_W'(PROMPT_MAX);
+      s7_prompt_q = PROMPT_W'(PROMPT_MAX);
     end else if (shifted_q < -PROMPT_PRODUCT_W'(PROMPT_MAX + 1)) begin
-      s9_prompt_q = PROMPT_W'(-(PROMPT_MAX + 1));
+      s7_prompt_q = PROMPT_W'(-(PROMPT_MAX + 1));
     end else begin
-      s9_prompt_q = PROMPT_W'(shifted_q);
+      s7_prompt_q = PROMPT_W'(shifted_q);
     end
     if (shifted_amp > AMP_PRODUCT_W'((1 << AMP_W) - 1)) begin
-      s9_amp = AMP_W'((1 << AMP_W) - 1);
+      s7_amp = AMP_W'((1 << AMP_W) - 1);
     end else begin
-      s9_amp = AMP_W'(shifted_amp);
+      s7_amp = AMP_W'(shifted_amp);
     end
   end
 

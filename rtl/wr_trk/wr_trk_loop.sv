@@ -8,18 +8,18 @@ module wr_trk_loop
     input  logic        [       3:0] loop_kp,
     input  logic        [       3:0] loop_ki,
     input  logic        [       3:0] timing_gain,
-    input  late_work_t               s11_work,
-    input  symbol_ctx_t              s11_ctx,
-    input  oscillator_t              s11_oscillator,
-    input  logic signed [NORM_W-1:0] s11_norm_i,
-    input  logic signed [NORM_W-1:0] s11_norm_q,
-    input  logic signed [NORM_W-1:0] s11_norm_boundary,
-    output oscillator_t              s11_oscillator_next,
-    output symbol_ctx_t              s11_ctx_next,
-    output logic        [SOFT_W-1:0] s11_soft
+    input  late_work_t               s9_work,
+    input  symbol_ctx_t              s9_ctx,
+    input  oscillator_t              s9_oscillator,
+    input  logic signed [NORM_W-1:0] s9_norm_i,
+    input  logic signed [NORM_W-1:0] s9_norm_q,
+    input  logic signed [NORM_W-1:0] s9_norm_boundary,
+    output oscillator_t              s9_oscillator_next,
+    output symbol_ctx_t              s9_ctx_next,
+    output logic        [SOFT_W-1:0] s9_soft
 );
 
-  logic                           s11_negative;
+  logic                           s9_negative;
   logic signed [     ERROR_W-1:0] carrier_error;
   logic signed [     ERROR_W-1:0] timing_error;
   logic        [       NCO_W-1:0] phase_step;
@@ -29,66 +29,66 @@ module wr_trk_loop
   logic signed [      NORM_W-1:0] soft_full;
 
   // Form the phase and timing errors
-  assign s11_negative = s11_work.negative;
-  assign carrier_error = s11_negative ? -ERROR_W'(s11_norm_q) : ERROR_W'(s11_norm_q);
-  assign timing_error = s11_ctx.decision ? -ERROR_W'(s11_norm_boundary) : ERROR_W'(s11_norm_boundary);
+  assign s9_negative = s9_work.negative;
+  assign carrier_error = s9_negative ? -ERROR_W'(s9_norm_q) : ERROR_W'(s9_norm_q);
+  assign timing_error = s9_ctx.decision ? -ERROR_W'(s9_norm_boundary) : ERROR_W'(s9_norm_boundary);
   assign phase_step = NCO_W'((37'(carrier_error) <<< 24) >>> loop_kp);
-  assign freq_sum = (NCO_W + 1)'(s11_oscillator.freq) +
+  assign freq_sum = (NCO_W + 1)'(s9_oscillator.freq) +
       (NCO_W + 1)'((33'(carrier_error) <<< 20) >>> loop_ki);
-  assign timing_sum = s11_ctx.timing_acc + TIMING_ACC_W'(timing_error);
+  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_error);
   assign timing_threshold = TIMING_ACC_W'(1) << (5'(timing_gain) + 5'(TIMING_SHIFT));
-  assign soft_full = s11_norm_i >>> SOFT_SHIFT;
+  assign soft_full = s9_norm_i >>> SOFT_SHIFT;
 
   always_comb begin
-    s11_ctx_next              = s11_ctx;
-    s11_oscillator_next       = s11_oscillator;
-    s11_oscillator_next.phase = s11_oscillator.phase + s11_oscillator.freq;
-    s11_soft                  = '0;
+    s9_ctx_next              = s9_ctx;
+    s9_oscillator_next       = s9_oscillator;
+    s9_oscillator_next.phase = s9_oscillator.phase + s9_oscillator.freq;
+    s9_soft                  = '0;
 
-    if (s11_work.process) begin
+    if (s9_work.process) begin
       // Second-order carrier loop
-      s11_oscillator_next.phase = s11_oscillator.phase + s11_oscillator.freq + phase_step;
+      s9_oscillator_next.phase = s9_oscillator.phase + s9_oscillator.freq + phase_step;
       if (freq_sum > (NCO_W + 1)'(32'sh7fffffff)) begin
-        s11_oscillator_next.freq = {1'b0, {(NCO_W - 1) {1'b1}}};
+        s9_oscillator_next.freq = {1'b0, {(NCO_W - 1) {1'b1}}};
       end else if (freq_sum < -(NCO_W + 1)'(33'sh080000000)) begin
-        s11_oscillator_next.freq = {1'b1, {(NCO_W - 1) {1'b0}}};
+        s9_oscillator_next.freq = {1'b1, {(NCO_W - 1) {1'b0}}};
       end else begin
-        s11_oscillator_next.freq = NCO_W'(freq_sum);
+        s9_oscillator_next.freq = NCO_W'(freq_sum);
       end
 
       // Early-late timing at a transition, then slip by one sample
-      s11_ctx_next.last = COUNT_W'(NOMINAL_LAST);
-      if (tracking && s11_ctx.decision_valid && s11_work.boundary_valid &&
-          (s11_negative != s11_ctx.decision)) begin
+      s9_ctx_next.last = COUNT_W'(NOMINAL_LAST);
+      if (tracking && s9_ctx.decision_valid && s9_work.boundary_valid &&
+          (s9_negative != s9_ctx.decision)) begin
         if (timing_sum >= timing_threshold) begin
-          s11_ctx_next.last       = COUNT_W'(NOMINAL_LAST + 1);
-          s11_ctx_next.timing_acc = '0;
+          s9_ctx_next.last       = COUNT_W'(NOMINAL_LAST + 1);
+          s9_ctx_next.timing_acc = '0;
         end else if (timing_sum <= -timing_threshold) begin
-          s11_ctx_next.last       = COUNT_W'(NOMINAL_LAST - 1);
-          s11_ctx_next.timing_acc = '0;
+          s9_ctx_next.last       = COUNT_W'(NOMINAL_LAST - 1);
+          s9_ctx_next.timing_acc = '0;
         end else begin
-          s11_ctx_next.timing_acc = timing_sum;
+          s9_ctx_next.timing_acc = timing_sum;
         end
       end
-      s11_ctx_next.decision       = s11_negative;
-      s11_ctx_next.decision_valid = 1'b1;
+      s9_ctx_next.decision       = s9_negative;
+      s9_ctx_next.decision_valid = 1'b1;
 
       // Average the amplitude
-      if (s11_ctx.amp_valid) begin
-        s11_ctx_next.amp = s11_ctx.amp +
-            AMP_W'(($signed({1'b0, s11_work.abs_i}) - $signed({1'b0, s11_ctx.amp})) >>> AMP_SHIFT);
+      if (s9_ctx.amp_valid) begin
+        s9_ctx_next.amp = s9_ctx.amp +
+            AMP_W'(($signed({1'b0, s9_work.abs_i}) - $signed({1'b0, s9_ctx.amp})) >>> AMP_SHIFT);
       end else begin
-        s11_ctx_next.amp = s11_work.magnitude;
+        s9_ctx_next.amp = s9_work.magnitude;
       end
-      s11_ctx_next.amp_valid = 1'b1;
+      s9_ctx_next.amp_valid = 1'b1;
 
       // Soft symbol, +/-4 at the mean amplitude
       if (soft_full > 7) begin
-        s11_soft = 4'sd7;
+        s9_soft = 4'sd7;
       end else if (soft_full < -8) begin
-        s11_soft = -4'sd8;
+        s9_soft = -4'sd8;
       end else begin
-        s11_soft = SOFT_W'(soft_full);
+        s9_soft = SOFT_W'(soft_full);
       end
     end
   end

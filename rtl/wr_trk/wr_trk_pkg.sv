@@ -51,6 +51,28 @@ package wr_trk_pkg;
   localparam int unsigned MOMENT_VALUE_W = NORM_W + 2;
   localparam int unsigned COUNT_W = 5;
 
+  // Lane combiner. Estimates keep 12 fraction bits, so the longest average (2^11 symbols) never
+  // stalls, and a combined symbol reads S x 2^7, S being the sum of the lanes' Es/N0.
+  localparam int unsigned ESTIMATE_FRACTION = 12;
+  localparam int unsigned VARIANCE_FRACTION = 4;
+  localparam int unsigned ESTIMATE_W = 36;
+  localparam int unsigned VARIANCE_W_EST = 50;
+  localparam int unsigned ERROR_SQUARE_W = 46;
+  localparam int unsigned ESTIMATE_COUNT_W = 12;
+  localparam int unsigned SNR_FRACTION = 8;
+  localparam int unsigned SNR_W = 22;
+  localparam int unsigned SNR_MAX_LOG2 = 12;
+  localparam int unsigned ESTIMATE_HOLD = 8;
+  localparam int unsigned ESTIMATE_MIN = 4;
+  localparam int unsigned VARIANCE_MIN = 4;
+  localparam int unsigned SPAN_BASE = 4;
+  localparam int unsigned WEIGHT_W = 17;
+  localparam int unsigned WEIGHT_OFFSET = 8;
+  localparam int unsigned OFFSET_W = 6;
+  localparam int unsigned UNIT_W = 17;
+  localparam int unsigned ANGLE_W = 10;
+  localparam int unsigned COMBINED_W = WEIGHT_W + PROMPT_W + 3;
+
   // Slot tag
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
@@ -64,7 +86,20 @@ package wr_trk_pkg;
     logic [3:0]           timing_gain;
     logic [3:0]           lock_windows;
     logic [NCO_W-1:0]     nco_word;
+    logic                 combined;
+    logic                 antenna_b;
+    logic [2:0]           span;
   } tag_t;
+
+  // Combination of a symbol end, carried to the output
+  typedef struct packed {
+    logic                 use_weights;
+    logic                 weigh;
+    logic                 absent;
+    logic                 rotate;
+    logic [ANGLE_W-1:0]   delta;
+    logic [SHARE_W-1:0]   b_share;
+  } combine_tag_t;
 
   // Loop oscillator, one word per channel
   typedef struct packed {
@@ -96,7 +131,73 @@ package wr_trk_pkg;
     logic                           locked;
     logic                           lol_sent;
     logic [GAIN_W-1:0]              gain;
+    logic                           amp_combined;
+    logic                           rotated;
   } symbol_ctx_t;
+
+  // Lane 1 and the quadrature edges of lane 0, one word per combined channel
+  typedef struct packed {
+    logic signed [PROMPT_W-1:0] prompt_i;
+    logic signed [PROMPT_W-1:0] prompt_q;
+    logic signed [EDGE_W-1:0]   early0_q;
+    logic signed [EDGE_W-1:0]   late0_q;
+    logic signed [EDGE_W-1:0]   boundary0_q;
+    logic signed [EDGE_W-1:0]   early_i;
+    logic signed [EDGE_W-1:0]   early_q;
+    logic signed [EDGE_W-1:0]   late_i;
+    logic signed [EDGE_W-1:0]   late_q;
+    logic signed [EDGE_W-1:0]   boundary_i;
+    logic signed [EDGE_W-1:0]   boundary_q;
+    logic                       absent;
+    logic [GAIN_W-1:0]          gain;
+  } lane1_ctx_t;
+
+  // Combiner word for a channel's next symbol
+  typedef struct packed {
+    logic signed [WEIGHT_W-1:0] weight0_i;
+    logic signed [WEIGHT_W-1:0] weight0_q;
+    logic signed [WEIGHT_W-1:0] weight1_i;
+    logic signed [WEIGHT_W-1:0] weight1_q;
+    logic [OFFSET_W-1:0]        offset;
+    logic [AMP_W-1:0]           amplitude;
+    logic                       combining;
+    logic                       rotate;
+    logic [ANGLE_W-1:0]         delta;
+    logic [SHARE_W-1:0]         b_share;
+  } weights_t;
+
+  // Symbol handed to the combiner
+  typedef struct packed {
+    logic [CHANNEL_W-1:0]       channel;
+    logic signed [PROMPT_W-1:0] prompt0_i;
+    logic signed [PROMPT_W-1:0] prompt0_q;
+    logic signed [PROMPT_W-1:0] prompt1_i;
+    logic signed [PROMPT_W-1:0] prompt1_q;
+    logic                       negative;
+    logic [GAIN_W-1:0]          gain0;
+    logic [GAIN_W-1:0]          gain1;
+    logic                       first;
+    logic                       absent;
+    logic [2:0]                 span;
+  } combine_entry_t;
+
+  // Combiner state, one word per channel
+  typedef struct packed {
+    logic signed [ESTIMATE_W-1:0] h0_i;
+    logic signed [ESTIMATE_W-1:0] h0_q;
+    logic signed [ESTIMATE_W-1:0] h1_i;
+    logic signed [ESTIMATE_W-1:0] h1_q;
+    logic [VARIANCE_W_EST-1:0]    variance0;
+    logic [VARIANCE_W_EST-1:0]    variance1;
+    logic [ESTIMATE_COUNT_W-1:0]  count0;
+    logic [ESTIMATE_COUNT_W-1:0]  count1;
+    logic [GAIN_W-1:0]            gain0;
+    logic [GAIN_W-1:0]            gain1;
+    logic                         reference_lane;
+    logic                         stale1;
+    logic                         pending;
+    logic [ANGLE_W-1:0]           delta;
+  } estimates_t;
 
   // Es/N0 moments, one word per channel
   typedef struct packed {
@@ -143,6 +244,9 @@ package wr_trk_pkg;
   localparam int unsigned SYMBOL_CTX_W = $bits(symbol_ctx_t);
   localparam int unsigned MOMENTS_W = $bits(moments_t);
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int unsigned LANE1_CTX_W = $bits(lane1_ctx_t);
+  localparam int unsigned WEIGHTS_W = $bits(weights_t);
+  localparam int unsigned ESTIMATES_W = $bits(estimates_t);
 
   // Queued event
   typedef struct packed {

@@ -10,16 +10,22 @@ module wr_trk_scale #(
     input  logic signed [   VALUE_W-1:0] value,
     input  logic        [          15:0] mantissa,
     input  logic        [EXPONENT_W-1:0] exponent,
+    input  logic        [           5:0] offset,
     output logic signed [     OUT_W-1:0] scaled
 );
 
   localparam int unsigned MANTISSA_W = 17;
   localparam int unsigned PRODUCT_W = VALUE_W + MANTISSA_W;
-  localparam int unsigned SHIFT_W = EXPONENT_W + 1;
+  localparam int unsigned SHIFT_W = EXPONENT_W + 3;
+
+  // An offset of 4 leaves the value at its own scale
+  localparam int unsigned OFFSET_UNIT = 4;
 
   logic signed [ PRODUCT_W-1:0] product;
   logic        [EXPONENT_W-1:0] exponent_delay;
   logic        [EXPONENT_W-1:0] exponent_product;
+  logic        [           5:0] offset_delay;
+  logic        [           5:0] offset_product;
   logic        [   SHIFT_W-1:0] shift;
   logic signed [ PRODUCT_W-1:0] shifted;
 
@@ -33,14 +39,17 @@ module wr_trk_scale #(
       .product(product)
   );
 
-  // Delay the exponent with the product
+  // Delay the exponent and the offset with the product
   always_ff @(posedge clk) begin
     exponent_delay   <= exponent;
     exponent_product <= exponent_delay;
+    offset_delay     <= offset;
+    offset_product   <= offset_delay;
   end
 
   // Shift down and saturate
-  assign shift   = SHIFT_W'(exponent_product) + SHIFT_W'(SHIFT);
+  assign shift   = SHIFT_W'(exponent_product) + SHIFT_W'(SHIFT) + SHIFT_W'(offset_product) -
+      SHIFT_W'(OFFSET_UNIT);
   assign shifted = product >>> shift;
 
   always_comb begin

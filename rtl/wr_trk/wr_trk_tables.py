@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Generate the tracker's cosine, reciprocal and gain-ratio tables.
+"""Generate the tracker's cosine, reciprocal, gain-ratio, power-ratio and arctangent tables.
 
 Run from the repository root:  python3 rtl/wr_trk/wr_trk_tables.py
-Writes rtl/wr_trk/wr_trk_cosine_rom.sv, rtl/wr_trk/wr_trk_recip_rom.sv and
-rtl/wr_trk/wr_trk_gain_rom.sv.
+Writes rtl/wr_trk/wr_trk_cosine_rom.sv, rtl/wr_trk/wr_trk_recip_rom.sv,
+rtl/wr_trk/wr_trk_gain_rom.sv, rtl/wr_trk/wr_trk_power_rom.sv and
+rtl/wr_trk/wr_trk_arctan_rom.sv.
 """
 
 import math
@@ -16,6 +17,7 @@ RECIP_ENTRIES = 64
 RECIP_SCALE = 2**21
 GAIN_STEP_MAX = 16
 GAIN_FRACTION = 14
+ARCTAN_STEPS = 256
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -35,6 +37,18 @@ def gain_table():
     """Amplitude ratios of gain changes, 10^(d / 40) x 2^14 rounded, for d = -16 to 16."""
     return [round(10.0 ** (delta / 40.0) * 2**GAIN_FRACTION)
             for delta in range(-GAIN_STEP_MAX, GAIN_STEP_MAX + 1)]
+
+
+def power_table():
+    """Power ratios of gain changes, 10^(d / 20) x 2^14 rounded, for d = -16 to 16."""
+    return [round(10.0 ** (delta / 20.0) * 2**GAIN_FRACTION)
+            for delta in range(-GAIN_STEP_MAX, GAIN_STEP_MAX + 1)]
+
+
+def arctan_table():
+    """First octant, atan(t / 256) in 1/1024 of a cycle rounded, for t = 0 to 256."""
+    return [round(math.atan(t / ARCTAN_STEPS) * COSINE_STEPS / (2.0 * math.pi))
+            for t in range(ARCTAN_STEPS + 1)]
 
 
 def write_rom(path, title, module, index_w, value_w, values):
@@ -68,6 +82,10 @@ def main():
     cosine = cosine_table()
     recip = recip_table()
     gain = gain_table()
+    power = power_table()
+    arctan = arctan_table()
+    assert power[GAIN_STEP_MAX] == 2**GAIN_FRACTION and max(power) < 2**17
+    assert arctan[0] == 0 and arctan[-1] == COSINE_STEPS // 8
     assert cosine[0] == COSINE_AMPLITUDE and cosine[-1] == 0
     assert max(recip) == 2**15 and min(recip) > 2**14
     assert gain[GAIN_STEP_MAX] == 2**GAIN_FRACTION and max(gain) < 2**16
@@ -77,7 +95,12 @@ def main():
               "wr_trk_recip_rom", 6, 16, recip)
     write_rom(os.path.join(HERE, "wr_trk_gain_rom.sv"), "Gain-change ratio table",
               "wr_trk_gain_rom", 6, 16, gain)
-    print(f"wrote {COSINE_ENTRIES} cosine, {RECIP_ENTRIES} reciprocal and {len(gain)} gain entries")
+    write_rom(os.path.join(HERE, "wr_trk_power_rom.sv"), "Gain-change power ratio table",
+              "wr_trk_power_rom", 6, 17, power)
+    write_rom(os.path.join(HERE, "wr_trk_arctan_rom.sv"), "First-octant arctangent table",
+              "wr_trk_arctan_rom", 9, 8, arctan)
+    print(f"wrote {COSINE_ENTRIES} cosine, {RECIP_ENTRIES} reciprocal, {len(gain)} gain, "
+          f"{len(power)} power and {len(arctan)} arctangent entries")
 
 
 if __name__ == "__main__":
