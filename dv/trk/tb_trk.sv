@@ -79,6 +79,12 @@ module tb_trk
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
     taps.gain                   = tap_gain;
+    taps.lane1_valid            = 1'b0;
+    taps.lane1_gain             = '0;
+    taps.lane1_search_i         = '0;
+    taps.lane1_search_q         = '0;
+    taps.lane1_track_i          = '0;
+    taps.lane1_track_q          = '0;
   end
 
   wr_trk u_trk (
@@ -93,7 +99,8 @@ module tb_trk
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q};
+  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q,
+                        taps.lane1_search_i, taps.lane1_search_q, symbols.symbol.b_share};
 
   // Flatten the outputs
   assign trk_events.ready = trk_ready;

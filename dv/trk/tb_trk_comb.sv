@@ -1,0 +1,135 @@
+// Combined tracker testbench top
+
+module tb_trk_comb
+  import wr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Tap slot
+    input logic                        tap_valid,
+    input logic        [CHANNEL_W-1:0] tap_channel,
+    input logic        [  EPOCH_W-1:0] tap_epoch,
+    input logic        [          2:0] tap_state,
+    input logic                        tap_first,
+    input logic        [  FRAME_W-1:0] tap_frame,
+    input logic        [          2:0] tap_rate,
+    input logic        [          1:0] tap_timing_block,
+    input logic        [          3:0] tap_loop_kp,
+    input logic        [          3:0] tap_loop_ki,
+    input logic        [          3:0] tap_timing_gain,
+    input logic        [          3:0] tap_lock_windows,
+    input logic        [    NCO_W-1:0] tap_nco_word,
+    input logic        [          3:0] tap_timing_offset,
+    input logic        [  STAMP_W-1:0] tap_stamp,
+    input logic                        tap_track_valid,
+    input logic signed [    TAP_W-1:0] tap_track_i,
+    input logic signed [    TAP_W-1:0] tap_track_q,
+    input logic        [   GAIN_W-1:0] tap_gain,
+    input logic        [          1:0] tap_antenna,
+    input logic        [          2:0] tap_span,
+    input logic                        tap_lane1_valid,
+    input logic signed [    TAP_W-1:0] tap_lane1_i,
+    input logic signed [    TAP_W-1:0] tap_lane1_q,
+    input logic        [   GAIN_W-1:0] tap_lane1_gain,
+
+    // Tracker events
+    output logic                 trk_valid,
+    input  logic                 trk_ready,
+    output logic [          3:0] trk_code,
+    output logic [CHANNEL_W-1:0] trk_channel,
+    output logic [  EPOCH_W-1:0] trk_epoch,
+    output logic [  FRAME_W-1:0] trk_frame,
+    output logic [         63:0] trk_data,
+    output logic [         31:0] trk_aux,
+
+    // Symbols
+    output logic                 symbol_valid,
+    output logic [CHANNEL_W-1:0] symbol_channel,
+    output logic [  EPOCH_W-1:0] symbol_epoch,
+    output logic [   SOFT_W-1:0] symbol_soft,
+    output logic [  FRAME_W-1:0] symbol_frame,
+    output logic [  STAMP_W-1:0] symbol_stamp,
+    output logic [    NCO_W-1:0] symbol_loop_word,
+    output logic [   ESN0_W-1:0] symbol_esn0,
+    output logic                 symbol_locked,
+    output logic [  SHARE_W-1:0] symbol_b_share
+);
+
+  wr_tap_if taps ();
+  wr_event_if trk_events ();
+  wr_symbol_if symbols ();
+
+  // Build the slot token
+  always_comb begin
+    taps.valid                  = tap_valid;
+    taps.token                  = '0;
+    taps.token.channel          = tap_channel;
+    taps.token.epoch            = tap_epoch;
+    taps.token.state            = chan_state_e'(tap_state);
+    taps.token.first            = tap_first;
+    taps.token.frame            = tap_frame;
+    taps.token.cfg.enable       = 1'b1;
+    taps.token.cfg.rate         = tap_rate;
+    taps.token.cfg.timing_block = tap_timing_block;
+    taps.token.cfg.loop_kp      = tap_loop_kp;
+    taps.token.cfg.loop_ki      = tap_loop_ki;
+    taps.token.cfg.timing_gain  = tap_timing_gain;
+    taps.token.cfg.lock_windows = tap_lock_windows;
+    taps.token.cfg.antenna      = tap_antenna;
+    taps.token.cfg.combine_span = tap_span;
+    taps.token.nco_word         = tap_nco_word;
+    taps.token.timing_offset    = tap_timing_offset;
+    taps.stamp                  = tap_stamp;
+    taps.search_valid           = 1'b0;
+    taps.search_i               = '0;
+    taps.search_q               = '0;
+    taps.track_valid            = tap_track_valid;
+    taps.track_i                = tap_track_i;
+    taps.track_q                = tap_track_q;
+    taps.gain                   = tap_gain;
+    taps.lane1_valid            = tap_lane1_valid;
+    taps.lane1_gain             = tap_lane1_gain;
+    taps.lane1_search_i         = '0;
+    taps.lane1_search_q         = '0;
+    taps.lane1_track_i          = tap_lane1_i;
+    taps.lane1_track_q          = tap_lane1_q;
+  end
+
+  wr_trk u_trk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .taps   (taps),
+      .symbols(symbols),
+      .events (trk_events)
+  );
+
+  // Tap fields that no unit of this testbench reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q,
+                        taps.lane1_search_i, taps.lane1_search_q};
+
+  // Flatten the outputs
+  assign trk_events.ready = trk_ready;
+  assign trk_valid = trk_events.valid;
+  assign trk_code = trk_events.event_word.code;
+  assign trk_channel = trk_events.event_word.channel;
+  assign trk_epoch = trk_events.event_word.epoch;
+  assign trk_frame = trk_events.event_word.frame;
+  assign trk_data = trk_events.event_word.data;
+  assign trk_aux = trk_events.event_word.aux;
+
+  assign symbol_valid = symbols.valid;
+  assign symbol_channel = symbols.symbol.channel;
+  assign symbol_epoch = symbols.symbol.epoch;
+  assign symbol_soft = symbols.symbol.soft_value;
+  assign symbol_frame = symbols.symbol.frame;
+  assign symbol_stamp = symbols.symbol.stamp;
+  assign symbol_loop_word = symbols.symbol.loop_word;
+  assign symbol_esn0 = symbols.symbol.esn0;
+  assign symbol_locked = symbols.symbol.locked;
+  assign symbol_b_share = symbols.symbol.b_share;
+
+endmodule
