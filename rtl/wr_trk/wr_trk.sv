@@ -12,184 +12,184 @@ module wr_trk
 );
 
   // Per-channel flags
-  logic         [ NUM_CHANNELS-1:0] armed;
-  logic         [ NUM_CHANNELS-1:0] fresh;
-  logic         [ NUM_CHANNELS-1:0] retime;
+  logic           [ NUM_CHANNELS-1:0] armed;
+  logic           [ NUM_CHANNELS-1:0] fresh;
+  logic           [ NUM_CHANNELS-1:0] retime;
 
   // Input decode
-  logic                             tap_lane_state;
-  logic                             tap_first_timing;
-  logic                             tap_first_track;
-  logic                             tap_armed;
-  logic                             tap_accept;
-  logic                             tap_combined;
+  logic                               tap_lane_state;
+  logic                               tap_first_timing;
+  logic                               tap_first_track;
+  logic                               tap_armed;
+  logic                               tap_accept;
+  logic                               tap_combined;
 
   // Stages 1 to 4: derotation
-  logic                             s1_valid;
-  logic                             s1_fresh;
-  logic                             s1_retime;
-  logic         [              3:0] s1_timing_offset;
-  tag_t                             s1_tag;
-  logic signed  [        TAP_W-1:0] s1_sample_i;
-  logic signed  [        TAP_W-1:0] s1_sample_q;
-  logic         [       GAIN_W-1:0] sample_gain        [1:7];
-  oscillator_t                      oscillator_read;
-  oscillator_t                      s1_oscillator;
+  logic                               s1_valid;
+  logic                               s1_fresh;
+  logic                               s1_retime;
+  logic           [              3:0] s1_timing_offset;
+  tag_t                               s1_tag;
+  logic signed    [        TAP_W-1:0] s1_sample_i;
+  logic signed    [        TAP_W-1:0] s1_sample_q;
+  logic           [       GAIN_W-1:0] sample_gain          [ 1:7];
+  oscillator_t                        oscillator_read;
+  oscillator_t                        s1_oscillator;
 
-  logic                             s2_valid;
-  logic                             s2_fresh;
-  logic                             s2_retime;
-  logic         [              3:0] s2_timing_offset;
-  tag_t                             s2_tag;
-  oscillator_t                      s2_oscillator;
+  logic                               s2_valid;
+  logic                               s2_fresh;
+  logic                               s2_retime;
+  logic           [              3:0] s2_timing_offset;
+  tag_t                               s2_tag;
+  oscillator_t                        s2_oscillator;
 
-  logic                             s3_valid;
-  logic                             s3_fresh;
-  logic                             s3_retime;
-  logic         [              3:0] s3_timing_offset;
-  tag_t                             s3_tag;
-  oscillator_t                      s3_oscillator;
+  logic                               s3_valid;
+  logic                               s3_fresh;
+  logic                               s3_retime;
+  logic           [              3:0] s3_timing_offset;
+  tag_t                               s3_tag;
+  oscillator_t                        s3_oscillator;
 
-  logic                             s4_valid;
-  tag_t                             s4_tag;
-  oscillator_t                      s4_oscillator;
-  logic signed  [    ROTATED_W-1:0] rotated_i;
-  logic signed  [    ROTATED_W-1:0] rotated_q;
-  symbol_ctx_t                      symbol_read;
-  moments_t                         moments_read;
-  symbol_ctx_t                      s3_ctx;
-  moments_t                         s3_moments;
-  symbol_ctx_t                      s4_symbol;
-  moments_t                         s4_moments_read;
+  logic                               s4_valid;
+  tag_t                               s4_tag;
+  oscillator_t                        s4_oscillator;
+  logic signed    [    ROTATED_W-1:0] rotated_i;
+  logic signed    [    ROTATED_W-1:0] rotated_q;
+  symbol_ctx_t                        symbol_read;
+  moments_t                           moments_read;
+  symbol_ctx_t                        s3_ctx;
+  moments_t                           s3_moments;
+  symbol_ctx_t                        s4_symbol;
+  moments_t                           s4_moments_read;
 
   // Stage 4 accumulation
-  symbol_ctx_t                      s4_ctx;
-  work_t                            s4_work;
-  logic         [        AMP_W-1:0] s4_amp_use;
+  symbol_ctx_t                        s4_ctx;
+  work_t                              s4_work;
+  logic           [        AMP_W-1:0] s4_amp_use;
 
   // Lane 1 and the combiner
-  logic signed  [     PROMPT_W-1:0] s4_prompt1_i;
-  logic signed  [     PROMPT_W-1:0] s4_prompt1_q;
-  logic signed  [       EDGE_W-1:0] s4_boundary0_q;
-  logic signed  [       EDGE_W-1:0] s4_boundary1_i;
-  logic signed  [       EDGE_W-1:0] s4_boundary1_q;
-  logic                             s4_absent;
-  weights_t                         weights_read;
-  weights_t                         s4_weights;
-  combine_tag_t                     combine_stage      [4:10];
-  symbol_ctx_t                      s4_ctx_combined;
-  logic         [        AMP_W-1:0] s4_amp_use_combined;
-  logic signed  [   COMBINED_W-1:0] s6_sum_i;
-  logic signed  [   COMBINED_W-1:0] s6_sum_q;
-  logic signed  [   COMBINED_W-1:0] s6_sum_boundary;
-  logic         [     OFFSET_W-1:0] s6_sum_offset;
-  logic signed  [   COMBINED_W-1:0] s6_value_i;
-  logic signed  [   COMBINED_W-1:0] s6_value_q;
-  logic signed  [   COMBINED_W-1:0] s6_value_boundary;
-  logic         [     OFFSET_W-1:0] s6_value_offset;
-  logic         [        AMP_W-1:0] s6_abs_i;
-  logic         [        AMP_W-1:0] s6_magnitude;
-  logic signed  [     PROMPT_W-1:0] s6_prompt1_i;
-  logic signed  [     PROMPT_W-1:0] s6_prompt1_q;
-  logic         [       GAIN_W-1:0] s6_gain1;
-  combine_entry_t                   combine_entry;
-  logic                             combine_push;
-  oscillator_t                      s9_oscillator_turned;
+  logic signed    [     PROMPT_W-1:0] s4_prompt1_i;
+  logic signed    [     PROMPT_W-1:0] s4_prompt1_q;
+  logic signed    [       EDGE_W-1:0] s4_boundary0_q;
+  logic signed    [       EDGE_W-1:0] s4_boundary1_i;
+  logic signed    [       EDGE_W-1:0] s4_boundary1_q;
+  logic                               s4_absent;
+  weights_t                           weights_read;
+  weights_t                           s4_weights;
+  combine_tag_t                       combine_stage        [4:10];
+  symbol_ctx_t                        s4_ctx_combined;
+  logic           [        AMP_W-1:0] s4_amp_use_combined;
+  logic signed    [   COMBINED_W-1:0] s6_sum_i;
+  logic signed    [   COMBINED_W-1:0] s6_sum_q;
+  logic signed    [   COMBINED_W-1:0] s6_sum_boundary;
+  logic           [     OFFSET_W-1:0] s6_sum_offset;
+  logic signed    [   COMBINED_W-1:0] s6_value_i;
+  logic signed    [   COMBINED_W-1:0] s6_value_q;
+  logic signed    [   COMBINED_W-1:0] s6_value_boundary;
+  logic           [     OFFSET_W-1:0] s6_value_offset;
+  logic           [        AMP_W-1:0] s6_abs_i;
+  logic           [        AMP_W-1:0] s6_magnitude;
+  logic signed    [     PROMPT_W-1:0] s6_prompt1_i;
+  logic signed    [     PROMPT_W-1:0] s6_prompt1_q;
+  logic           [       GAIN_W-1:0] s6_gain1;
+  combine_entry_t                     combine_entry;
+  logic                               combine_push;
+  oscillator_t                        s9_oscillator_turned;
   // verilator lint_off UNUSEDSIGNAL
   // The combiner's queue and status feed only the checker.
-  logic                             combine_ready;
-  logic                             combine_busy;
-  logic                             cover_both_weighted;
-  logic                             cover_switch;
-  logic                             cover_absent;
-  logic                             cover_below_minimum;
-  logic                             unused_tag;
+  logic                               combine_ready;
+  logic                               combine_busy;
+  logic                               cover_both_weighted;
+  logic                               cover_switch;
+  logic                               cover_absent;
+  logic                               cover_below_minimum;
+  logic                               unused_tag;
   // verilator lint_on UNUSEDSIGNAL
 
   // Stages 5 to 9: normalisation and Es/N0
-  logic                             s5_valid;
-  tag_t                             s5_tag;
-  oscillator_t                      s5_oscillator;
-  symbol_ctx_t                      s5_ctx;
-  moments_t                         s5_moments;
-  work_t                            s5_work;
-  logic         [        AMP_W-1:0] s5_amp_use;
+  logic                               s5_valid;
+  tag_t                               s5_tag;
+  oscillator_t                        s5_oscillator;
+  symbol_ctx_t                        s5_ctx;
+  moments_t                           s5_moments;
+  work_t                              s5_work;
+  logic           [        AMP_W-1:0] s5_amp_use;
 
-  logic                             s6_valid;
-  tag_t                             s6_tag;
-  oscillator_t                      s6_oscillator;
-  symbol_ctx_t                      s6_ctx;
-  moments_t                         s6_moments;
-  work_t                            s6_work;
-  logic         [             15:0] amp_mantissa;
-  logic         [    AMP_EXP_W-1:0] amp_exponent;
+  logic                               s6_valid;
+  tag_t                               s6_tag;
+  oscillator_t                        s6_oscillator;
+  symbol_ctx_t                        s6_ctx;
+  moments_t                           s6_moments;
+  work_t                              s6_work;
+  logic           [             15:0] amp_mantissa;
+  logic           [    AMP_EXP_W-1:0] amp_exponent;
 
-  logic                             s7_valid;
-  tag_t                             s7_tag;
-  oscillator_t                      s7_oscillator;
-  symbol_ctx_t                      s7_ctx;
-  symbol_ctx_t                      s7_ctx_gained;
-  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
-  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
-  logic         [        AMP_W-1:0] s7_gained_amp;
-  logic         [       GAIN_W-1:0] s7_gained_gain;
-  moments_t                         s7_moments;
-  late_work_t                       s7_work;
+  logic                               s7_valid;
+  tag_t                               s7_tag;
+  oscillator_t                        s7_oscillator;
+  symbol_ctx_t                        s7_ctx;
+  symbol_ctx_t                        s7_ctx_gained;
+  logic signed    [     PROMPT_W-1:0] s7_gained_prompt_i;
+  logic signed    [     PROMPT_W-1:0] s7_gained_prompt_q;
+  logic           [        AMP_W-1:0] s7_gained_amp;
+  logic           [       GAIN_W-1:0] s7_gained_gain;
+  moments_t                           s7_moments;
+  late_work_t                         s7_work;
 
-  logic                             s8_valid;
-  tag_t                             s8_tag;
-  oscillator_t                      s8_oscillator;
-  symbol_ctx_t                      s8_ctx;
-  moments_t                         s8_moments;
-  late_work_t                       s8_work;
-  logic signed  [       NORM_W-1:0] norm_i;
-  logic signed  [       NORM_W-1:0] norm_q;
-  logic signed  [       NORM_W-1:0] norm_boundary;
+  logic                               s8_valid;
+  tag_t                               s8_tag;
+  oscillator_t                        s8_oscillator;
+  symbol_ctx_t                        s8_ctx;
+  moments_t                           s8_moments;
+  late_work_t                         s8_work;
+  logic signed    [       NORM_W-1:0] norm_i;
+  logic signed    [       NORM_W-1:0] norm_q;
+  logic signed    [       NORM_W-1:0] norm_boundary;
 
-  logic                             s9_valid;
-  tag_t                             s9_tag;
-  oscillator_t                      s9_oscillator;
-  symbol_ctx_t                      s9_ctx;
-  moments_t                         s9_moments;
-  late_work_t                       s9_work;
-  logic signed  [       NORM_W-1:0] s9_norm_i;
-  logic signed  [       NORM_W-1:0] s9_norm_q;
-  logic signed  [       NORM_W-1:0] s9_norm_boundary;
+  logic                               s9_valid;
+  tag_t                               s9_tag;
+  oscillator_t                        s9_oscillator;
+  symbol_ctx_t                        s9_ctx;
+  moments_t                           s9_moments;
+  late_work_t                         s9_work;
+  logic signed    [       NORM_W-1:0] s9_norm_i;
+  logic signed    [       NORM_W-1:0] s9_norm_q;
+  logic signed    [       NORM_W-1:0] s9_norm_boundary;
 
   // Stage 9 symbol step
-  oscillator_t                      s9_oscillator_next;
-  symbol_ctx_t                      s9_loop_ctx;
-  symbol_ctx_t                      s9_ctx_next;
-  logic                             s9_negative;
-  logic         [       NORM_W-1:0] abs_norm_i;
-  logic         [       NORM_W-1:0] abs_norm_q;
-  logic         [       SOFT_W-1:0] s9_soft;
-  logic                             s9_loss_of_lock;
+  oscillator_t                        s9_oscillator_next;
+  symbol_ctx_t                        s9_loop_ctx;
+  symbol_ctx_t                        s9_ctx_next;
+  logic                               s9_negative;
+  logic           [       NORM_W-1:0] abs_norm_i;
+  logic           [       NORM_W-1:0] abs_norm_q;
+  logic           [       SOFT_W-1:0] s9_soft;
+  logic                               s9_loss_of_lock;
 
   // Stages 10 and 11: write-back and output
-  logic                             s10_valid;
-  logic                             s10_process;
-  out_tag_t                         s10_tag;
-  oscillator_t                      s10_oscillator;
-  symbol_ctx_t                      s10_ctx;
-  logic         [       SOFT_W-1:0] s10_soft;
-  logic         [       ESN0_W-1:0] s10_esn0;
-  logic                             s10_loss_of_lock;
-  logic                             s11_valid;
-  logic         [    CHANNEL_W-1:0] s11_channel;
-  moments_t                         s11_moments_next;
+  logic                               s10_valid;
+  logic                               s10_process;
+  out_tag_t                           s10_tag;
+  oscillator_t                        s10_oscillator;
+  symbol_ctx_t                        s10_ctx;
+  logic           [       SOFT_W-1:0] s10_soft;
+  logic           [       ESN0_W-1:0] s10_esn0;
+  logic                               s10_loss_of_lock;
+  logic                               s11_valid;
+  logic           [    CHANNEL_W-1:0] s11_channel;
+  moments_t                           s11_moments_next;
 
-  logic signed  [        NCO_W-1:0] loop_offset;
-  event_entry_t                     event_entry;
-  event_entry_t                     event_head;
-  logic                             event_push;
+  logic signed    [        NCO_W-1:0] loop_offset;
+  event_entry_t                       event_entry;
+  event_entry_t                       event_head;
+  logic                               event_push;
   // verilator lint_off UNUSEDSIGNAL
   // The event queue cannot fill, which the checker asserts, and the write ports never read.
-  logic                             event_ready;
-  logic         [EVENT_COUNT_W-1:0] event_count;
-  logic         [ OSCILLATOR_W-1:0] oscillator_unused;
-  logic         [ SYMBOL_CTX_W-1:0] symbol_unused;
-  logic         [    MOMENTS_W-1:0] moments_unused;
+  logic                               event_ready;
+  logic           [EVENT_COUNT_W-1:0] event_count;
+  logic           [ OSCILLATOR_W-1:0] oscillator_unused;
+  logic           [ SYMBOL_CTX_W-1:0] symbol_unused;
+  logic           [    MOMENTS_W-1:0] moments_unused;
   // verilator lint_on UNUSEDSIGNAL
 
 
@@ -422,6 +422,7 @@ module wr_trk
   // Lane 1 in lockstep with lane 0, for combined channels only
   wr_trk_lane1 u_lane1 (
       .clk           (clk),
+      .rst_n         (rst_n),
       .tap_enable    (tap_accept && tap_combined),
       .tap_valid     (taps.lane1_valid),
       .tap_i         (taps.lane1_track_i),
@@ -432,6 +433,7 @@ module wr_trk
       .s2_channel    (s2_tag.channel),
       .s3_fresh      (s3_fresh),
       .s3_retime     (s3_retime),
+      .s3_enable     (s3_valid && s3_tag.combined),
       .s4_count      (s4_symbol.count),
       .s4_last       (s4_symbol.last),
       .s4_partial    (s4_symbol.partial),
@@ -498,6 +500,7 @@ module wr_trk
   // Stages 4 to 6: weigh the lanes
   wr_trk_weigh u_weigh (
       .clk           (clk),
+      .rst_n         (rst_n),
       .s4_enable     (combine_stage[4].weigh),
       .s4_weight0_i  (s4_weights.weight0_i),
       .s4_weight0_q  (s4_weights.weight0_q),
@@ -667,7 +670,7 @@ module wr_trk
       if (!(s7_tag.combined && s7_ctx.amp_combined)) begin
         s7_ctx_gained.amp = s7_gained_amp;
       end
-      s7_ctx_gained.gain     = s7_gained_gain;
+      s7_ctx_gained.gain = s7_gained_gain;
     end
   end
 

@@ -10,7 +10,7 @@ module wr_trk_checker
     input logic                    tap_accept,
     input logic    [CHANNEL_W-1:0] tap_channel,
     input logic    [    DEPTH-1:0] stage_valid,
-    input logic    [CHANNEL_W-1:0] stage_channel[DEPTH],
+    input logic    [CHANNEL_W-1:0] stage_channel      [DEPTH],
     input logic                    event_push,
     input logic                    event_ready,
     input logic                    events_valid,

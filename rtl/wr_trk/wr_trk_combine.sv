@@ -4,19 +4,19 @@ module wr_trk_combine
   import wr_pkg::*;
   import wr_trk_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 entry_valid,
-    input  combine_entry_t       entry,
-    output logic                 entry_ready,
-    input  logic                 read_enable,
-    input  logic [CHANNEL_W-1:0] read_channel,
-    output weights_t             read_word,
-    output logic                 busy,
-    output logic                 cover_both_weighted,
-    output logic                 cover_switch,
-    output logic                 cover_absent,
-    output logic                 cover_below_minimum
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           entry_valid,
+    input  combine_entry_t                 entry,
+    output logic                           entry_ready,
+    input  logic                           read_enable,
+    input  logic           [CHANNEL_W-1:0] read_channel,
+    output weights_t                       read_word,
+    output logic                           busy,
+    output logic                           cover_both_weighted,
+    output logic                           cover_switch,
+    output logic                           cover_absent,
+    output logic                           cover_below_minimum
 );
 
   localparam int unsigned MUL_A_W = 51;
@@ -38,7 +38,7 @@ module wr_trk_combine
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_HIGH = (MUL_P_W'(1) <<< (ESTIMATE_W - 1)) - 1;
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_LOW = -(MUL_P_W'(1) <<< (ESTIMATE_W - 1));
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     STEP_IDLE,
     STEP_LOAD,
     STEP_GAIN,
@@ -46,6 +46,7 @@ module wr_trk_combine
     STEP_POWER,
     STEP_POWER_TAKE,
     STEP_ERROR,
+    STEP_ERROR_TAKE,
     STEP_UPDATE,
     STEP_ROTATE0,
     STEP_ROTATE0_TAKE,
@@ -73,76 +74,76 @@ module wr_trk_combine
     STEP_WAIT
   } step_e;
 
-  step_e                                   step;
-  step_e                                   after_wait;
+  step_e                                 step;
+  step_e                                 after_wait;
 
   // Queue and memories
   // verilator lint_off UNUSEDSIGNAL
   // The queue cannot fill, which the checker asserts, and the write ports never read.
-  logic                                    queue_valid;
-  logic                                    queue_pop;
-  combine_entry_t                          queue_head;
-  logic           [     QUEUE_COUNT_W-1:0] queue_count;
-  estimates_t                              estimates_read;
-  estimates_t                              estimates_unused;
-  weights_t                                weights_unused;
+  logic                                  queue_valid;
+  logic                                  queue_pop;
+  combine_entry_t                        queue_head;
+  logic           [   QUEUE_COUNT_W-1:0] queue_count;
+  estimates_t                            estimates_read;
+  estimates_t                            estimates_unused;
+  weights_t                              weights_unused;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                    write_enable;
-  logic                                    write_blocked;
+  logic                                  write_enable;
+  logic                                  write_blocked;
 
   // Working state of one update
-  combine_entry_t                          work;
-  logic signed    [        ESTIMATE_W-1:0] h             [2][2];
-  logic           [    VARIANCE_W_EST-1:0] variance      [2];
-  logic           [  ESTIMATE_COUNT_W-1:0] count         [2];
-  logic           [            GAIN_W-1:0] lane_gain     [2];
-  logic                                    reference_lane;
-  logic                                    stale1;
-  logic                                    pending;
-  logic           [           ANGLE_W-1:0] delta;
-  logic           [          SQUARE_W-1:0] square        [2];
-  logic           [             MAG_W-1:0] mag           [2];
-  logic           [             SNR_W-1:0] snr           [2];
-  logic           [                  15:0] recip_mantissa[2];
-  logic           [       RECIP_EXP_W-1:0] recip_exponent[2];
-  logic           [       RECIP_EXP_W-1:0] held_exponent [2];
-  logic signed    [            UNIT_W-1:0] unit          [2];
-  logic signed    [            CONJ_W-1:0] conj          [2][2];
-  weights_t                                result;
+  combine_entry_t                        work;
+  logic signed    [      ESTIMATE_W-1:0] h                [2] [2];
+  logic           [  VARIANCE_W_EST-1:0] variance         [2];
+  logic           [ESTIMATE_COUNT_W-1:0] count            [2];
+  logic           [          GAIN_W-1:0] lane_gain        [2];
+  logic                                  reference_lane;
+  logic                                  stale1;
+  logic                                  pending;
+  logic           [         ANGLE_W-1:0] delta;
+  logic           [        SQUARE_W-1:0] square           [2];
+  logic           [           MAG_W-1:0] mag              [2];
+  logic           [           SNR_W-1:0] snr              [2];
+  logic           [                15:0] recip_mantissa   [2];
+  logic           [     RECIP_EXP_W-1:0] recip_exponent   [2];
+  logic           [     RECIP_EXP_W-1:0] held_exponent    [2];
+  logic signed    [          UNIT_W-1:0] unit             [2];
+  logic signed    [          CONJ_W-1:0] conj             [2] [2];
+  weights_t                              result;
 
   // Combinational helpers
-  logic signed    [           MUL_A_W-1:0] mul_a         [4];
-  logic signed    [           MUL_B_W-1:0] mul_b         [4];
-  logic signed    [           MUL_P_W-1:0] product       [4];
-  logic           [           RECIP_W-1:0] recip_value   [2];
-  logic           [                  15:0] recip_m       [2];
-  logic           [       RECIP_EXP_W-1:0] recip_e       [2];
-  logic signed    [               GAIN_W:0] gain_delta    [2];
-  logic           [                   5:0] ratio_index   [2];
-  logic           [                  15:0] ratio         [2];
-  logic           [                  16:0] power         [2];
-  logic signed    [       ESTIMATE_W+1:0] target        [2][2];
-  logic signed    [       ERROR_W_RAW-1:0] error_raw     [2][2];
-  logic                                    present       [2];
-  logic                                    above_minimum         [2];
-  logic                                    weighted      [2];
-  logic                                    other;
-  logic                                    change;
-  logic signed    [                  15:0] cosine;
-  logic signed    [                  15:0] sine;
-  logic           [                  15:0] cosine_base;
-  logic           [                  15:0] sine_base;
-  logic           [       RECIP_EXP_W-1:0] normal_shift  [2];
-  logic signed    [          NORMAL_W-1:0] normal        [2][2];
-  logic           [                   8:0] arctan_index  [2];
-  logic           [                   7:0] arctan_value  [2];
-  logic           [           ANGLE_W-1:0] angle         [2];
-  logic           [             MAG_W-1:0] angle_high    [2];
-  logic           [          OFFSET_W-1:0] lane_offset   [2];
-  logic           [          OFFSET_W-1:0] common_offset;
-  logic           [             AMP_W-1:0] amplitude;
-  logic           [             MAG_W-1:0] angle_low     [2];
-  logic           [           RECIP_W-1:0] noise_floor   [2];
+  logic signed    [         MUL_A_W-1:0] mul_a            [4];
+  logic signed    [         MUL_B_W-1:0] mul_b            [4];
+  logic signed    [         MUL_P_W-1:0] product          [4];
+  logic           [         RECIP_W-1:0] recip_value      [2];
+  logic           [                15:0] recip_m          [2];
+  logic           [     RECIP_EXP_W-1:0] recip_e          [2];
+  logic signed    [            GAIN_W:0] gain_delta       [2];
+  logic           [                 5:0] ratio_index      [2];
+  logic           [                15:0] ratio            [2];
+  logic           [                16:0] power            [2];
+  logic signed    [      ESTIMATE_W+1:0] target           [2] [2];
+  logic signed    [     ERROR_W_RAW-1:0] error_raw        [2] [2];
+  logic                                  present          [2];
+  logic                                  above_minimum    [2];
+  logic                                  weighted         [2];
+  logic                                  other;
+  logic                                  change;
+  logic signed    [                15:0] cosine;
+  logic signed    [                15:0] sine;
+  logic           [                15:0] cosine_base;
+  logic           [                15:0] sine_base;
+  logic           [     RECIP_EXP_W-1:0] normal_shift     [2];
+  logic signed    [        NORMAL_W-1:0] normal           [2] [2];
+  logic           [                 8:0] arctan_index     [2];
+  logic           [                 7:0] arctan_value     [2];
+  logic           [         ANGLE_W-1:0] angle            [2];
+  logic           [           MAG_W-1:0] angle_high       [2];
+  logic           [        OFFSET_W-1:0] lane_offset      [2];
+  logic           [        OFFSET_W-1:0] common_offset;
+  logic           [           AMP_W-1:0] amplitude;
+  logic           [           MAG_W-1:0] angle_low        [2];
+  logic           [         RECIP_W-1:0] noise_floor      [2];
 
   // Position of the leading one, zero for zero
   function automatic logic [RECIP_EXP_W-1:0] leading_one(input logic [MAG_W-1:0] value);
@@ -156,8 +157,8 @@ module wr_trk_combine
 
   // Exponential average with rounding, or the new value for a shift of zero
   function automatic logic signed [VARIANCE_W_EST+1:0] average(
-      input logic signed [VARIANCE_W_EST+1:0] old_value, input logic signed [VARIANCE_W_EST+1:0] new_value,
-      input logic [3:0] shift);
+      input logic signed [VARIANCE_W_EST+1:0] old_value,
+      input logic signed [VARIANCE_W_EST+1:0] new_value, input logic [3:0] shift);
     logic signed [VARIANCE_W_EST+2:0] half;
     half = (VARIANCE_W_EST + 3)'(1) << shift >> 1;
     if (shift == '0) begin
@@ -220,18 +221,32 @@ module wr_trk_combine
       .WIDTH(ESTIMATES_W),
       .DEPTH(NUM_CHANNELS)
   ) u_estimates_ram (
-      .clk    (clk),
-      .a_en   (queue_pop),
-      .a_we   (1'b0),
-      .a_addr (queue_head.channel),
+      .clk(clk),
+      .a_en(queue_pop),
+      .a_we(1'b0),
+      .a_addr(queue_head.channel),
       .a_wdata('0),
       .a_wmask('0),
       .a_rdata(estimates_read),
-      .b_en   (write_enable),
-      .b_we   (1'b1),
-      .b_addr (work.channel),
-      .b_wdata({h[0][0], h[0][1], h[1][0], h[1][1], variance[0], variance[1], count[0], count[1],
-                lane_gain[0], lane_gain[1], reference_lane, stale1, pending, delta}),
+      .b_en(write_enable),
+      .b_we(1'b1),
+      .b_addr(work.channel),
+      .b_wdata({
+        h[0][0],
+        h[0][1],
+        h[1][0],
+        h[1][1],
+        variance[0],
+        variance[1],
+        count[0],
+        count[1],
+        lane_gain[0],
+        lane_gain[1],
+        reference_lane,
+        stale1,
+        pending,
+        delta
+      }),
       .b_wmask('1),
       .b_rdata(estimates_unused)
   );
@@ -418,10 +433,10 @@ module wr_trk_combine
         mul_b[3] = MUL_B_W'(error_raw[1][1]);
       end
       STEP_ROTATE0, STEP_ROTATE1: begin
-        mul_a[0] = MUL_A_W'(h[step == STEP_ROTATE1][0]);
-        mul_a[1] = MUL_A_W'(h[step == STEP_ROTATE1][1]);
-        mul_a[2] = MUL_A_W'(h[step == STEP_ROTATE1][1]);
-        mul_a[3] = MUL_A_W'(h[step == STEP_ROTATE1][0]);
+        mul_a[0] = MUL_A_W'(h[step==STEP_ROTATE1][0]);
+        mul_a[1] = MUL_A_W'(h[step==STEP_ROTATE1][1]);
+        mul_a[2] = MUL_A_W'(h[step==STEP_ROTATE1][1]);
+        mul_a[3] = MUL_A_W'(h[step==STEP_ROTATE1][0]);
         mul_b[0] = MUL_B_W'(cosine);
         mul_b[1] = MUL_B_W'(sine);
         mul_b[2] = MUL_B_W'(cosine);
@@ -460,10 +475,10 @@ module wr_trk_combine
         mul_b[1] = MUL_B_W'({1'b0, recip_m[0]});
       end
       STEP_CONJ0, STEP_CONJ1: begin
-        mul_a[0] = MUL_A_W'(normal[step == STEP_CONJ1][0]);
-        mul_a[1] = MUL_A_W'(normal[step == STEP_CONJ1][1]);
-        mul_a[2] = MUL_A_W'(normal[step == STEP_CONJ1][0]);
-        mul_a[3] = MUL_A_W'(normal[step == STEP_CONJ1][1]);
+        mul_a[0] = MUL_A_W'(normal[step==STEP_CONJ1][0]);
+        mul_a[1] = MUL_A_W'(normal[step==STEP_CONJ1][1]);
+        mul_a[2] = MUL_A_W'(normal[step==STEP_CONJ1][0]);
+        mul_a[3] = MUL_A_W'(normal[step==STEP_CONJ1][1]);
         mul_b[0] = MUL_B_W'(unit[0]);
         mul_b[1] = MUL_B_W'(unit[1]);
         mul_b[2] = MUL_B_W'(unit[1]);
@@ -510,8 +525,8 @@ module wr_trk_combine
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [SQUARE_W-1:0] lane_square;
-      logic [  RECIP_W-1:0] noise;
-      logic [  RECIP_W-1:0] floor_value;
+      logic [ RECIP_W-1:0] noise;
+      logic [ RECIP_W-1:0] floor_value;
       lane_square = SQUARE_W'(product[2*lane]) + SQUARE_W'(product[2*lane+1]);
       noise = RECIP_W'(variance[lane] >> VARIANCE_FRACTION);
       floor_value = RECIP_W'(lane_square >> SNR_MAX_LOG2);
@@ -534,8 +549,7 @@ module wr_trk_combine
       angle_low[lane] = (x > y) ? y : x;
       ratio_value = MUL_P_W'(product[lane]) >> (held_exponent[lane] + 7);
       arctan_index[lane] = (ratio_value > 256) ? 9'd256 : 9'(ratio_value);
-      first = (y > x) ? ANGLE_W'(256) - ANGLE_W'(arctan_value[lane]) :
-          ANGLE_W'(arctan_value[lane]);
+      first = (y > x) ? ANGLE_W'(256) - ANGLE_W'(arctan_value[lane]) : ANGLE_W'(arctan_value[lane]);
       if (mag[chosen] < MAG_W'(ESTIMATE_MIN << ESTIMATE_FRACTION)) begin
         angle[lane] = '0;
       end else if (h[chosen][0] >= 0 && h[chosen][1] >= 0) begin
@@ -641,17 +655,23 @@ module wr_trk_combine
         // Average the estimates and the squared errors
         STEP_ERROR: begin
           step <= STEP_WAIT;
-          after_wait <= STEP_UPDATE;
+          after_wait <= STEP_ERROR_TAKE;
+        end
+
+        // Hold the squared errors a cycle, which keeps the adders apart from the averages
+        STEP_ERROR_TAKE: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            logic [MUL_P_W-1:0] lane_square;
+            lane_square = MUL_P_W'(product[2*lane]) + MUL_P_W'(product[2*lane+1]);
+            square[lane] <= (lane_square > MUL_P_W'(ERROR_SQUARE_MAX)) ? SQUARE_W'(ERROR_SQUARE_MAX) :
+                SQUARE_W'(lane_square);
+          end
+          step <= STEP_UPDATE;
         end
         STEP_UPDATE: begin
           for (int lane = 0; lane < 2; lane++) begin
-            logic [MUL_P_W-1:0] lane_square;
-            logic [ERROR_SQUARE_W-1:0] clamped;
             logic [3:0] variance_shift;
             logic [3:0] estimate_shift;
-            lane_square = MUL_P_W'(product[2*lane]) + MUL_P_W'(product[2*lane+1]);
-            clamped = (lane_square > MUL_P_W'(ERROR_SQUARE_MAX)) ? ERROR_SQUARE_MAX :
-                ERROR_SQUARE_W'(lane_square);
             variance_shift = span_shift((ESTIMATE_COUNT_W + 1)'(count[lane]), work.span);
             estimate_shift = span_shift((ESTIMATE_COUNT_W + 1)'(count[lane]) + 1'b1, work.span);
             if (!(lane == 1 && stale1)) begin
@@ -662,13 +682,21 @@ module wr_trk_combine
               end else begin
                 variance[lane] <= VARIANCE_W_EST'(average(
                     (VARIANCE_W_EST + 2)'(variance[lane]),
-                    (VARIANCE_W_EST + 2)'({clamped, VARIANCE_FRACTION'(0)}), variance_shift));
-                h[lane][0] <= ESTIMATE_W'(average((VARIANCE_W_EST + 2)'(h[lane][0]),
-                                                  (VARIANCE_W_EST + 2)'(target[lane][0]),
-                                                  estimate_shift));
-                h[lane][1] <= ESTIMATE_W'(average((VARIANCE_W_EST + 2)'(h[lane][1]),
-                                                  (VARIANCE_W_EST + 2)'(target[lane][1]),
-                                                  estimate_shift));
+                    (VARIANCE_W_EST + 2)'({
+                      ERROR_SQUARE_W'(square[lane]), VARIANCE_FRACTION'(0)
+                    }),
+                    variance_shift
+                ));
+                h[lane][0] <= ESTIMATE_W'(average(
+                    (VARIANCE_W_EST + 2)'(h[lane][0]),
+                    (VARIANCE_W_EST + 2)'(target[lane][0]),
+                    estimate_shift
+                ));
+                h[lane][1] <= ESTIMATE_W'(average(
+                    (VARIANCE_W_EST + 2)'(h[lane][1]),
+                    (VARIANCE_W_EST + 2)'(target[lane][1]),
+                    estimate_shift
+                ));
               end
               count[lane] <= (count[lane] == '1) ? count[lane] : count[lane] + 1'b1;
             end
@@ -682,8 +710,8 @@ module wr_trk_combine
           after_wait <= STEP_ROTATE0_TAKE;
         end
         STEP_ROTATE0_TAKE, STEP_ROTATE1_TAKE: begin
-          h[step == STEP_ROTATE1_TAKE][0] <= saturate_estimate((product[0] + product[1]) >>> 15);
-          h[step == STEP_ROTATE1_TAKE][1] <= saturate_estimate((product[2] - product[3]) >>> 15);
+          h[step==STEP_ROTATE1_TAKE][0] <= saturate_estimate((product[0] + product[1]) >>> 15);
+          h[step==STEP_ROTATE1_TAKE][1] <= saturate_estimate((product[2] - product[3]) >>> 15);
           if (step == STEP_ROTATE0_TAKE) begin
             step <= STEP_ROTATE1;
           end else begin
@@ -771,8 +799,8 @@ module wr_trk_combine
           after_wait <= STEP_CONJ0_TAKE;
         end
         STEP_CONJ0_TAKE, STEP_CONJ1_TAKE: begin
-          conj[step == STEP_CONJ1_TAKE][0] <= CONJ_W'((product[0] + product[1]) >>> 15);
-          conj[step == STEP_CONJ1_TAKE][1] <= CONJ_W'((product[2] - product[3]) >>> 15);
+          conj[step==STEP_CONJ1_TAKE][0] <= CONJ_W'((product[0] + product[1]) >>> 15);
+          conj[step==STEP_CONJ1_TAKE][1] <= CONJ_W'((product[2] - product[3]) >>> 15);
           step <= (step == STEP_CONJ0_TAKE) ? STEP_CONJ1 : STEP_WEIGHT;
         end
         STEP_CONJ1: begin
@@ -810,7 +838,7 @@ module wr_trk_combine
           logic [MUL_P_W+8:0] scaled;
           logic [MUL_P_W+8:0] share;
           scaled = {MUL_P_W'(product[0]), 8'd0} + ((MUL_P_W + 9)'(1) << (held_exponent[0] + 14));
-          share = scaled >> (held_exponent[0] + 15);
+          share  = scaled >> (held_exponent[0] + 15);
           if (!weighted[1]) begin
             result.b_share <= '0;
           end else if (!weighted[0] || share > 255) begin

@@ -5,6 +5,7 @@ module wr_trk_lane1
   import wr_trk_pkg::*;
 (
     input  logic                        clk,
+    input  logic                        rst_n,
     input  logic                        tap_enable,
     input  logic                        tap_valid,
     input  logic signed [    TAP_W-1:0] tap_i,
@@ -15,6 +16,7 @@ module wr_trk_lane1
     input  logic        [CHANNEL_W-1:0] s2_channel,
     input  logic                        s3_fresh,
     input  logic                        s3_retime,
+    input  logic                        s3_enable,
     input  logic        [  COUNT_W-1:0] s4_count,
     input  logic        [  COUNT_W-1:0] s4_last,
     input  logic                        s4_partial,
@@ -35,13 +37,14 @@ module wr_trk_lane1
 
   logic signed [    TAP_W-1:0] s1_sample_i;
   logic signed [    TAP_W-1:0] s1_sample_q;
-  logic        [   GAIN_W-1:0] sample_gain  [1:7];
-  logic                        sample_valid [1:4];
+  logic        [   GAIN_W-1:0] sample_gain    [1:7];
+  logic                        sample_valid   [1:4];
+  logic                        stage_enable   [4:7];
   logic signed [ROTATED_W-1:0] rotated_i;
   logic signed [ROTATED_W-1:0] rotated_q;
   lane1_ctx_t                  lane_read;
   lane1_ctx_t                  s3_lane;
-  lane1_ctx_t                  lane_stage   [4:8];
+  lane1_ctx_t                  lane_stage     [4:8];
   lane1_ctx_t                  s4_lane_next;
   lane1_ctx_t                  s7_lane_gained;
   logic signed [ PROMPT_W-1:0] s5_prompt1_i;
@@ -114,6 +117,16 @@ module wr_trk_lane1
     end
   end
 
+  // Move lane 1's stages only for combined channels
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_enable[4:7] <= '{default: 1'b0};
+    end else begin
+      stage_enable[4]   <= s3_enable;
+      stage_enable[5:7] <= stage_enable[4:6];
+    end
+  end
+
   // Stage 4: add the sample
   wr_trk_accum1 u_accum (
       .rotated0_q   (s4_rotated0_q),
@@ -135,14 +148,25 @@ module wr_trk_lane1
   assign s4_boundary1_q = lane_stage[4].boundary_q;
 
   always_ff @(posedge clk) begin
-    lane_stage[4]  <= s3_lane;
-    lane_stage[5]  <= s4_lane_next;
-    lane_stage[6:7] <= lane_stage[5:6];
-    lane_stage[8]  <= s7_lane_gained;
-    s5_prompt1_i   <= s4_prompt1_i;
-    s5_prompt1_q   <= s4_prompt1_q;
-    s6_prompt1_i   <= s5_prompt1_i;
-    s6_prompt1_q   <= s5_prompt1_q;
+    if (s3_enable) begin
+      lane_stage[4] <= s3_lane;
+    end
+    if (stage_enable[4]) begin
+      lane_stage[5] <= s4_lane_next;
+      s5_prompt1_i  <= s4_prompt1_i;
+      s5_prompt1_q  <= s4_prompt1_q;
+    end
+    if (stage_enable[5]) begin
+      lane_stage[6] <= lane_stage[5];
+      s6_prompt1_i  <= s5_prompt1_i;
+      s6_prompt1_q  <= s5_prompt1_q;
+    end
+    if (stage_enable[6]) begin
+      lane_stage[7] <= lane_stage[6];
+    end
+    if (stage_enable[7]) begin
+      lane_stage[8] <= s7_lane_gained;
+    end
   end
 
   assign s6_gain1 = lane_stage[6].gain;

@@ -93,12 +93,12 @@ package wr_trk_pkg;
 
   // Combination of a symbol end, carried to the output
   typedef struct packed {
-    logic                 use_weights;
-    logic                 weigh;
-    logic                 absent;
-    logic                 rotate;
-    logic [ANGLE_W-1:0]   delta;
-    logic [SHARE_W-1:0]   b_share;
+    logic               use_weights;
+    logic               weigh;
+    logic               absent;
+    logic               rotate;
+    logic [ANGLE_W-1:0] delta;
+    logic [SHARE_W-1:0] b_share;
   } combine_tag_t;
 
   // Loop oscillator, one word per channel
