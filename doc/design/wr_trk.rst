@@ -4,6 +4,7 @@ wr_trk
 The tracker demodulates a burst from the tracking tap.
 It derotates every sample by its own loop oscillator, integrates the symbol, and at each symbol end runs a second-order Costas loop, an early-late timing loop that slips one sample at a time, a lock detector, an amplitude average and an Es/N0 estimate.
 In TRACK and FRAME it sends one 4-bit soft symbol per symbol to ``wr_fsync``.
+For a channel whose ANTENNA setting is combined it also derotates lane 1 and combines the two lanes, as described under Combining two lanes.
 
 The unit is one pipeline shared by the 32 channels.
 It accepts a tap pulse in every cycle, and each pulse does one read-modify-write of its channel's context.
@@ -246,6 +247,54 @@ In both tests every burst that found its sync word decoded with no loss of lock,
 ``lane_gain_attack`` takes 99,264,230 cycles and ``lane_gain_short_blocks`` 143,810,133, about 3 to 5 minutes each under the default simulator.
 With the change tried, ``lane_gain_attack`` passed and ``lane_gain_short_blocks`` still failed with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe.
 
+Combining two lanes
+-------------------
+
+For a combined channel (``cfg.antenna`` = ``ANTENNA_COMBINED``) the tracker derotates lane 1 with the channel's one loop oscillator, in the same slot as lane 0, and forms its prompt, early and late sums in lockstep with lane 0's counters.
+The early, late and boundary sums of both lanes keep their quadrature parts.
+At a symbol end the weighted sum z = w_0 P_0 + w_1 P_1 takes the place of the prompt, and Re(w_0 B_0 + w_1 B_1) takes the place of the boundary sum, so early and late are combined coherently with the same weights.
+The carrier loop, the timing loop, the amplitude average, the lock detector, the Es/N0 moments and the soft symbols then run on them unchanged.
+A channel in the A or B setting runs lane 0 alone, bit for bit as the single-antenna tracker, and lane 1's registers and memories are enabled only in slots of combined channels.
+
+``wr_trk_combine`` works at symbol rate.
+After each symbol end of a combined channel it updates the channel's estimates with the symbol and writes the weights for the channel's next symbol, which the pipeline reads at that symbol's end.
+The rules below are exact, and ``dv/trk/trk_combine_model.h`` follows them bit for bit.
+All quantities are in prompt units, the sum of 16 tap samples, of the lane's own antenna.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Quantity
+     - Rule
+   * - Estimate h_i
+     - Average of d P_i, where d is +1 or -1 by the combined decision. The first symbol after a restart sets h_i. Each later symbol moves h_i by (d P_i - h_i) / 2^s, rounded to nearest, with s = min(floor(log2(n + 1)), ``combine_span`` + 4) and n the symbols since the restart, so the average is a running mean at first and exponential over 2^(``combine_span`` + 4) symbols later. h_i keeps 12 fraction bits.
+   * - Variance var_i
+     - Average of \|d P_i - h_i\|^2 with h_i before the update, from the second symbol after a restart, with s = min(floor(log2 n), ``combine_span`` + 4). The error is taken in whole prompt units, its square saturates at 2^46 - 1, and var_i keeps 4 fraction bits.
+   * - Restart
+     - Both lanes at the channel's first symbol after a ``first`` slot in TIMING, and lane 1 at the first symbol it is present after an absence. Lane 1 is absent in a symbol when any of its tap samples had ``lane1_valid`` clear, and its samples are then taken as zero.
+   * - Weighted lane
+     - At least 8 symbols since the restart, present in the symbol, and both minimums met: \|h_i\| >= 4 (a quarter LSB a tap sample), with \|h\| taken as max + min/2 of the rails, and var_i >= 4. Otherwise the lane's weight is zero.
+   * - S_i
+     - \|h_i\|^2 / max(var_i, \|h_i\|^2 / 4,096) through the reciprocal table, with 8 fraction bits, and 0 for a lane without weight. The floor limits S_i to 4,096 (36 dB), so a noise-free lane cannot overflow the sum.
+   * - Reference
+     - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
+   * - Weights
+     - w_i = conj(h_i) u / var_i x 2^7, with u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about (S_0 + S_1) x 128 at the reference's phase. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+   * - Amplitude
+     - The amplitude of the weighted sum is in units of S, so no AGC step rescales it. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at (S_0 + S_1) x 128, and on the way back from the symbol's own magnitude.
+   * - Gain
+     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
+   * - B share
+     - round(256 x S_1 / (S_0 + S_1)) through the reciprocal table (within 2 %), 255 when lane 1 alone is weighted, and 0 when lane 1 has no weight or is absent in the symbol. It reads 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
+
+A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
+The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read more than 1.5 dB below the sum (see the known issues).
+
+The combiner takes up to 45 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
+The channel's next symbol end comes at least 14 tap samples later.
+The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
+
 Channel settings
 ----------------
 
@@ -315,13 +364,15 @@ Pipeline and cycle budget
    * - 1
      - Address the cosine table; a fresh channel takes phase and frequency zero.
    * - 2, 3
-     - Multiply by cosine and sine (two stages). Read the symbol state and the moments.
+     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state and the combiner's word.
    * - 3
      - Start or retime the channel as its state leaves the RAM.
    * - 4
-     - Add the rotated sample to the prompt, early and late sums; find the symbol end. Look up the ratio of a gain change.
+     - Add the rotated samples to the prompt, early and late sums; find the symbol end. Look up the ratio of a gain change. At a symbol end of a combined channel, take the weights and restart the amplitude when the scale changes.
    * - 5, 6
-     - Rescale the prompt and the amplitude for a gain change (two stages).
+     - Rescale the prompts and the amplitude for a gain change (two stages). Weigh the two lanes (two stages).
+   * - 6
+     - Hand a combined channel's symbol end to the combiner.
    * - 5
      - Reciprocal of the amplitude; square the first moment.
    * - 6, 7
@@ -329,15 +380,16 @@ Pipeline and cycle budget
    * - 7
      - Variance of v and its reciprocal; scale the squared mean by 33/32. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
-     - Saturate the normalised values.
+     - Saturate the normalised values. Write lane 1's state.
    * - 9
-     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages).
+     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
    * - 10
      - Write the oscillator and the symbol state; queue an event; form Es/N0.
    * - 11
      - Send the symbol; write the moments.
 
-The channel's context is written back at most 11 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
+The channel's context is written back at most 11 cycles after its tap, far inside the 1,088 cycles before the channel's next tap, for combined channels as for the others.
+The weighted sum fills the two stages in which the prompt waited for the amplitude's reciprocal, so a symbol and an event leave the unit in the same cycle as in the single-antenna tracker.
 The checker asserts that no tap arrives while its channel's update is in flight.
 Every multiply is split over two register stages.
 
@@ -377,8 +429,17 @@ The work of the stages is shared with the modules below, which take the types an
    * - ``wr_trk_gain``
      - 4 to 7
      - Ratio of a gain change and the rescaled prompt and amplitude.
+   * - ``wr_trk_lane1``, ``wr_trk_accum1``
+     - 1 to 8
+     - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
+   * - ``wr_trk_weigh``
+     - 4 to 6
+     - Weighted sums of the prompts and boundary sums.
+   * - ``wr_trk_combine``
+     - after 6
+     - The combiner: queue, estimates, reference, weights and B share, with four shared multipliers.
 
-``wr_trk_accum``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
+``wr_trk_accum``, ``wr_trk_accum1``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
 ``wr_trk_loop`` changes no lock field, so ``wr_trk_lock`` takes the loop's next state and adds its own fields to it.
 
 Memories
@@ -396,9 +457,25 @@ Memories
      - ``wr_ram_2p``, read and write port (flops)
      - Loop phase and frequency.
    * - Symbol state
-     - 32 x 221
+     - 32 x 223
      - ``wr_ram_2p``, read and write port
-     - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows, and the gain step that the sums and the amplitude are in.
+     - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows, the gain step that the sums and the amplitude are in, and for a combined channel whether the amplitude is in units of S and whether the loop has just turned.
+   * - Lane 1 state
+     - 32 x 232
+     - ``wr_ram_2p``, read and write port
+     - Lane 1's prompt, early, late and boundary sums, the quadrature edge sums of lane 0, lane 1's absence in the symbol and its gain step.
+   * - Combiner state
+     - 32 x 295
+     - ``wr_ram_2p``, read and write port
+     - Estimates, variances, their counts and gains, the reference lane and a pending change.
+   * - Combiner word
+     - 32 x 116
+     - ``wr_ram_2p``, read and write port (flops)
+     - Weights and their offset, the amplitude for a restart, the pending turn and the B share of the next symbol.
+   * - Combiner queue
+     - 32 x 113
+     - ``wr_fifo``
+     - Symbol ends waiting for the combiner.
    * - Moments
      - 32 x 89
      - ``wr_ram_2p``, read and write port (flops)
@@ -408,10 +485,11 @@ Memories
      - ``wr_fifo``
      - Events waiting for ``wr_ctx``.
 
-``wr_trk_tables.py`` generates the cosine, reciprocal and gain-ratio tables (``wr_trk_cosine_rom.sv``, ``wr_trk_recip_rom.sv``, ``wr_trk_gain_rom.sv``).
+``wr_trk_tables.py`` generates the cosine, reciprocal, gain-ratio, power-ratio and arctangent tables (``wr_trk_cosine_rom.sv``, ``wr_trk_recip_rom.sv``, ``wr_trk_gain_rom.sv``, ``wr_trk_power_rom.sv``, ``wr_trk_arctan_rom.sv``).
 Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
+A channel has at most one symbol end in the combiner's queue, so that queue never overflows either, which the checker asserts.
 
 Verification
 ------------
@@ -423,3 +501,44 @@ Every symbol and event must match a C++ model of this page bit for bit.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
 Both estimate tests check every burst against the 1.5 dB tolerance and, at every point, the mean error plus three standard deviations against the same tolerance.
 ``lane_gain_steps`` runs AGC steps in the middle of the frame, as described under AGC gain steps.
+
+The combiner's tests run ``tb_trk_comb``, which adds lane 1's tap fields, the ANTENNA setting and ``combine_span`` to the flat ports, and check every symbol, B share and event against ``dv/trk/trk_combine_model.h``, a C++ model of this page with the combiner.
+Each takes about 20 s of one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``trk_combine``
+     - 32 channels in the A, B and combined settings with both lanes up to full scale, independent levels, phases, offsets, fades and AGC gains on the two antennas, lane 1 absent for stretches or all zero, every ``combine_span``, restarts, aborts, back-to-back pulses and a reset. It checks that the stimulus reached symbols with both lanes weighted, reference changes, absences, restarts of lane 1 and lanes below the minimum.
+   * - ``trk_combine_switch``
+     - Lane 0 at 12 dB and lane 1 at 8 dB, lane 0 fading out 250 to 350 symbols into the burst. Every burst must change its reference, find its sync word and show no 32-symbol window after it with half of its decisions inverted, at an uncoded BER of at most 1e-3.
+   * - ``trk_combine_antiphase``
+     - Both lanes at 5 dB, their relative phase turning through a full cycle over 700 symbols. The same checks without the reference change.
+   * - ``trk_combine_absent``
+     - Lane 0 at 6 dB and lane 1 at 9 dB, lane 1 absent for 20 to 80 symbols in mid-frame. B share must read 0 on every symbol with lane 1 absent and above 0 again once lane 1 has returned, and lane 1 must restart after every absence.
+   * - ``trk_combine_dead``
+     - Lane 0 at 8.3 dB and lane 1 carrying noise only, 13 dB above lane 0's with 26 more gain steps. The uncoded BER must stay at most 1e-3, the mean B share below 16 and the Es/N0 within 1.5 dB of lane 0's.
+
+With seed 1 (``make run-NAME``) they gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Result
+   * - ``trk_combine``
+     - 11,907 symbols and 24 events equal to the model, 6,863 symbols with both lanes weighted, 45 reference changes, 342 symbols with lane 1 absent, 17 restarts of lane 1, 871 lane updates below the minimum.
+   * - ``trk_combine_switch``
+     - 32 of 32 bursts changed their reference, BER 2.7e-4 over 18,816 symbols, no inverted window, worst Es/N0 error -0.88 dB against lane 1's 8 dB.
+   * - ``trk_combine_antiphase``
+     - BER 4.3e-4, no inverted window, mean B share 122, worst Es/N0 error -0.72 dB against the sum (8 dB).
+   * - ``trk_combine_absent``
+     - B share 0 on every symbol with lane 1 absent, 32 restarts of lane 1 and 32 of 32 bursts weighting it again, BER 1.6e-4, worst Es/N0 error -3.31 dB against the sum (10.8 dB).
+   * - ``trk_combine_dead``
+     - BER 2.1e-4, mean B share 0.5, worst Es/N0 error -1.01 dB against lane 0's 8.3 dB.
+
+The tests of the combined targets (BER with each antenna at 4.8 dB, a dead antenna at 8.3 dB, a changing antenna, antiphase and the combined Es/N0) run in the tracking-lane harness.
