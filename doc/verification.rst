@@ -596,11 +596,14 @@ Requirements and findings
    * - AGC steps in the middle of a burst (+6 dB, -6 dB, and -20 dB and back, 0.5 dB per 1 ms) keep every burst's lock, decode and Es/N0 within 1.5 dB, below the top level at 62.5 and 1,000 symbols/s through the DDC's filters.
      - ``lane_gain_steps``
      -
-   * - The attack's larger changes in the middle of a burst (16 steps a 1 ms block after a 24 dB rise, and 17 to 48 steps within one tracking sample) at 62.5 and 31.25 symbols/s, with the gain from the DDC's gain history. Outside CI (``make FULL=1 run-lane_gain_attack``). Fails, see the known issues.
+   * - The attack's larger changes in the middle of a burst (16 steps a 1 ms block after a 24 dB rise, and 17 to 48 steps within one tracking sample) at 62.5 and 31.25 symbols/s, with the gain from the DDC's gain history. Outside CI (``make FULL=1 run-lane_gain_attack``). Passes since the tracker finishes a change of more than 16 steps on the following samples.
      - ``lane_gain_attack``
      -
    * - AGC steps with power blocks of 256 samples (more than eight changes within 512 frames) at 125, 62.5 and 31.25 symbols/s, with the gain from the DDC's gain history. Outside CI (``make FULL=1 run-lane_gain_short_blocks``). Fails with seed 1, see the known issues.
      - ``lane_gain_short_blocks``
+     -
+   * - The tracker's combiner (C1 to C3): both lanes at full scale equal to a model of the combiner, a change of the reference lane, a relative phase through antiphase with no inverted stretch, lane 1 absent and returning, and a dead lane 1 with 13 dB more gain. The combined tracking targets are measured in the tracking-lane harness.
+     - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``
      -
    * - R2 DC and channels 0 and 31
      - ``top_dc_edges``

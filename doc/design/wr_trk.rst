@@ -208,16 +208,16 @@ They check what ``lane_gain_steps`` checks, and each also checks that its stimul
 * ``lane_gain_short_blocks`` runs 6 bursts a cell at 125, 62.5 and 31.25 symbols/s with power blocks of 256 samples (16 frames): 12 steps up and the -20 dB dip, one step a block, and the attack and release above, so that up to 33 changes fall within 512 frames.
 
 ``+history=0`` gives the tap the exact gain instead of the history's answer, which separates the history's share of an error from the tracker's.
-Both tests fail on this RTL, because ``wr_trk_gain`` applies a change of more than 16 steps in one tap sample as 16 steps (8 dB) and leaves the rest to the amplitude average, which takes about 16 symbols to follow.
-A change that moves the tracker's gain state by 16 steps a sample and finishes the rest on the following samples (three pipeline registers and one 7-bit add in ``wr_trk_gain``) was tried outside the release and brought the Es/N0 errors of the table to the second column, but it is not in this RTL.
-The table gives the worst Es/N0 error at 20 dB with seed 1.
+The release RTL applied a change of more than 16 steps in one tap sample as 16 steps (8 dB) and left the rest to the amplitude average, which takes about 16 symbols to follow, and both tests failed on it.
+This RTL moves the gain state by 16 steps a sample and finishes the rest on the following samples, as described above (three pipeline registers and one 7-bit add in ``wr_trk_gain``).
+The table gives the worst Es/N0 error at 20 dB with seed 1 on both.
 
 .. list-table::
    :header-rows: 1
 
    * - Test, rate and profile
+     - Release RTL
      - This RTL
-     - With the change tried
    * - ``lane_gain_attack``, 62.5 symbols/s, no steps
      - -0.86 dB
      - -0.86 dB
@@ -244,8 +244,8 @@ The table gives the worst Es/N0 error at 20 dB with seed 1.
      - -1.56 dB
 
 In both tests every burst that found its sync word decoded with no loss of lock, so only the Es/N0 estimate misses.
-``lane_gain_attack`` takes 99,264,230 cycles and ``lane_gain_short_blocks`` 143,810,133, about 3 to 5 minutes each under the default simulator.
-With the change tried, ``lane_gain_attack`` passed and ``lane_gain_short_blocks`` still failed with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of two dip cells, as the known issues describe.
+``lane_gain_attack`` takes 99,264,230 cycles and ``lane_gain_short_blocks`` 143,810,133, about 3 and 5 minutes under the default simulator.
+On this RTL ``lane_gain_attack`` passes (``make FULL=1 run-lane_gain_attack``), and ``lane_gain_short_blocks`` still fails with seed 1 on the dip at 62.5 symbols/s, where the history applies the oldest steps early, and on the uncoded BER of the dip cells at 125 and 31.25 symbols/s, as the known issues describe.
 
 Combining two lanes
 -------------------
@@ -272,7 +272,7 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Variance var_i
      - Average of \|d P_i - h_i\|^2 with h_i before the update, from the second symbol after a restart, with s = min(floor(log2 n), ``combine_span`` + 4). The error is taken in whole prompt units, its square saturates at 2^46 - 1, and var_i keeps 4 fraction bits.
    * - Restart
-     - Both lanes at the channel's first symbol after a ``first`` slot in TIMING, and lane 1 at the first symbol it is present after an absence. Lane 1 is absent in a symbol when any of its tap samples had ``lane1_valid`` clear, and its samples are then taken as zero.
+     - Both lanes at the channel's first symbol after a ``first`` slot in TIMING, and lane 1 at the first symbol it is present after an absence. Lane 1 is absent in a symbol when any of its tap samples had ``lane1_valid`` clear, and its samples are then taken as zero. While it is absent its estimates are held.
    * - Weighted lane
      - At least 8 symbols since the restart, present in the symbol, and both minimums met: \|h_i\| >= 4 (a quarter LSB a tap sample), with \|h\| taken as max + min/2 of the rails, and var_i >= 4. Otherwise the lane's weight is zero.
    * - S_i
@@ -280,7 +280,7 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Reference
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
-     - w_i = conj(h_i) u / var_i x 2^7, with u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about (S_0 + S_1) x 128 at the reference's phase. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+     - w_i = conj(h_i) u / v_i x 2^7, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about (S_0 + S_1) x 128 at the reference's phase. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
    * - Amplitude
      - The amplitude of the weighted sum is in units of S, so no AGC step rescales it. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at (S_0 + S_1) x 128, and on the way back from the symbol's own magnitude.
    * - Gain
@@ -291,7 +291,7 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
 A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read more than 1.5 dB below the sum (see the known issues).
 
-The combiner takes up to 45 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
+The combiner takes up to 46 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
@@ -490,6 +490,10 @@ Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
 A channel has at most one symbol end in the combiner's queue, so that queue never overflows either, which the checker asserts.
+
+With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 189,472 cells, 24,910 of them registers, and 25 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.12 ns.
+Lane 1's state and the combiner's state take 18 of the macros, and the combiner's word and queue most of the new registers.
+The layout and the equivalence check have not been run on this RTL.
 
 Verification
 ------------
