@@ -286,12 +286,15 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Gain
      - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
    * - B share
-     - round(256 x S_1 / (S_0 + S_1)) through the reciprocal table (within 2 %), 255 when lane 1 alone is weighted, and 0 when lane 1 has no weight or is absent in the symbol. It reads 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
+     - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
 
+S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
+Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
+The average follows a change of the antennas' levels within about 256 symbols.
 A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read more than 1.5 dB below the sum (see the known issues).
 
-The combiner takes up to 46 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
+The combiner takes up to 47 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
@@ -465,9 +468,9 @@ Memories
      - ``wr_ram_2p``, read and write port
      - Lane 1's prompt, early, late and boundary sums, the quadrature edge sums of lane 0, lane 1's absence in the symbol and its gain step.
    * - Combiner state
-     - 32 x 295
+     - 32 x 369
      - ``wr_ram_2p``, read and write port
-     - Estimates, variances, their counts and gains, the reference lane and a pending change.
+     - Estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
    * - Combiner word
      - 32 x 116
      - ``wr_ram_2p``, read and write port (flops)
@@ -520,9 +523,9 @@ Each takes about 20 s of one core.
    * - ``trk_combine_switch``
      - Lane 0 at 12 dB and lane 1 at 8 dB, lane 0 fading out 250 to 350 symbols into the burst. Every burst must change its reference, find its sync word and show no 32-symbol window after it with half of its decisions inverted, at an uncoded BER of at most 1e-3.
    * - ``trk_combine_antiphase``
-     - Both lanes at 5 dB, their relative phase turning through a full cycle over 700 symbols. The same checks without the reference change.
+     - Both lanes at 5 dB, their relative phase turning through a full cycle over 700 symbols. The same checks without the reference change, and B share within 32 of the true share at the end of the frame.
    * - ``trk_combine_absent``
-     - Lane 0 at 6 dB and lane 1 at 9 dB, lane 1 absent for 20 to 80 symbols in mid-frame. B share must read 0 on every symbol with lane 1 absent and above 0 again once lane 1 has returned, and lane 1 must restart after every absence.
+     - Lane 0 at 6 dB and lane 1 at 9 dB, lane 1 absent for 20 to 80 symbols in mid-frame. B share must read 0 on every symbol with lane 1 absent, above 0 again once lane 1 has returned and within 32 of the true share at the end of the frame, and lane 1 must restart after every absence.
    * - ``trk_combine_dead``
      - Lane 0 at 8.3 dB and lane 1 carrying noise only, 13 dB above lane 0's with 26 more gain steps. The uncoded BER must stay at most 1e-3, the mean B share below 16 and the Es/N0 within 1.5 dB of lane 0's.
 
@@ -539,10 +542,10 @@ With seed 1 (``make run-NAME``) they gave:
    * - ``trk_combine_switch``
      - 32 of 32 bursts changed their reference, BER 2.7e-4 over 18,816 symbols, no inverted window, worst Es/N0 error -0.88 dB against lane 1's 8 dB.
    * - ``trk_combine_antiphase``
-     - BER 4.3e-4, no inverted window, mean B share 122, worst Es/N0 error -0.72 dB against the sum (8 dB).
+     - BER 4.3e-4, no inverted window, B share at the end of every frame within 24 of the true 128, worst Es/N0 error -0.72 dB against the sum (8 dB).
    * - ``trk_combine_absent``
-     - B share 0 on every symbol with lane 1 absent, 32 restarts of lane 1 and 32 of 32 bursts weighting it again, BER 1.6e-4, worst Es/N0 error -3.31 dB against the sum (10.8 dB).
+     - B share 0 on every symbol with lane 1 absent, 32 restarts of lane 1 and 32 of 32 bursts weighting it again, B share at the end of every frame within 10 of the true 171, BER 1.6e-4, worst Es/N0 error -3.31 dB against the sum (10.8 dB).
    * - ``trk_combine_dead``
-     - BER 2.1e-4, mean B share 0.5, worst Es/N0 error -1.01 dB against lane 0's 8.3 dB.
+     - BER 2.1e-4, mean B share 0.8, worst Es/N0 error -1.01 dB against lane 0's 8.3 dB.
 
 The tests of the combined targets (BER with each antenna at 4.8 dB, a dead antenna at 8.3 dB, a changing antenna, antiphase and the combined Es/N0) run in the tracking-lane harness.

@@ -76,7 +76,9 @@ struct Channel {
   bool share_while_absent = false;
   int share_after_return = 0;
   uint32_t last_esn0 = 0;
+  int last_share = 0;
   double true_esn0 = 0.0;
+  double true_share = 0.0;
 };
 
 class CombineTest {
@@ -279,6 +281,7 @@ class CombineTest {
     ch.share_sum += out.b_share;
     ++ch.share_count;
     ch.last_esn0 = out.symbol.esn0;
+    ch.last_share = out.b_share;
     const bool want = (ch.coded[ch.coded_index++] != 0) != (ch.polarity < 0);
     const bool wrong = bit != want;
     ch.errors += wrong;
@@ -320,6 +323,8 @@ class CombineTest {
     const double reported = 10.0 * std::log10(std::max(1.0, double(ch.last_esn0)) / 256.0);
     const double error = reported - ch.true_esn0;
     worst_esn0_ = std::fabs(error) > std::fabs(worst_esn0_) ? error : worst_esn0_;
+    const double share_error = ch.last_share - 256.0 * ch.true_share;
+    worst_share_ = std::fabs(share_error) > std::fabs(worst_share_) ? share_error : worst_share_;
   }
 
   void report() {
@@ -347,9 +352,9 @@ class CombineTest {
     const double share = double(share_sum_) / std::max<long>(1, share_count_);
     bench_.progress("%d bursts scored, %d without a sync word, %ld errors in %ld symbols (BER %.2g), "
                     "%d inverted windows of %d symbols, mean B share %.1f, worst Es/N0 error "
-                    "%+.2f dB",
+                    "%+.2f dB, worst B share error at the end of the frame %+.1f",
                     scored_bursts_, missed_sync_, errors_, compared_, ber, inverted_windows_, kWindow,
-                    share, worst_esn0_);
+                    share, worst_esn0_, worst_share_);
     bench_.check(scored_bursts_ >= kChannels && missed_sync_ == 0, "every burst found its sync word");
     bench_.check(inverted_windows_ == 0, "no inverted stretch after the sync word");
     switch (mode_) {
@@ -360,6 +365,7 @@ class CombineTest {
         break;
       case Mode::kAntiphase:
         bench_.check(ber <= 1e-3, "BER %.2g at most 1e-3", ber);
+        bench_.check(std::fabs(worst_share_) <= 32.0, "B share within 32 of the true share");
         break;
       case Mode::kAbsent:
         bench_.check(share_while_absent_ == 0, "B share 0 while lane 1 is absent (%d bursts broke it)",
@@ -367,6 +373,7 @@ class CombineTest {
         bench_.check(returned_ == scored_bursts_, "%d of %d bursts weighted lane 1 again after its return",
                      returned_, scored_bursts_);
         bench_.check(stats.restarts >= uint64_t(scored_bursts_), "lane 1 restarted after every absence");
+        bench_.check(std::fabs(worst_share_) <= 32.0, "B share within 32 of the true share");
         break;
       case Mode::kDead:
         bench_.check(ber <= 1e-3, "BER %.2g at most 1e-3 with a dead lane 1", ber);
@@ -510,6 +517,7 @@ class CombineTest {
     const double e0 = std::pow(10.0, link0.esn0_db / 10.0);
     const double e1 = mode_ == Mode::kDead ? 0.0 : std::pow(10.0, link1.esn0_db / 10.0);
     ch.true_esn0 = 10.0 * std::log10(e0 + (mode_ == Mode::kSwitch ? 0.0 : e1));
+    ch.true_share = mode_ == Mode::kSwitch ? 1.0 : e1 / (e0 + e1);
     if (mode_ == Mode::kSwitch) {
       ch.true_esn0 = link1.esn0_db;
     }
@@ -693,6 +701,7 @@ class CombineTest {
   long share_sum_ = 0;
   long share_count_ = 0;
   double worst_esn0_ = 0.0;
+  double worst_share_ = 0.0;
 };
 
 }  // namespace

@@ -38,6 +38,9 @@ constexpr int kCountMax = 4095;
 constexpr int kWeightOffset = 8;
 constexpr int kPromptMax = (1 << 21) - 1;
 constexpr int kSpanBase = 4;
+constexpr int kShareAverageFraction = 10;  // fraction bits of the averaged S for B share
+constexpr int kShareShiftMax = 8;           // B share averages S over up to 256 symbols
+constexpr int kShareCountMax = 1023;
 
 // Power ratio of a gain change, 10^(delta / 20) with 14 fraction bits
 inline int64_t power_ratio_entry(int delta) {
@@ -187,6 +190,8 @@ class CombModel {
     bool stale1 = false;
     bool pending = false;
     int delta = 0;
+    int64_t snr_average[2] = {};
+    int share_count = 0;
   };
 
   // Combiner word that the tracker reads at the next symbol
@@ -417,16 +422,20 @@ class CombModel {
       ++stats_.both_weighted;
     }
 
-    // B share
+    // B share from each lane's S averaged since lane 1 took weight, over up to 1,024 symbols
     if (!weighted[1]) {
+      e.share_count = 0;
       out.share = 0;
-    } else if (!weighted[0]) {
-      out.share = 255;
     } else {
-      const Recip r = reciprocal(uint64_t(snr[0] + snr[1]));
-      const int64_t share = (snr[1] * r.mantissa * 256 + (int64_t(1) << (r.exponent + 14))) >>
+      const int shift = std::min(leading_one(uint64_t(e.share_count) + 1), kShareShiftMax);
+      for (int i = 0; i < 2; ++i) {
+        e.snr_average[i] = average(e.snr_average[i], snr[i] << kShareAverageFraction, shift);
+      }
+      e.share_count = std::min(e.share_count + 1, kShareCountMax);
+      const Recip r = reciprocal(uint64_t(e.snr_average[0] + e.snr_average[1]));
+      const int64_t share = (e.snr_average[1] * r.mantissa * 256 + (int64_t(1) << (r.exponent + 14))) >>
                             (r.exponent + 15);
-      out.share = int(std::min<int64_t>(share, 255));
+      out.share = weighted[0] ? int(std::min<int64_t>(share, 255)) : 255;
     }
   }
 

@@ -56,6 +56,7 @@ module wr_trk_combine
     STEP_SQUARE_TAKE,
     STEP_SNR,
     STEP_SNR_TAKE,
+    STEP_AVERAGE,
     STEP_DECIDE,
     STEP_ANGLE,
     STEP_ANGLE_TAKE,
@@ -104,6 +105,9 @@ module wr_trk_combine
   logic           [        SQUARE_W-1:0] square           [2];
   logic           [           MAG_W-1:0] mag              [2];
   logic           [           SNR_W-1:0] snr              [2];
+  logic           [ SHARE_AVERAGE_W-1:0] snr_average      [2];
+  logic           [   SHARE_COUNT_W-1:0] share_count;
+  logic           [                 3:0] share_shift;
   logic           [                15:0] recip_mantissa   [2];
   logic           [     RECIP_EXP_W-1:0] recip_exponent   [2];
   logic           [     RECIP_EXP_W-1:0] held_exponent    [2];
@@ -245,7 +249,10 @@ module wr_trk_combine
         reference_lane,
         stale1,
         pending,
-        delta
+        delta,
+        snr_average[0],
+        snr_average[1],
+        share_count
       }),
       .b_wmask('1),
       .b_rdata(estimates_unused)
@@ -374,7 +381,7 @@ module wr_trk_combine
         (!weighted[reference_lane] || ({1'b0, snr[other]} > {snr[reference_lane], 1'b0}));
   end
 
-  // Rotation by the reference_lane change, from the quarter-wave table
+  // Rotation by the reference lane change, from the quarter-wave table
   always_comb begin
     case (delta[9:8])
       2'd0: begin
@@ -494,13 +501,20 @@ module wr_trk_combine
         mul_b[2] = MUL_B_W'({1'b0, recip_mantissa[1]});
         mul_b[3] = MUL_B_W'({1'b0, recip_mantissa[1]});
       end
-      STEP_WEIGHT_TAKE: recip_value[0] = RECIP_W'(snr[0]) + RECIP_W'(snr[1]);
+      STEP_WEIGHT_TAKE: recip_value[0] = RECIP_W'(snr_average[0]) + RECIP_W'(snr_average[1]);
       STEP_SHARE: begin
-        mul_a[0] = MUL_A_W'({1'b0, snr[1]});
+        mul_a[0] = MUL_A_W'({1'b0, snr_average[1]});
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
       end
       default: ;
     endcase
+  end
+
+  // Weigh a new S by about 1 / (count + 1), and by no less than 1/1,024
+  always_comb begin
+    logic [RECIP_EXP_W-1:0] position;
+    position = leading_one(MAG_W'(share_count) + 1'b1);
+    share_shift = (position > RECIP_EXP_W'(SHARE_SHIFT_MAX)) ? 4'(SHARE_SHIFT_MAX) : 4'(position);
   end
 
   // Offset of each weight, and the larger weight's offset for both
@@ -618,6 +632,9 @@ module wr_trk_combine
           stale1 <= loaded.stale1;
           pending <= loaded.pending;
           delta <= loaded.delta;
+          snr_average[0] <= loaded.share0;
+          snr_average[1] <= loaded.share1;
+          share_count <= loaded.share_count;
           step <= STEP_GAIN;
         end
 
@@ -704,7 +721,7 @@ module wr_trk_combine
           step <= pending ? STEP_ROTATE0 : STEP_SQUARE;
         end
 
-        // Turn both estimates with the loop at a reference_lane change
+        // Turn both estimates with the loop at a reference lane change
         STEP_ROTATE0: begin
           step <= STEP_WAIT;
           after_wait <= STEP_ROTATE0_TAKE;
@@ -752,10 +769,29 @@ module wr_trk_combine
             end
           end
           cover_both_weighted <= weighted[0] && weighted[1];
+          step <= STEP_AVERAGE;
+        end
+
+        // Average each lane's S for B share while lane 1 has weight
+        STEP_AVERAGE: begin
+          if (!weighted[1]) begin
+            share_count <= '0;
+          end else begin
+            for (int lane = 0; lane < 2; lane++) begin
+              snr_average[lane] <= SHARE_AVERAGE_W'(average(
+                  (VARIANCE_W_EST + 2)'(snr_average[lane]),
+                  (VARIANCE_W_EST + 2)'({
+                    snr[lane], SHARE_AVERAGE_FRACTION'(0)
+                  }),
+                  share_shift
+              ));
+            end
+            share_count <= (share_count == '1) ? share_count : share_count + 1'b1;
+          end
           step <= STEP_DECIDE;
         end
 
-        // Change the reference_lane when the other lane is better by 3 dB
+        // Change the reference lane when the other lane is better by 3 dB
         STEP_DECIDE: begin
           if (change) begin
             cover_switch <= 1'b1;
@@ -775,7 +811,7 @@ module wr_trk_combine
           step <= STEP_UNIT_RECIP;
         end
 
-        // Unit phasor of the reference_lane
+        // Unit phasor of the reference lane
         STEP_UNIT_RECIP: step <= STEP_UNIT;
         STEP_UNIT: begin
           held_exponent <= recip_e;

@@ -66,6 +66,10 @@ package wr_trk_pkg;
   localparam int unsigned ESTIMATE_MIN = 4;
   localparam int unsigned VARIANCE_MIN = 4;
   localparam int unsigned SPAN_BASE = 4;
+  localparam int unsigned SHARE_AVERAGE_FRACTION = 10;
+  localparam int unsigned SHARE_AVERAGE_W = SNR_W + SHARE_AVERAGE_FRACTION;
+  localparam int unsigned SHARE_SHIFT_MAX = 8;
+  localparam int unsigned SHARE_COUNT_W = 10;
   localparam int unsigned WEIGHT_W = 17;
   localparam int unsigned WEIGHT_OFFSET = 8;
   localparam int unsigned OFFSET_W = 6;
@@ -197,6 +201,9 @@ package wr_trk_pkg;
     logic                         stale1;
     logic                         pending;
     logic [ANGLE_W-1:0]           delta;
+    logic [SHARE_AVERAGE_W-1:0]   share0;
+    logic [SHARE_AVERAGE_W-1:0]   share1;
+    logic [SHARE_COUNT_W-1:0]     share_count;
   } estimates_t;
 
   // Es/N0 moments, one word per channel
