@@ -294,7 +294,7 @@ The average follows a change of the antennas' levels within about 256 symbols.
 A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read more than 1.5 dB below the sum (see the known issues).
 
-The combiner takes up to 47 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 1,500 cycles after the symbol end.
+The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
@@ -494,8 +494,8 @@ Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
 A channel has at most one symbol end in the combiner's queue, so that queue never overflows either, which the checker asserts.
 
-With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 189,472 cells, 24,910 of them registers, and 25 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.12 ns.
-Lane 1's state and the combiner's state take 18 of the macros, and the combiner's word and queue most of the new registers.
+With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 192,288 cells, 25,266 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.12 ns.
+Lane 1's state and the combiner's state take 20 of the macros, and the combiner's word and queue most of the new registers.
 The layout and the equivalence check have not been run on this RTL.
 
 Verification

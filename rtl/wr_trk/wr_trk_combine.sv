@@ -72,7 +72,8 @@ module wr_trk_combine
     STEP_SHARE,
     STEP_SHARE_TAKE,
     STEP_WRITE,
-    STEP_WAIT
+    STEP_WAIT,
+    STEP_WAIT_PRODUCT
   } step_e;
 
   step_e                                 step;
@@ -118,6 +119,8 @@ module wr_trk_combine
   // Combinational helpers
   logic signed    [         MUL_A_W-1:0] mul_a            [4];
   logic signed    [         MUL_B_W-1:0] mul_b            [4];
+  logic signed    [         MUL_A_W-1:0] operand_a        [4];
+  logic signed    [         MUL_B_W-1:0] operand_b        [4];
   logic signed    [         MUL_P_W-1:0] product          [4];
   logic           [         RECIP_W-1:0] recip_value      [2];
   logic           [                15:0] recip_m          [2];
@@ -281,15 +284,23 @@ module wr_trk_combine
       .b_rdata(weights_unused)
   );
 
-  // Multipliers and reciprocals shared by the steps
+  // Multipliers and reciprocals shared by the steps. The operands are registered first, which keeps
+  // the steps' operand selection out of the multipliers' first stage.
+  always_ff @(posedge clk) begin
+    if (step != STEP_IDLE) begin
+      operand_a <= mul_a;
+      operand_b <= mul_b;
+    end
+  end
+
   for (genvar index = 0; index < 4; index++) begin : g_mult
     wr_mult #(
         .A_W(MUL_A_W),
         .B_W(MUL_B_W)
     ) u_mult (
         .clk    (clk),
-        .a      (mul_a[index]),
-        .b      (mul_b[index]),
+        .a      (operand_a[index]),
+        .b      (operand_b[index]),
         .product(product[index])
     );
   end
@@ -891,7 +902,8 @@ module wr_trk_combine
           end
         end
 
-        STEP_WAIT: step <= after_wait;
+        STEP_WAIT: step <= STEP_WAIT_PRODUCT;
+        STEP_WAIT_PRODUCT: step <= after_wait;
 
         default: step <= STEP_IDLE;
       endcase
