@@ -28,14 +28,14 @@ constexpr int kVarianceFraction = 4;    // and of the noise variances
 constexpr int kEstimateW = 36;
 constexpr int kVarianceW = 50;
 constexpr int kErrorSquareW = 46;
-constexpr int kZFraction = 7;           // a combined symbol reads S x 2^7
+constexpr int kUnitLog2 = 15;           // a combined symbol reads 2^15
 constexpr int kShareFraction = 8;       // fraction bits of S
 constexpr int kSnrMaxLog2 = 12;         // S saturates near 2^12
 constexpr int kEstimateHold = 8;        // symbols before a lane is weighted
 constexpr int kEstimateMin = 4;         // minimum |h| in prompt units
 constexpr int kVarianceMin = 4;         // minimum variance in prompt units squared
 constexpr int kCountMax = 4095;
-constexpr int kWeightOffset = 8;
+constexpr int kWeightOffset = 8;        // offset of w' = W' x 2^(sh - e_i - e_s + 12)
 constexpr int kPromptMax = (1 << 21) - 1;
 constexpr int kSpanBase = 4;
 constexpr int kShareAverageFraction = 10;  // fraction bits of the averaged S for B share
@@ -390,6 +390,7 @@ class CombModel {
     // Weights for the next symbol
     Published& out = ch.pub;
     int offsets[2] = {63, 63};
+    const Recip sum_recip = reciprocal(uint64_t(snr[0] + snr[1]));
     for (int i = 0; i < 2; ++i) {
       out.w[i][0] = 0;
       out.w[i][1] = 0;
@@ -401,9 +402,13 @@ class CombModel {
       const int64_t ni = floor_shift(e.h[i][1], shift);
       const int64_t cr = floor_shift(nr * u[0] + ni * u[1], 15);
       const int64_t ci = floor_shift(nr * u[1] - ni * u[0], 15);
-      out.w[i][0] = floor_shift(cr * variance_recip[i].mantissa, 16);
-      out.w[i][1] = floor_shift(ci * variance_recip[i].mantissa, 16);
-      offsets[i] = std::max(0, std::min(63, variance_recip[i].exponent - shift + kWeightOffset));
+      // Divide by S0 + S1, so the combined symbol keeps one amplitude whatever the estimates do
+      const int64_t wr = floor_shift(cr * variance_recip[i].mantissa, 16);
+      const int64_t wi = floor_shift(ci * variance_recip[i].mantissa, 16);
+      out.w[i][0] = floor_shift(wr * sum_recip.mantissa, 15);
+      out.w[i][1] = floor_shift(wi * sum_recip.mantissa, 15);
+      offsets[i] = std::max(0, std::min(63, variance_recip[i].exponent + sum_recip.exponent - shift -
+                                                kWeightOffset));
     }
 
     // Bring both weights to the larger one's offset
@@ -414,7 +419,7 @@ class CombModel {
         out.w[i][1] = floor_shift(out.w[i][1], offsets[i] - out.offset);
       }
     }
-    out.amplitude = std::max<int64_t>(1, (snr[0] + snr[1]) >> 1);
+    out.amplitude = int64_t(1) << kUnitLog2;
     out.combining = weighted[0] || weighted[1];
     out.rotate = e.pending;
     out.delta = e.delta;

@@ -69,6 +69,8 @@ module wr_trk_combine
     STEP_CONJ1_TAKE,
     STEP_WEIGHT,
     STEP_WEIGHT_TAKE,
+    STEP_NORMALISE,
+    STEP_NORMALISE_TAKE,
     STEP_SHARE,
     STEP_SHARE_TAKE,
     STEP_WRITE,
@@ -148,7 +150,9 @@ module wr_trk_combine
   logic           [           MAG_W-1:0] angle_high       [2];
   logic           [        OFFSET_W-1:0] lane_offset      [2];
   logic           [        OFFSET_W-1:0] common_offset;
-  logic           [           AMP_W-1:0] amplitude;
+  logic signed    [        WEIGHT_W-1:0] weight_raw       [2] [2];
+  logic           [                15:0] sum_mantissa;
+  logic           [     RECIP_EXP_W-1:0] sum_exponent;
   logic           [           MAG_W-1:0] angle_low        [2];
   logic           [         RECIP_W-1:0] noise_floor      [2];
 
@@ -485,7 +489,10 @@ module wr_trk_combine
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
         mul_b[1] = MUL_B_W'({1'b0, recip_m[1]});
       end
-      STEP_UNIT_RECIP: recip_value[0] = RECIP_W'(mag[reference_lane]);
+      STEP_UNIT_RECIP: begin
+        recip_value[0] = RECIP_W'(mag[reference_lane]);
+        recip_value[1] = RECIP_W'(snr[0]) + RECIP_W'(snr[1]);
+      end
       STEP_UNIT: begin
         mul_a[0] = MUL_A_W'(h[reference_lane][0]);
         mul_a[1] = MUL_A_W'(h[reference_lane][1]);
@@ -512,7 +519,16 @@ module wr_trk_combine
         mul_b[2] = MUL_B_W'({1'b0, recip_mantissa[1]});
         mul_b[3] = MUL_B_W'({1'b0, recip_mantissa[1]});
       end
-      STEP_WEIGHT_TAKE: recip_value[0] = RECIP_W'(snr_average[0]) + RECIP_W'(snr_average[1]);
+      STEP_NORMALISE: begin
+        mul_a[0] = MUL_A_W'(weight_raw[0][0]);
+        mul_a[1] = MUL_A_W'(weight_raw[0][1]);
+        mul_a[2] = MUL_A_W'(weight_raw[1][0]);
+        mul_a[3] = MUL_A_W'(weight_raw[1][1]);
+        for (int index = 0; index < 4; index++) begin
+          mul_b[index] = MUL_B_W'({1'b0, sum_mantissa});
+        end
+      end
+      STEP_NORMALISE_TAKE: recip_value[0] = RECIP_W'(snr_average[0]) + RECIP_W'(snr_average[1]);
       STEP_SHARE: begin
         mul_a[0] = MUL_A_W'({1'b0, snr_average[1]});
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
@@ -532,8 +548,8 @@ module wr_trk_combine
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic signed [RECIP_EXP_W+1:0] offset;
-      offset = $signed({2'b00, recip_exponent[lane]}) - $signed({2'b00, normal_shift[lane]}) +
-          (RECIP_EXP_W + 2)'(WEIGHT_OFFSET);
+      offset = $signed({2'b00, recip_exponent[lane]}) + $signed({2'b00, sum_exponent}) -
+          $signed({2'b00, normal_shift[lane]}) - (RECIP_EXP_W + 2)'(WEIGHT_OFFSET);
       if (!weighted[lane] || offset > 63) begin
         lane_offset[lane] = '1;
       end else if (offset < 0) begin
@@ -543,7 +559,6 @@ module wr_trk_combine
       end
     end
     common_offset = (lane_offset[0] < lane_offset[1]) ? lane_offset[0] : lane_offset[1];
-    amplitude = AMP_W'(((SNR_W + 1)'(snr[0]) + (SNR_W + 1)'(snr[1])) >> 1);
   end
 
   // Limit S to 2^12, so a clean lane cannot overflow the combined symbol
@@ -826,6 +841,8 @@ module wr_trk_combine
         STEP_UNIT_RECIP: step <= STEP_UNIT;
         STEP_UNIT: begin
           held_exponent <= recip_e;
+          sum_mantissa <= recip_m[1];
+          sum_exponent <= recip_e[1];
           step <= STEP_WAIT;
           after_wait <= STEP_UNIT_TAKE;
         end
@@ -859,16 +876,29 @@ module wr_trk_combine
           after_wait <= STEP_WEIGHT_TAKE;
         end
         STEP_WEIGHT_TAKE: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            weight_raw[lane][0] <= WEIGHT_W'(product[2*lane] >>> 16);
+            weight_raw[lane][1] <= WEIGHT_W'(product[2*lane+1] >>> 16);
+          end
+          step <= STEP_NORMALISE;
+        end
+
+        // Divide the weights by S0 + S1, so the combined symbol keeps one amplitude
+        STEP_NORMALISE: begin
+          step <= STEP_WAIT;
+          after_wait <= STEP_NORMALISE_TAKE;
+        end
+        STEP_NORMALISE_TAKE: begin
           result.weight0_i <= weighted[0] ?
-              WEIGHT_W'((product[0] >>> 16) >>> (lane_offset[0] - common_offset)) : '0;
+              WEIGHT_W'((product[0] >>> 15) >>> (lane_offset[0] - common_offset)) : '0;
           result.weight0_q <= weighted[0] ?
-              WEIGHT_W'((product[1] >>> 16) >>> (lane_offset[0] - common_offset)) : '0;
+              WEIGHT_W'((product[1] >>> 15) >>> (lane_offset[0] - common_offset)) : '0;
           result.weight1_i <= weighted[1] ?
-              WEIGHT_W'((product[2] >>> 16) >>> (lane_offset[1] - common_offset)) : '0;
+              WEIGHT_W'((product[2] >>> 15) >>> (lane_offset[1] - common_offset)) : '0;
           result.weight1_q <= weighted[1] ?
-              WEIGHT_W'((product[3] >>> 16) >>> (lane_offset[1] - common_offset)) : '0;
+              WEIGHT_W'((product[3] >>> 15) >>> (lane_offset[1] - common_offset)) : '0;
           result.offset <= common_offset;
-          result.amplitude <= (amplitude == '0) ? AMP_W'(1) : amplitude;
+          result.amplitude <= AMP_W'(1 << UNIT_LOG2);
           result.combining <= weighted[0] || weighted[1];
           result.rotate <= pending;
           result.delta <= delta;

@@ -52,7 +52,7 @@ package wr_trk_pkg;
   localparam int unsigned COUNT_W = 5;
 
   // Lane combiner. Estimates keep 12 fraction bits, so the longest average (2^11 symbols) never
-  // stalls, and a combined symbol reads S x 2^7, S being the sum of the lanes' Es/N0.
+  // stalls, and the weights are divided by the lanes' summed Es/N0, so a combined symbol reads 2^15.
   localparam int unsigned ESTIMATE_FRACTION = 12;
   localparam int unsigned VARIANCE_FRACTION = 4;
   localparam int unsigned ESTIMATE_W = 36;
@@ -72,6 +72,7 @@ package wr_trk_pkg;
   localparam int unsigned SHARE_COUNT_W = 10;
   localparam int unsigned WEIGHT_W = 17;
   localparam int unsigned WEIGHT_OFFSET = 8;
+  localparam int unsigned UNIT_LOG2 = 15;
   localparam int unsigned OFFSET_W = 6;
   localparam int unsigned UNIT_W = 17;
   localparam int unsigned ANGLE_W = 10;
