@@ -51,7 +51,24 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
                   r"typedef|function|endfunction|begin|end\b|end else|default|\)|\.|wr_|assert|else)")
 
 
-def candidate_lines(units):
+def changed_lines(revision):
+    """Line numbers of each RTL file that were added or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = text.split("+", 1)[1].split(" ", 1)[0]
+            start, _, count = added.partition(",")
+            count = int(count) if count else 1
+            changed.setdefault(path, set()).update(range(int(start), int(start) + count))
+    return changed
+
+
+def candidate_lines(units, changed=None, drawn=frozenset()):
     """Every line of unit RTL that one fixed operator can change."""
     lines = []
     for unit in units:
@@ -60,8 +77,13 @@ def candidate_lines(units):
             if name.endswith(("_checker.sv", "_bind.sv", "_props.sv")) or "pkg" in name or \
                     "_rom" in name or "_table" in name:
                 continue
+            relative = str(path.relative_to(ROOT))
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if SKIP.match(text) or "rst_n" in text:
+                    continue
+                if changed is not None and number not in changed.get(relative, ()):
+                    continue
+                if (relative, text.strip()) in drawn:
                     continue
                 if operator_for(text) is None:
                     continue
@@ -99,9 +121,16 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--seed", default="wallowa-mutants")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
-    lines = candidate_lines(args.units)
+    # Skip the lines that earlier draws took, wherever they moved
+    table = pathlib.Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    drawn = {(row.split("\t")[1], row.split("\t")[4].strip()) for row in existing[1:]}
+    changed = changed_lines(args.changed_since) if args.changed_since else None
+    lines = candidate_lines(args.units, changed, drawn)
     print(f"{len(lines)} candidate lines in {len(args.units)} units")
     control = [line for line in lines if line[3] == "control"]
     data = [line for line in lines if line[3] == "data"]
@@ -114,8 +143,6 @@ def main():
         return [pool[int(index)] for index in source.stdout.split()]
 
     picked = draw(control, args.count // 2) + draw(data, args.count - args.count // 2)
-    table = pathlib.Path(args.table)
-    existing = table.read_text().splitlines() if table.exists() else []
     first_id = len(existing)
     rows = [] if existing else ["id\tfile\tline\tclass\told\tnew\ttest"]
     for offset, (path, number, text, kind) in enumerate(picked):
