@@ -38,6 +38,16 @@ Data path
 
 The interfaces between the units are specified in ``units.rst`` and each unit is described in ``design/``.
 
+Two antennas
+------------
+
+A second stream carries antenna B from a receiver on the same sample clock.
+``wr_ingress_b`` is a second ``wr_ingress`` behind its own clock gate, which is closed while B_ENABLE is clear.
+``wr_chan`` pairs B's samples with A's by count in a skew buffer and runs its filter and FFT once for A and once for B in every frame, so the frames and their stamps come from A alone and at a fixed delay.
+From ``wr_ddc`` on every unit has a second datapath lane that runs in lockstep with the first, on the same slot, token and context address, with separate data memories.
+Lane 0 carries a single-antenna channel's antenna and lane 1 carries B for combined channels only, so a single-antenna channel uses exactly the datapath of a receiver with one antenna.
+The FFT search adds the two lanes' powers, each normalised by its own noise floor, the timing search weights the lanes' energies by those floors, and ``wr_trk_combine`` combines the lanes' symbol sums with maximal-ratio weights ahead of the release's loops and estimators.
+
 Cycle budgets
 -------------
 
