@@ -120,7 +120,9 @@ A lane with weight in P has its bit of ``lane_weighted`` set.
 A window of a channel in the A or B setting is processed exactly as in the single-antenna design, with ``lane_weighted`` = 01 and both shifts 0.
 ``wr_ctx`` copies ``lane_weighted`` and ``lane_shift`` of the hit into every later token of the burst.
 
-``wr_tsrch`` integrates and dumps each lane at the 16 offsets, and forms each block energy as (|S_0|^2 >> ``lane_shift[0]``) + (|S_1|^2 >> ``lane_shift[1]``), taking a lane only while its bit of ``lane_weighted`` is set and, for lane 1, ``lane1_valid`` is set.
+``wr_tsrch`` integrates and dumps each lane at the 16 offsets.
+For a combined channel it forms each block energy as (|S_0|^2 >> ``lane_shift[0]``) + (|S_1|^2 >> ``lane_shift[1]``), taking a lane only while its bit of ``lane_weighted`` is set and, for lane 1, ``lane1_valid`` is set.
+For a channel in the A or B setting it takes lane 0 alone with no shift, whatever the token's ``lane_weighted`` and ``lane_shift`` hold.
 The block sums, totals and sum of totals are one bit wider than for one lane, so two full-scale lanes never wrap.
 
 ``wr_trk`` derotates both lanes with the channel's one carrier oscillator and combines them in ``wr_trk_combine``, described with the unit.
