@@ -157,7 +157,7 @@ The front ends of A and B have the same latency, so a B sample accepted at ``s_a
 B's samples wait in a skew buffer of 64 samples.
 A B sample may arrive up to 32 samples ahead of its A sample.
 A sample that arrives further ahead is dropped.
-At the end of each A frame the channelizer waits up to 600 cycles for the B samples paired with the frame's 16 A samples.
+At the end of each A frame the channelizer waits up to 700 cycles for the B samples paired with the frame's 16 A samples.
 A B sample still missing then is taken as zero, and it is dropped when it arrives.
 So a B stream that is late, stalls or runs ahead never moves the pairing.
 A frame in which any of B's 16 samples was taken as zero is a slip, counted in B_SLIPS.

@@ -61,7 +61,7 @@ package wr_pkg;
   // Antenna B pairing, in input samples and cycles
   localparam int unsigned B_SKEW_SAMPLES = 64;
   localparam int unsigned B_LEAD_SAMPLES = 32;
-  localparam int unsigned B_WAIT_CYCLES = 600;
+  localparam int unsigned B_WAIT_CYCLES = 700;
   localparam int unsigned CHAN_FRAME_DELAY = 1600;
   localparam int unsigned LANES = 2;
   localparam int unsigned SHARE_W = 8;

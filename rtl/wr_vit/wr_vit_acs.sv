@@ -37,11 +37,11 @@ module wr_vit_acs
 
   localparam int unsigned STATES = 1 << STATE_W;
   localparam int unsigned HALF = STATES / 2;
-  localparam int unsigned LANES = 8;
-  localparam int unsigned PHASES = HALF / LANES;
+  localparam int unsigned ACS_LANES = 8;
+  localparam int unsigned PHASES = HALF / ACS_LANES;
   localparam int unsigned PHASE_W = $clog2(PHASES);
-  localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned BEST_ROUNDS = STATES / LANES;
+  localparam int unsigned LANE_W = $clog2(ACS_LANES);
+  localparam int unsigned BEST_ROUNDS = STATES / ACS_LANES;
   localparam int unsigned METRIC_W = 10;
   localparam int unsigned BRANCH_W = 6;
   localparam int unsigned PAIR_W = 2;
@@ -80,52 +80,52 @@ module wr_vit_acs
     return difference[METRIC_W-1];
   endfunction
 
-  acs_state_e                   state;
-  logic       [     STEP_W-1:0] step;
-  logic       [    PHASE_W-1:0] phase;
-  logic       [     STEP_W-1:0] last_step;
-  logic       [     WORD_W-1:0] words_total;
-  logic       [     WORD_W-1:0] words_requested;
-  logic                         read_in_flight;
-  logic                         best_wanted;
+  acs_state_e                      state;
+  logic       [        STEP_W-1:0] step;
+  logic       [       PHASE_W-1:0] phase;
+  logic       [        STEP_W-1:0] last_step;
+  logic       [        WORD_W-1:0] words_total;
+  logic       [        WORD_W-1:0] words_requested;
+  logic                            read_in_flight;
+  logic                            best_wanted;
 
   // Prefetched soft words, head first
-  logic       [   BUFFER_W-1:0] word_head;
-  logic       [   BUFFER_W-1:0] word_next;
-  logic                         head_valid;
-  logic                         next_valid;
-  logic                         word_pop;
-  logic                         word_push;
-  logic                         head_kept;
+  logic       [      BUFFER_W-1:0] word_head;
+  logic       [      BUFFER_W-1:0] word_next;
+  logic                            head_valid;
+  logic                            next_valid;
+  logic                            word_pop;
+  logic                            word_push;
+  logic                            head_kept;
 
   // Metrics and decisions
-  logic       [   BRANCH_W-1:0] branch_metric      [1<<PAIR_W];
-  logic       [   BRANCH_W-1:0] branch_next        [1<<PAIR_W];
-  logic       [   BUFFER_W-1:0] branch_word;
-  logic       [WORD_STEP_W-1:0] branch_pair;
-  logic       [   METRIC_W-1:0] metric_old         [   STATES];
-  logic       [   METRIC_W-1:0] metric_low         [     HALF];
-  logic       [   METRIC_W-1:0] metric_high        [     HALF];
-  logic       [   METRIC_W-1:0] lane_low           [    LANES];
-  logic       [   METRIC_W-1:0] lane_high          [    LANES];
-  logic       [      LANES-1:0] lane_low_pick;
-  logic       [      LANES-1:0] lane_high_pick;
-  logic       [ HALF-LANES-1:0] decision_low;
-  logic       [ HALF-LANES-1:0] decision_high;
-  logic       [       HALF-1:0] decision_low_full;
-  logic       [       HALF-1:0] decision_high_full;
-  logic                         step_end;
-  logic                         last_step_end;
+  logic       [      BRANCH_W-1:0] branch_metric      [1<<PAIR_W];
+  logic       [      BRANCH_W-1:0] branch_next        [1<<PAIR_W];
+  logic       [      BUFFER_W-1:0] branch_word;
+  logic       [   WORD_STEP_W-1:0] branch_pair;
+  logic       [      METRIC_W-1:0] metric_old         [   STATES];
+  logic       [      METRIC_W-1:0] metric_low         [     HALF];
+  logic       [      METRIC_W-1:0] metric_high        [     HALF];
+  logic       [      METRIC_W-1:0] lane_low           [ACS_LANES];
+  logic       [      METRIC_W-1:0] lane_high          [ACS_LANES];
+  logic       [     ACS_LANES-1:0] lane_low_pick;
+  logic       [     ACS_LANES-1:0] lane_high_pick;
+  logic       [HALF-ACS_LANES-1:0] decision_low;
+  logic       [HALF-ACS_LANES-1:0] decision_high;
+  logic       [          HALF-1:0] decision_low_full;
+  logic       [          HALF-1:0] decision_high_full;
+  logic                            step_end;
+  logic                            last_step_end;
 
   // Best-state search
-  logic       [      PHASE_W:0] best_round;
-  logic       [   METRIC_W-1:0] best_metric;
-  logic       [   METRIC_W-1:0] round_metric;
-  logic       [     LANE_W-1:0] round_lane;
-  logic                         round_valid;
-  logic                         round_first;
-  logic       [   METRIC_W-1:0] round_metric_q;
-  logic       [    STATE_W-1:0] round_state;
+  logic       [         PHASE_W:0] best_round;
+  logic       [      METRIC_W-1:0] best_metric;
+  logic       [      METRIC_W-1:0] round_metric;
+  logic       [        LANE_W-1:0] round_lane;
+  logic                            round_valid;
+  logic                            round_first;
+  logic       [      METRIC_W-1:0] round_metric_q;
+  logic       [       STATE_W-1:0] round_state;
 
   assign step_end = (state == AC_RUN) && (phase == PHASE_W'(PHASES - 1));
   assign last_step_end = step_end && (step == last_step);
@@ -208,7 +208,7 @@ module wr_vit_acs
 
   // Butterflies k = 8 x phase + lane, from states 2k and 2k + 1 to k and k + 32
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < ACS_LANES; lane++) begin
       logic [ STATE_W-1:0] from_state;
       logic [  PAIR_W-1:0] pair;
       logic [METRIC_W-1:0] even_same;
@@ -235,14 +235,14 @@ module wr_vit_acs
 
   // Smallest metric of the lowest eight states, lowest index on a tie
   always_comb begin
-    logic [METRIC_W-1:0] level_metric[LANES];
-    logic [  LANE_W-1:0] level_lane  [LANES];
+    logic [METRIC_W-1:0] level_metric[ACS_LANES];
+    logic [  LANE_W-1:0] level_lane  [ACS_LANES];
 
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < ACS_LANES; lane++) begin
       level_metric[lane] = metric_old[lane];
       level_lane[lane]   = LANE_W'(lane);
     end
-    for (int width = LANES / 2; width >= 1; width = width / 2) begin
+    for (int width = ACS_LANES / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
         if (metric_less(level_metric[2*i+1], level_metric[2*i])) begin
           level_metric[i] = level_metric[2*i+1];
@@ -330,37 +330,37 @@ module wr_vit_acs
         metric_old[s] <= UNREACHED;
       end
     end else if (step_end) begin
-      for (int s = 0; s < HALF - LANES; s++) begin
-        metric_old[s]      <= metric_low[s+LANES];
-        metric_old[HALF+s] <= metric_high[s+LANES];
+      for (int s = 0; s < HALF - ACS_LANES; s++) begin
+        metric_old[s]      <= metric_low[s+ACS_LANES];
+        metric_old[HALF+s] <= metric_high[s+ACS_LANES];
       end
-      for (int lane = 0; lane < LANES; lane++) begin
-        metric_old[HALF-LANES+lane]   <= lane_low[lane];
-        metric_old[STATES-LANES+lane] <= lane_high[lane];
+      for (int lane = 0; lane < ACS_LANES; lane++) begin
+        metric_old[HALF-ACS_LANES+lane]   <= lane_low[lane];
+        metric_old[STATES-ACS_LANES+lane] <= lane_high[lane];
       end
     end else if (state == AC_RUN) begin
-      for (int s = 0; s < STATES - 2 * LANES; s++) begin
-        metric_old[s] <= metric_old[s+2*LANES];
+      for (int s = 0; s < STATES - 2 * ACS_LANES; s++) begin
+        metric_old[s] <= metric_old[s+2*ACS_LANES];
       end
     end else if (state == AC_BEST) begin
-      for (int s = 0; s < STATES - LANES; s++) begin
-        metric_old[s] <= metric_old[s+LANES];
+      for (int s = 0; s < STATES - ACS_LANES; s++) begin
+        metric_old[s] <= metric_old[s+ACS_LANES];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == AC_RUN) begin
-      for (int s = 0; s < HALF - LANES; s++) begin
-        metric_low[s]  <= metric_low[s+LANES];
-        metric_high[s] <= metric_high[s+LANES];
+      for (int s = 0; s < HALF - ACS_LANES; s++) begin
+        metric_low[s]  <= metric_low[s+ACS_LANES];
+        metric_high[s] <= metric_high[s+ACS_LANES];
       end
-      for (int lane = 0; lane < LANES; lane++) begin
-        metric_low[HALF-LANES+lane]  <= lane_low[lane];
-        metric_high[HALF-LANES+lane] <= lane_high[lane];
+      for (int lane = 0; lane < ACS_LANES; lane++) begin
+        metric_low[HALF-ACS_LANES+lane]  <= lane_low[lane];
+        metric_high[HALF-ACS_LANES+lane] <= lane_high[lane];
       end
-      decision_low  <= decision_low_full[HALF-1:LANES];
-      decision_high <= decision_high_full[HALF-1:LANES];
+      decision_low  <= decision_low_full[HALF-1:ACS_LANES];
+      decision_high <= decision_high_full[HALF-1:ACS_LANES];
     end
   end
 
