@@ -12,6 +12,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/sram/wr_sram_pkg.sv"
 // The collision checker of wr_ram_2p counts cycles from power-up, so its counter starts from its declared value.
 lint_off -rule PROCASSINIT -file "*rtl/common/wr_ram_2p_checker.sv" -match "*'cycles'*"
 
+// The register testbench forces the saturating counters near full scale, which Verilator counts as a
+// second writer.
+lint_off -rule MULTIDRIVEN -file "*rtl/wr_regs/wr_regs.sv" -match "*_count'*"
+
 // Kit cell models
 // The SRAM models carry the names of the kit's macros and leave the unused test ports unread.
 lint_off -rule DECLFILENAME -file "*cell_models/wr_sram_macros.sv"

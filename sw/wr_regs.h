@@ -17,6 +17,8 @@
 #define WR_MISSED_WINDOWS     0x02Cu
 #define WR_OVERFLOWS          0x030u
 #define WR_LATE_RESULTS       0x034u
+#define WR_POWER_B            0x038u
+#define WR_GAIN_B             0x03Cu
 #define WR_TB_STEP_NS         0x040u
 #define WR_TB_STEP_FRAC       0x044u
 #define WR_TB_NOW_LO          0x048u
@@ -26,6 +28,10 @@
 #define WR_TB_CTRL            0x058u
 #define WR_PPS_CAPTURE_LO     0x05Cu
 #define WR_PPS_CAPTURE_HI     0x060u
+#define WR_OVERFLOWS_B        0x064u
+#define WR_B_SLIPS            0x068u
+#define WR_B_LOSS_FRAMES      0x06Cu
+#define WR_B_STATUS           0x070u
 
 #define WR_ID_VALUE           0x57520001u
 
@@ -35,6 +41,11 @@
 #define WR_CTRL_POWER_LOG2_MASK   (0xFu << 4)
 #define WR_CTRL_DC_SHIFT_SHIFT    8
 #define WR_CTRL_DC_SHIFT_MASK     (0xFu << 8)
+#define WR_CTRL_B_ENABLE          (1u << 12)
+
+/* B_STATUS bits */
+#define WR_B_STATUS_PAIRED        (1u << 0)
+#define WR_B_STATUS_LOST          (1u << 1)
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define WR_IRQ_RING_RECORDS(n)    (1u << (n))
@@ -44,8 +55,10 @@
 #define WR_IRQ_MISSED_WINDOW      (1u << 13)
 #define WR_IRQ_PPS                (1u << 14)
 #define WR_IRQ_LATE_RESULT        (1u << 15)
-#define WR_IRQ_RECORDS_MASK       0x000Fu
-#define WR_IRQ_EVENTS_MASK        0xFFF0u
+#define WR_IRQ_B_LOST             (1u << 16)
+#define WR_IRQ_B_OVERFLOW         (1u << 17)
+#define WR_IRQ_RECORDS_MASK       0x0000Fu
+#define WR_IRQ_EVENTS_MASK        0x3FFF0u
 
 #define WR_COMMIT_ABORT           (1u << 0)
 #define WR_TB_CTRL_ARM            (1u << 0)
@@ -99,6 +112,13 @@
 #define WR_CFG_TOLERANCE_MASK     (7u << 8)
 #define WR_CFG_LENGTH_LIMIT_SHIFT 16
 #define WR_CFG_LENGTH_LIMIT_MASK  (0xFFu << 16)
+#define WR_CFG_ANTENNA_SHIFT      24
+#define WR_CFG_ANTENNA_MASK       (3u << 24)
+
+/* ANTENNA codes; 3 acts as A */
+#define WR_ANTENNA_A              0u
+#define WR_ANTENNA_B              1u
+#define WR_ANTENNA_COMBINED       2u
 
 /* SEARCH fields */
 #define WR_SEARCH_RANGE_SHIFT     0
@@ -111,6 +131,8 @@
 #define WR_LOOP_KI_SHIFT          4
 #define WR_LOOP_TIMING_GAIN_SHIFT 8
 #define WR_LOOP_LOCK_WINDOWS_SHIFT 12
+#define WR_LOOP_COMBINE_SPAN_SHIFT 16
+#define WR_LOOP_COMBINE_SPAN_MASK (7u << 16)
 
 /* STATE fields */
 #define WR_STATE_MASK             0x7u
@@ -122,6 +144,8 @@
 #define WR_GAIN_TARGET_RESET      0x00000800u
 #define WR_TB_STEP_NS_RESET       12u
 #define WR_TB_STEP_FRAC_RESET     0x80000000u
+#define WR_GAIN_B_RESET           0x00000030u
+#define WR_B_LOSS_FRAMES_RESET    0x00000010u
 #define WR_CFG_RESET              0x0080021Au
 #define WR_SEARCH_RESET           0x18000300u
 #define WR_SYNC_RESET             0x1ACFFC1Du
@@ -144,6 +168,8 @@
 #define WR_REC_VALID              (1ull << 0)
 #define WR_REC_STATUS_SHIFT       4
 #define WR_REC_CHANNEL_SHIFT      8
+#define WR_REC_ANTENNA_SHIFT      13
+#define WR_REC_ANTENNA_MASK       (3ull << 13)
 #define WR_REC_EPOCH_SHIFT        16
 #define WR_REC_SEQUENCE_SHIFT     32
 #define WR_REC_NODE_SHIFT         48
@@ -152,6 +178,8 @@
 /* Record word 2 */
 #define WR_REC_FREQUENCY_SHIFT    0
 #define WR_REC_ESN0_SHIFT         32
+#define WR_REC_B_SHARE_SHIFT      48
+#define WR_REC_B_SHARE_MASK       (0xFFull << 48)
 #define WR_REC_FLAG_INVERTED      (1ull << 56)
 #define WR_REC_FLAG_IN_PROGRESS   (1ull << 57)
 #define WR_REC_FLAG_HAS_PAYLOAD   (1ull << 58)

@@ -40,6 +40,8 @@ module tb_regs
     input  logic                 status_pending,
     input  logic [         31:0] status_sync_word,
     input  logic [          2:0] status_rate,
+    input  logic [          1:0] status_antenna,
+    input  logic [          2:0] status_combine_span,
 
     // Rings
     output logic [NUM_RINGS*64-1:0] ring_base,
@@ -68,8 +70,27 @@ module tb_regs
     input  logic               missed_window,
     input  logic               late_result,
     output logic               irq_records,
-    output logic               irq_events
+    output logic               irq_events,
+
+    // Antenna B
+    output logic        b_enable,
+    output logic [ 7:0] b_loss_frames,
+    input  logic        overflow_event_b,
+    input  logic [31:0] power_level_b,
+    input  logic [15:0] gain_level_b,
+    input  logic        b_slip,
+    input  logic        b_lost,
+    input  logic        b_paired,
+    input  logic        preset_counters
 );
+
+  // Counter value that a preset loads, three counts below saturation
+  localparam logic [31:0] COUNTER_PRESET = 32'hFFFF_FFFC;
+
+  // Take the preset input only in runs that ask for it, because other harnesses leave it undriven
+  logic preset_allowed;
+
+  initial preset_allowed = $test$plusargs("counter_preset");
 
   wr_host_if host ();
   wr_ring_if rings ();
@@ -81,25 +102,13 @@ module tb_regs
   assign commit_abort = host.commit_abort;
   assign commit_epoch = host.commit_epoch;
   assign host.shadow_channel = shadow_channel;
-  assign shadow_cfg_word = {
-    8'd0,
-    host.shadow_cfg.length_limit,
-    5'd0,
-    host.shadow_cfg.tolerance,
-    2'd0,
-    host.shadow_cfg.timing_block,
-    host.shadow_cfg.rate,
-    host.shadow_cfg.enable
-  };
-  assign shadow_search_word = {host.shadow_cfg.threshold, 6'd0, host.shadow_cfg.search_range};
-  assign shadow_sync_word = host.shadow_cfg.sync_word;
-  assign shadow_loop_word = {
-    16'd0,
-    host.shadow_cfg.lock_windows,
-    host.shadow_cfg.timing_gain,
-    host.shadow_cfg.loop_ki,
-    host.shadow_cfg.loop_kp
-  };
+  logic [3:0][31:0] shadow_words;
+
+  assign shadow_words = settings_words(host.shadow_cfg);
+  assign shadow_cfg_word = shadow_words[0];
+  assign shadow_search_word = shadow_words[1];
+  assign shadow_sync_word = shadow_words[2];
+  assign shadow_loop_word = shadow_words[3];
   assign host.unlock_valid = unlock_valid;
   assign host.unlock_channel = unlock_channel;
   assign status_req = host.status_req;
@@ -113,6 +122,8 @@ module tb_regs
     host.status_cfg = '0;
     host.status_cfg.sync_word = status_sync_word;
     host.status_cfg.rate = status_rate;
+    host.status_cfg.antenna = status_antenna;
+    host.status_cfg.combine_span = status_combine_span;
   end
 
   always_comb begin
@@ -141,32 +152,57 @@ module tb_regs
   assign agc_freeze = global_cfg.agc_freeze;
   assign power_log2 = global_cfg.power_log2;
   assign dc_shift = global_cfg.dc_shift;
+  assign b_enable = global_cfg.b_enable;
+  assign b_loss_frames = global_cfg.b_loss_frames;
+
+  // Preload the saturating counters, which no test could fill by counting
+  always @(posedge clk) begin
+    if (preset_allowed && preset_counters) begin
+      force u_regs.missed_count = COUNTER_PRESET;
+      force u_regs.overflow_count = COUNTER_PRESET;
+      force u_regs.late_count = COUNTER_PRESET;
+      force u_regs.overflow_b_count = COUNTER_PRESET;
+      force u_regs.slip_count = COUNTER_PRESET;
+    end else begin
+      release u_regs.missed_count;
+      release u_regs.overflow_count;
+      release u_regs.late_count;
+      release u_regs.overflow_b_count;
+      release u_regs.slip_count;
+    end
+  end
 
   wr_regs u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (3'b000),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .pps           (pps),
-      .host          (host),
-      .rings         (rings),
-      .global_cfg    (global_cfg),
-      .timebase      (timebase),
-      .overflow_event(overflow_event),
-      .power_level   (power_level),
-      .gain_level    (gain_level),
-      .missed_window (missed_window),
-      .late_result   (late_result),
-      .irq_records   (irq_records),
-      .irq_events    (irq_events)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (3'b000),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .pps             (pps),
+      .host            (host),
+      .rings           (rings),
+      .global_cfg      (global_cfg),
+      .timebase        (timebase),
+      .overflow_event  (overflow_event),
+      .power_level     (power_level),
+      .gain_level      (gain_level),
+      .missed_window   (missed_window),
+      .late_result     (late_result),
+      .overflow_event_b(overflow_event_b),
+      .power_level_b   (power_level_b),
+      .gain_level_b    (gain_level_b),
+      .b_slip          (b_slip),
+      .b_lost          (b_lost),
+      .b_paired        (b_paired),
+      .irq_records     (irq_records),
+      .irq_events      (irq_events)
   );
 
 endmodule

@@ -1,6 +1,6 @@
 # Register block unit tests
 
-REGS_SCENARIOS := regs_map regs_lock regs_ring_apply regs_timebase regs_irq regs_reset
+REGS_SCENARIOS := regs_map regs_lock regs_ring_apply regs_timebase regs_irq regs_reset regs_antenna_b
 
 define regs_test
 TESTS += $(1)
@@ -12,3 +12,6 @@ $(1)_TIMEOUT := 120
 endef
 
 $(foreach scenario,$(REGS_SCENARIOS),$(eval $(call regs_test,$(scenario))))
+
+# The counters' saturation needs them preloaded near full scale
+regs_antenna_b_ARGS += +counter_preset

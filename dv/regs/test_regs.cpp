@@ -36,6 +36,8 @@ class RegsTest {
       interrupts();
     } else if (scenario_ == "regs_reset") {
       reset_access();
+    } else if (scenario_ == "regs_antenna_b") {
+      antenna_b();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -55,6 +57,8 @@ class RegsTest {
         dut_->status_pending = channel & 1;
         dut_->status_sync_word = 0xC0DE0000u | channel;
         dut_->status_rate = channel % 6;
+        dut_->status_antenna = antenna_fields_ ? channel % 4 : 0;
+        dut_->status_combine_span = antenna_fields_ ? channel % 8 : 0;
       }
     } else {
       dut_->status_valid = 0;
@@ -75,6 +79,10 @@ class RegsTest {
     dut_->overflow_event = 0;
     dut_->missed_window = 0;
     dut_->ring_irq = 0;
+    dut_->overflow_event_b = 0;
+    dut_->b_slip = 0;
+    dut_->b_lost = 0;
+    dut_->preset_counters = 0;
   }
 
   // Start every stimulus input from zero
@@ -89,6 +97,8 @@ class RegsTest {
     dut_->status_pending = 0;
     dut_->status_sync_word = 0;
     dut_->status_rate = 0;
+    dut_->status_antenna = 0;
+    dut_->status_combine_span = 0;
     dut_->ring_producer = 0;
     for (int word = 0; word < 4; ++word) {
       dut_->ring_drops[word] = 0;
@@ -102,6 +112,13 @@ class RegsTest {
     dut_->gain_level = 0;
     dut_->missed_window = 0;
     dut_->late_result = 0;
+    dut_->overflow_event_b = 0;
+    dut_->power_level_b = 0;
+    dut_->gain_level_b = 0;
+    dut_->b_slip = 0;
+    dut_->b_lost = 0;
+    dut_->b_paired = 0;
+    dut_->preset_counters = 0;
   }
 
   void reset(int cycles) {
@@ -202,14 +219,14 @@ class RegsTest {
     write(WR_CHAN_SHADOW(9) + WR_CHAN_SYNC, 0xDEADBEEFu);
     expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_SYNC, 0xDEADBEEFu, "SYNC");
     write(WR_CHAN_SHADOW(9) + WR_CHAN_CFG, 0xFFFFFFFFu);
-    expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_CFG, 0x00FF073Fu, "CFG masked");
+    expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_CFG, 0x03FF073Fu, "CFG masked");
     dut_->shadow_channel = 9;
     dut_->eval();
     bench_.expect(dut_->shadow_sync_word, 0xDEADBEEFu, "shadow_cfg sync word");
-    bench_.expect(dut_->shadow_cfg_word, 0x00FF073Fu, "shadow_cfg fields");
+    bench_.expect(dut_->shadow_cfg_word, 0x03FF073Fu, "shadow_cfg fields");
 
     bench_.progress("errors");
-    bench_.expect(transfer(false, 0x0070, 0).error, 1, "unmapped global read");
+    bench_.expect(transfer(false, 0x0074, 0).error, 1, "unmapped global read");
     bench_.expect(transfer(true, 0x0900, 5).error, 1, "unmapped write");
     bench_.expect(transfer(true, WR_CHAN_SHADOW(2) + 0x10, 5).error, 1, "unmapped shadow word");
     bench_.expect(transfer(true, WR_GAIN_TARGET, 0x55, 0x3).error, 1, "partial strobes");
@@ -412,6 +429,175 @@ class RegsTest {
     expect_read(WR_COMMIT_MASK, 0, "COMMIT_MASK reset");
   }
 
+  // Pulse an event input for one cycle, then let the registers settle
+  template <typename Port>
+  void pulse(Port& input) {
+    input = 1;
+    cycle();
+    cycle();
+    cycle();
+  }
+
+  void expect_b_status(uint32_t expected, const char* what) {
+    expect_read(WR_B_STATUS, expected, what);
+  }
+
+  void antenna_b() {
+    antenna_fields_ = true;
+    bench_.progress("reset values of antenna B's registers");
+    dut_->power_level_b = 0x00012345u;
+    dut_->gain_level_b = WR_GAIN_B_RESET;
+    expect_read(WR_CTRL, WR_CTRL_RESET, "CTRL");
+    bench_.expect(dut_->b_enable, 0, "b_enable after reset");
+    expect_read(WR_POWER_B, 0x00012345u, "POWER_B");
+    expect_read(WR_GAIN_B, WR_GAIN_B_RESET, "GAIN_B");
+    expect_read(WR_OVERFLOWS_B, 0, "OVERFLOWS_B");
+    expect_read(WR_B_SLIPS, 0, "B_SLIPS");
+    expect_read(WR_B_LOSS_FRAMES, WR_B_LOSS_FRAMES_RESET, "B_LOSS_FRAMES");
+    bench_.expect(dut_->b_loss_frames, WR_B_LOSS_FRAMES_RESET, "b_loss_frames after reset");
+    expect_b_status(0, "B_STATUS");
+    for (unsigned channel = 0; channel < WR_NUM_CHANNELS; channel += 5) {
+      uint32_t cfg = read(WR_CHAN_SHADOW(channel) + WR_CHAN_CFG);
+      uint32_t loop = read(WR_CHAN_SHADOW(channel) + WR_CHAN_LOOP);
+      bench_.expect((cfg & WR_CFG_ANTENNA_MASK) >> WR_CFG_ANTENNA_SHIFT, WR_ANTENNA_A, "ANTENNA reset");
+      bench_.expect((loop & WR_LOOP_COMBINE_SPAN_MASK) >> WR_LOOP_COMBINE_SPAN_SHIFT, 0,
+                    "COMBINE_SPAN reset");
+    }
+
+    bench_.progress("access types and reserved bits");
+    for (uint32_t address : {WR_POWER_B, WR_GAIN_B, WR_OVERFLOWS_B, WR_B_SLIPS, WR_B_STATUS}) {
+      uint32_t before = read(address);
+      bench_.expect(transfer(true, address, 0xFFFFFFFFu).error, 0, "read-only write");
+      expect_read(address, before, "read-only register unchanged");
+    }
+    write(WR_B_LOSS_FRAMES, 0xFFFFFF05u);
+    expect_read(WR_B_LOSS_FRAMES, 0x05u, "B_LOSS_FRAMES masked");
+    bench_.expect(dut_->b_loss_frames, 0x05u, "b_loss_frames");
+    write(WR_B_LOSS_FRAMES, 0);
+    expect_read(WR_B_LOSS_FRAMES, 0, "B_LOSS_FRAMES of 0 reads 0");
+    bench_.expect(dut_->b_loss_frames, 0, "b_loss_frames of 0");
+    write(WR_CTRL, 0xFFFFFFFFu);
+    expect_read(WR_CTRL, 0x00001FF1u, "CTRL masked");
+    bench_.expect(dut_->b_enable, 1, "b_enable");
+    write(WR_CTRL, WR_CTRL_RESET);
+    bench_.expect(dut_->b_enable, 0, "b_enable cleared");
+    write(WR_IRQ_ENABLE, 0xFFFFFFFFu);
+    expect_read(WR_IRQ_ENABLE, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK, "IRQ_ENABLE masked");
+    write(WR_IRQ_ENABLE, 0);
+    bench_.expect(transfer(false, 0x0074, 0).error, 1, "read above B_STATUS");
+    bench_.expect(transfer(true, 0x0074, 1).error, 1, "write above B_STATUS");
+
+    bench_.progress("ANTENNA and COMBINE_SPAN in the shadow words");
+    for (uint32_t code = 0; code < 4; ++code) {
+      uint32_t cfg = WR_CFG_RESET | (code << WR_CFG_ANTENNA_SHIFT);
+      uint32_t loop = WR_LOOP_RESET | ((code * 2 + 1) << WR_LOOP_COMBINE_SPAN_SHIFT);
+      write(WR_CHAN_SHADOW(17) + WR_CHAN_CFG, cfg | 0xFC000000u);
+      write(WR_CHAN_SHADOW(17) + WR_CHAN_LOOP, loop | 0xFFF80000u);
+      expect_read(WR_CHAN_SHADOW(17) + WR_CHAN_CFG, cfg, "CFG with ANTENNA");
+      expect_read(WR_CHAN_SHADOW(17) + WR_CHAN_LOOP, loop, "LOOP with COMBINE_SPAN");
+      dut_->shadow_channel = 17;
+      dut_->eval();
+      bench_.expect(dut_->shadow_cfg_word, cfg, "shadow_cfg antenna");
+      bench_.expect(dut_->shadow_loop_word, loop, "shadow_cfg combine_span");
+    }
+    write(WR_CHAN_SHADOW(17) + WR_CHAN_LOOP, 0xFFFFFFFFu);
+    expect_read(WR_CHAN_SHADOW(17) + WR_CHAN_LOOP, 0x0007FFFFu, "LOOP masked");
+    for (unsigned channel : {6u, 13u, 31u}) {
+      uint32_t cfg = read(WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_CFG);
+      uint32_t loop = read(WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_LOOP);
+      bench_.expect(cfg, ((channel % 6) << WR_CFG_RATE_SHIFT) | ((channel % 4) << WR_CFG_ANTENNA_SHIFT),
+                    "ACTIVE_CFG with ANTENNA");
+      bench_.expect(loop, (channel % 8) << WR_LOOP_COMBINE_SPAN_SHIFT, "ACTIVE_LOOP with COMBINE_SPAN");
+    }
+
+    bench_.progress("B_STATUS");
+    dut_->b_paired = 1;
+    cycle();
+    expect_b_status(0, "PAIRED reads 0 while B_ENABLE is clear");
+    write(WR_CTRL, WR_CTRL_RESET | WR_CTRL_B_ENABLE);
+    expect_b_status(WR_B_STATUS_PAIRED, "PAIRED");
+    dut_->b_paired = 0;
+    pulse(dut_->b_lost);
+    expect_b_status(WR_B_STATUS_LOST, "LOST after the loss");
+    for (int index = 0; index < 20; ++index) {
+      cycle();
+    }
+    expect_b_status(WR_B_STATUS_LOST, "LOST held");
+    dut_->b_paired = 1;
+    cycle();
+    expect_b_status(WR_B_STATUS_PAIRED, "PAIRED again after the restart");
+    dut_->b_paired = 0;
+    pulse(dut_->b_lost);
+    expect_b_status(WR_B_STATUS_LOST, "LOST a second time");
+    write(WR_CTRL, WR_CTRL_RESET);
+    expect_b_status(0, "LOST reads 0 while B_ENABLE is clear");
+    write(WR_CTRL, WR_CTRL_RESET | WR_CTRL_B_ENABLE);
+    expect_b_status(0, "no status after B_ENABLE is set again, before B starts");
+
+    bench_.progress("counters");
+    for (int index = 0; index < 3; ++index) {
+      pulse(dut_->b_slip);
+    }
+    pulse(dut_->overflow_event_b);
+    pulse(dut_->overflow_event_b);
+    dut_->b_slip = 1;
+    dut_->overflow_event_b = 1;
+    cycle();
+    cycle();
+    expect_read(WR_B_SLIPS, 4, "B_SLIPS after four slips");
+    expect_read(WR_OVERFLOWS_B, 3, "OVERFLOWS_B after three drops");
+    expect_read(WR_OVERFLOWS, 0, "OVERFLOWS untouched by antenna B");
+
+    bench_.progress("saturation");
+    dut_->preset_counters = 1;
+    cycle();
+    cycle();
+    const uint32_t preset = 0xFFFFFFFCu;
+    expect_read(WR_B_SLIPS, preset, "B_SLIPS preset");
+    for (int index = 0; index < 6; ++index) {
+      dut_->b_slip = 1;
+      dut_->overflow_event_b = 1;
+      dut_->overflow_event = 1;
+      dut_->missed_window = 1;
+      dut_->late_result = 1;
+      cycle();
+    }
+    dut_->late_result = 0;
+    cycle();
+    for (uint32_t address : {WR_B_SLIPS, WR_OVERFLOWS_B, WR_OVERFLOWS, WR_MISSED_WINDOWS,
+                             WR_LATE_RESULTS}) {
+      expect_read(address, 0xFFFFFFFFu, "counter saturated");
+    }
+    pulse(dut_->b_slip);
+    expect_read(WR_B_SLIPS, 0xFFFFFFFFu, "B_SLIPS stays saturated");
+
+    bench_.progress("interrupt bits and enables");
+    write(WR_IRQ_STATUS, 0xFFFFFFFFu);
+    cycle();
+    expect_read(WR_IRQ_STATUS, 0, "IRQ_STATUS cleared");
+    write(WR_IRQ_ENABLE, WR_IRQ_B_LOST);
+    pulse(dut_->b_lost);
+    expect_read(WR_IRQ_STATUS, WR_IRQ_B_LOST, "B lost bit");
+    bench_.expect(dut_->irq_events, 1, "irq_events on B lost");
+    bench_.expect(dut_->irq_records, 0, "irq_records quiet on B lost");
+    pulse(dut_->overflow_event_b);
+    expect_read(WR_IRQ_STATUS, WR_IRQ_B_LOST | WR_IRQ_B_OVERFLOW, "B overflow bit");
+    write(WR_IRQ_STATUS, WR_IRQ_B_LOST);
+    cycle();
+    cycle();
+    expect_read(WR_IRQ_STATUS, WR_IRQ_B_OVERFLOW, "B lost bit cleared alone");
+    bench_.expect(dut_->irq_events, 0, "B overflow masked");
+    write(WR_IRQ_ENABLE, WR_IRQ_B_OVERFLOW);
+    cycle();
+    cycle();
+    bench_.expect(dut_->irq_events, 1, "irq_events on B overflow");
+    write(WR_IRQ_STATUS, WR_IRQ_B_OVERFLOW);
+    cycle();
+    cycle();
+    bench_.expect(dut_->irq_events, 0, "irq_events after the clear");
+    expect_read(WR_IRQ_STATUS, 0, "IRQ_STATUS empty");
+  }
+
   VerilatedContext* context_;
   std::unique_ptr<Vtb_regs> dut_;
   tb::Bench bench_;
@@ -422,6 +608,7 @@ class RegsTest {
   unsigned last_abort_ = 0;
   unsigned last_epoch_ = 0;
   unsigned apply_seen_ = 0;
+  bool antenna_fields_ = false;
 };
 
 }  // namespace

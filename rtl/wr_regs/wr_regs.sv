@@ -28,18 +28,30 @@ module wr_regs
     input  logic           [          15:0] gain_level,
     input  logic                            missed_window,
     input  logic                            late_result,
+    input  logic                            overflow_event_b,
+    input  logic           [          31:0] power_level_b,
+    input  logic           [          15:0] gain_level_b,
+    input  logic                            b_slip,
+    input  logic                            b_lost,
+    input  logic                            b_paired,
     output logic                            irq_records,
     output logic                            irq_events
 );
 
   localparam logic [31:0] ID_VALUE = 32'h5752_0001;
-  localparam int unsigned IRQ_W = 16;
-  localparam logic [IRQ_W-1:0] IRQ_RECORDS_MASK = 16'h000F;
-  localparam logic [IRQ_W-1:0] IRQ_EVENTS_MASK = 16'hFFF0;
+  localparam int unsigned IRQ_W = 18;
+  localparam logic [IRQ_W-1:0] IRQ_RECORDS_MASK = 18'h0_000F;
+  localparam logic [IRQ_W-1:0] IRQ_EVENTS_MASK = 18'h3_FFF0;
   localparam int unsigned IRQ_OVERFLOW = 12;
   localparam int unsigned IRQ_MISSED = 13;
   localparam int unsigned IRQ_PPS = 14;
   localparam int unsigned IRQ_LATE = 15;
+  localparam int unsigned IRQ_B_LOST = 16;
+  localparam int unsigned IRQ_B_OVERFLOW = 17;
+  localparam logic [31:0] CTRL_RESET = 32'h0000_0AA0;
+  localparam logic [31:0] CTRL_MASK = 32'h0000_1FF1;
+  localparam int unsigned CTRL_B_ENABLE = 12;
+  localparam logic [7:0] B_LOSS_FRAMES_RESET = 8'h10;
 
   // Register offsets
   localparam logic [7:0] A_ID = 8'h00;
@@ -55,6 +67,8 @@ module wr_regs
   localparam logic [7:0] A_MISSED = 8'h2C;
   localparam logic [7:0] A_OVERFLOWS = 8'h30;
   localparam logic [7:0] A_LATE = 8'h34;
+  localparam logic [7:0] A_POWER_B = 8'h38;
+  localparam logic [7:0] A_GAIN_B = 8'h3C;
   localparam logic [7:0] A_TB_STEP_NS = 8'h40;
   localparam logic [7:0] A_TB_STEP_FRAC = 8'h44;
   localparam logic [7:0] A_TB_NOW_LO = 8'h48;
@@ -64,6 +78,10 @@ module wr_regs
   localparam logic [7:0] A_TB_CTRL = 8'h58;
   localparam logic [7:0] A_PPS_LO = 8'h5C;
   localparam logic [7:0] A_PPS_HI = 8'h60;
+  localparam logic [7:0] A_OVERFLOWS_B = 8'h64;
+  localparam logic [7:0] A_B_SLIPS = 8'h68;
+  localparam logic [7:0] A_B_LOSS_FRAMES = 8'h6C;
+  localparam logic [7:0] A_B_STATUS = 8'h70;
 
   localparam logic [5:0] R_BASE_LO = 6'h00;
   localparam logic [5:0] R_BASE_HI = 6'h04;
@@ -85,9 +103,9 @@ module wr_regs
   localparam logic [31:0] SEARCH_RESET = WORDS_RESET[1];
   localparam logic [31:0] SYNC_RESET = WORDS_RESET[2];
   localparam logic [31:0] LOOP_RESET = WORDS_RESET[3];
-  localparam logic [31:0] CFG_MASK = 32'h00FF_073F;
+  localparam logic [31:0] CFG_MASK = 32'h03FF_073F;
   localparam logic [31:0] SEARCH_MASK = 32'hFFFF_03FF;
-  localparam logic [31:0] LOOP_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] LOOP_MASK = 32'h0007_FFFF;
 
   // Shadow bank
   logic [31:0] shadow_cfg_word[NUM_CHANNELS];
@@ -106,6 +124,14 @@ module wr_regs
   logic [31:0] missed_count;
   logic [31:0] overflow_count;
   logic [31:0] late_count;
+
+  // Antenna B
+  logic [31:0] overflow_b_count;
+  logic [31:0] slip_count;
+  logic [7:0] b_loss_frames;
+  logic b_lost_held;
+  logic b_paired_previous;
+  logic b_enable;
 
   // Timebase
   logic [7:0] step_ns;
@@ -171,13 +197,13 @@ module wr_regs
     read_only_write = 1'b0;
     if (is_global) begin
       unique case (global_offset)
-        A_ID, A_POWER, A_GAIN, A_EPOCH, A_MISSED, A_OVERFLOWS, A_LATE, A_TB_NOW_LO, A_TB_NOW_HI, A_PPS_LO,
-        A_PPS_HI: begin
+        A_ID, A_POWER, A_GAIN, A_EPOCH, A_MISSED, A_OVERFLOWS, A_LATE, A_POWER_B, A_GAIN_B,
+        A_TB_NOW_LO, A_TB_NOW_HI, A_PPS_LO, A_PPS_HI, A_OVERFLOWS_B, A_B_SLIPS, A_B_STATUS: begin
           decode_hit = 1'b1;
           read_only_write = 1'b1;
         end
         A_CTRL, A_GAIN_TARGET, A_IRQ_STATUS, A_IRQ_ENABLE, A_COMMIT_MASK, A_COMMIT, A_TB_STEP_NS,
-        A_TB_STEP_FRAC, A_TB_LOAD_LO, A_TB_LOAD_HI, A_TB_CTRL: begin
+        A_TB_STEP_FRAC, A_TB_LOAD_LO, A_TB_LOAD_HI, A_TB_CTRL, A_B_LOSS_FRAMES: begin
           decode_hit = 1'b1;
         end
         default: decode_hit = 1'b0;
@@ -229,28 +255,16 @@ module wr_regs
     end
   end
 
+  logic [3:0][31:0] status_words;
+
+  assign status_words = settings_words(host.status_cfg);
+
   always_ff @(posedge clk) begin
     if (host.status_valid && host.status_req) begin
       status_data[0] <= {host.status_epoch, 12'd0, host.status_pending, host.status_state};
-      status_data[1] <= {
-        8'd0,
-        host.status_cfg.length_limit,
-        5'd0,
-        host.status_cfg.tolerance,
-        2'd0,
-        host.status_cfg.timing_block,
-        host.status_cfg.rate,
-        host.status_cfg.enable
-      };
-      status_data[2] <= {host.status_cfg.threshold, 6'd0, host.status_cfg.search_range};
-      status_data[3] <= host.status_cfg.sync_word;
-      status_data[4] <= {
-        16'd0,
-        host.status_cfg.lock_windows,
-        host.status_cfg.timing_gain,
-        host.status_cfg.loop_ki,
-        host.status_cfg.loop_kp
-      };
+      for (int word = 0; word < 4; word++) begin
+        status_data[word+1] <= status_words[word];
+      end
     end
   end
 
@@ -261,6 +275,7 @@ module wr_regs
     host.shadow_cfg.timing_block = shadow_cfg_word[host.shadow_channel][5:4];
     host.shadow_cfg.tolerance = shadow_cfg_word[host.shadow_channel][10:8];
     host.shadow_cfg.length_limit = shadow_cfg_word[host.shadow_channel][23:16];
+    host.shadow_cfg.antenna = shadow_cfg_word[host.shadow_channel][25:24];
     host.shadow_cfg.search_range = shadow_search_word[host.shadow_channel][9:0];
     host.shadow_cfg.threshold = shadow_search_word[host.shadow_channel][31:16];
     host.shadow_cfg.sync_word = shadow_sync_word[host.shadow_channel];
@@ -268,6 +283,7 @@ module wr_regs
     host.shadow_cfg.loop_ki = shadow_loop_word[host.shadow_channel][7:4];
     host.shadow_cfg.timing_gain = shadow_loop_word[host.shadow_channel][11:8];
     host.shadow_cfg.lock_windows = shadow_loop_word[host.shadow_channel][15:12];
+    host.shadow_cfg.combine_span = shadow_loop_word[host.shadow_channel][18:16];
   end
 
   // Select read data
@@ -280,13 +296,15 @@ module wr_regs
         A_GAIN_TARGET: read_data = {16'd0, gain_target};
         A_POWER: read_data = power_level;
         A_GAIN: read_data = {16'd0, gain_level};
-        A_IRQ_STATUS: read_data = {16'd0, irq_status};
-        A_IRQ_ENABLE: read_data = {16'd0, irq_enable};
+        A_IRQ_STATUS: read_data = {14'd0, irq_status};
+        A_IRQ_ENABLE: read_data = {14'd0, irq_enable};
         A_COMMIT_MASK: read_data = commit_mask;
         A_EPOCH: read_data = {16'd0, epoch};
         A_MISSED: read_data = missed_count;
         A_OVERFLOWS: read_data = overflow_count;
         A_LATE: read_data = late_count;
+        A_POWER_B: read_data = power_level_b;
+        A_GAIN_B: read_data = {16'd0, gain_level_b};
         A_TB_STEP_NS: read_data = {24'd0, step_ns};
         A_TB_STEP_FRAC: read_data = step_frac;
         A_TB_NOW_LO: read_data = timebase[31:0];
@@ -296,6 +314,10 @@ module wr_regs
         A_TB_CTRL: read_data = {31'd0, load_armed};
         A_PPS_LO: read_data = pps_capture[31:0];
         A_PPS_HI: read_data = pps_capture[63:32];
+        A_OVERFLOWS_B: read_data = overflow_b_count;
+        A_B_SLIPS: read_data = slip_count;
+        A_B_LOSS_FRAMES: read_data = {24'd0, b_loss_frames};
+        A_B_STATUS: read_data = {30'd0, b_lost_held, b_enable && b_paired};
         default: read_data = '0;
       endcase
     end else if (is_ring) begin
@@ -347,16 +369,17 @@ module wr_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl <= 32'h0000_0AA0;
+      ctrl <= CTRL_RESET;
       gain_target <= 16'h0800;
       irq_enable <= '0;
       commit_mask <= '0;
       step_ns <= 8'd12;
       step_frac <= 32'h8000_0000;
       load_value <= '0;
+      b_loss_frames <= B_LOSS_FRAMES_RESET;
     end else if (write_access && is_global) begin
       unique case (global_offset)
-        A_CTRL: ctrl <= pwdata & 32'h0000_0FF1;
+        A_CTRL: ctrl <= pwdata & CTRL_MASK;
         A_GAIN_TARGET: gain_target <= pwdata[15:0];
         A_IRQ_ENABLE: irq_enable <= pwdata[IRQ_W-1:0];
         A_COMMIT_MASK: commit_mask <= pwdata;
@@ -364,6 +387,7 @@ module wr_regs
         A_TB_STEP_FRAC: step_frac <= pwdata;
         A_TB_LOAD_LO: load_value[31:0] <= pwdata;
         A_TB_LOAD_HI: load_value[63:32] <= pwdata;
+        A_B_LOSS_FRAMES: b_loss_frames <= pwdata[7:0];
         default: ;
       endcase
     end
@@ -373,6 +397,9 @@ module wr_regs
   assign global_cfg.power_log2 = ctrl[7:4];
   assign global_cfg.dc_shift = ctrl[11:8];
   assign global_cfg.gain_target = gain_target;
+  assign global_cfg.b_enable = b_enable;
+  assign global_cfg.b_loss_frames = b_loss_frames;
+  assign b_enable = ctrl[CTRL_B_ENABLE];
 
   // Issue commits
   always_ff @(posedge clk) begin
@@ -490,6 +517,38 @@ module wr_regs
     end
   end
 
+  // Count antenna B's dropped samples and slips
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_b_count <= '0;
+      slip_count <= '0;
+    end else begin
+      if (overflow_event_b && (overflow_b_count != '1)) begin
+        overflow_b_count <= overflow_b_count + 1'b1;
+      end
+      if (b_slip && (slip_count != '1)) begin
+        slip_count <= slip_count + 1'b1;
+      end
+    end
+  end
+
+  // Hold LOST from the loss until B pairs again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_lost_held <= 1'b0;
+      b_paired_previous <= 1'b0;
+    end else begin
+      b_paired_previous <= b_paired;
+      if (!b_enable) begin
+        b_lost_held <= 1'b0;
+      end else if (b_lost) begin
+        b_lost_held <= 1'b1;
+      end else if (b_paired && !b_paired_previous) begin
+        b_lost_held <= 1'b0;
+      end
+    end
+  end
+
   // Write ring registers
   logic ring_write;
 
@@ -554,6 +613,8 @@ module wr_regs
     irq_set[IRQ_MISSED] = missed_window;
     irq_set[IRQ_PPS] = pps_edge;
     irq_set[IRQ_LATE] = late_result;
+    irq_set[IRQ_B_LOST] = b_lost;
+    irq_set[IRQ_B_OVERFLOW] = overflow_event_b;
   end
 
   always_ff @(posedge clk) begin

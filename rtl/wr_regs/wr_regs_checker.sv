@@ -10,7 +10,12 @@ module wr_regs_checker
     input logic pready,
     input logic pslverr,
     input logic status_req,
-    input logic status_valid
+    input logic status_valid,
+    input logic irq_events,
+    input logic b_lost,
+    input logic b_lost_enabled,
+    input logic overflow_event_b,
+    input logic b_overflow_enabled
 );
 
   // Accept nothing in reset
@@ -31,5 +36,13 @@ module wr_regs_checker
   a_status_answered :
   assert property (@(posedge clk) disable iff (!rst_n) status_req |-> ##[0:4] status_valid)
   else $error("%m: channel status not answered within four cycles");
+
+  // Antenna B's interrupts raise irq_events
+  c_b_lost_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) b_lost && b_lost_enabled ##2 irq_events);
+
+  c_b_overflow_irq :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      overflow_event_b && b_overflow_enabled ##2 irq_events);
 
 endmodule
