@@ -82,6 +82,7 @@ class Bench {
     shadow_.assign(kChannels, Cfg());
     model_.set_shadow(&shadow_);
     random_.seed(run.seed() * 7919 + 17);
+    field_random_.seed(run.seed() * 104729 + 3);
     locked_.assign(kChannels, false);
     lanes_.assign(kChannels, Lane());
     top_->clk = 0;
@@ -121,6 +122,10 @@ class Bench {
   std::vector<Cfg>& shadow() { return shadow_; }
   std::mt19937_64& random() { return random_; }
   uint64_t draw(uint64_t bound) { return bound ? random_() % bound : 0; }
+
+  // Antenna settings and lane fields come from their own stream, which leaves the traffic's draws
+  // as they were before those fields existed
+  uint64_t draw_field(uint64_t bound) { return bound ? field_random_() % bound : 0; }
   bool chance(int percent) { return static_cast<int>(draw(100)) < percent; }
   uint16_t frame() const { return frame_; }
   uint16_t epoch_counter() const { return epoch_; }
@@ -547,6 +552,9 @@ class Bench {
       if (token.first) {
         coverage_.add("first token");
       }
+      if (token.lane_weighted == 3 && token.lane_shift[0] != token.lane_shift[1]) {
+        coverage_.add("token two lanes");
+      }
     }
 
     // Records
@@ -577,6 +585,10 @@ class Bench {
         coverage_.add(std::string("record ") + names[record.status & 7]);
         if (record.status == RS_ABORTED && (record.flags & 2)) {
           coverage_.add("aborted in burst");
+        }
+        coverage_.add("record antenna " + std::to_string(record.antenna));
+        if (record.b_share != 0) {
+          coverage_.add("record b_share");
         }
       }
     }
@@ -725,6 +737,7 @@ class Bench {
   std::vector<bool> locked_;
   std::vector<Lane> lanes_;
   std::mt19937_64 random_;
+  std::mt19937_64 field_random_;
   Coverage coverage_;
 
   bool in_reset_ = false;

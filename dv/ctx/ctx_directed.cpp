@@ -696,11 +696,12 @@ void reset_case(Directed& d) {
 // Register words of a channel's settings: CFG, SEARCH, SYNC and LOOP
 void settings_words(const Cfg& cfg, uint32_t words[4]) {
   words[0] = static_cast<uint32_t>(cfg.enable | (cfg.rate << 1) | (cfg.timing_block << 4) |
-                                   (cfg.tolerance << 8) | (cfg.length_limit << 16));
+                                   (cfg.tolerance << 8) | (cfg.length_limit << 16) |
+                                   (cfg.antenna << 24));
   words[1] = static_cast<uint32_t>(cfg.search_range | (cfg.threshold << 16));
   words[2] = cfg.sync_word;
   words[3] = static_cast<uint32_t>(cfg.loop_kp | (cfg.loop_ki << 4) | (cfg.timing_gain << 8) |
-                                   (cfg.lock_windows << 12));
+                                   (cfg.lock_windows << 12) | (cfg.combine_span << 16));
 }
 
 // Read every channel's status and compare its active words with the given ones
@@ -759,6 +760,8 @@ void active_after_reset(Directed& d) {
   other.loop_ki = 7;
   other.timing_gain = 2;
   other.lock_windows = 9;
+  other.antenna = 2;
+  other.combine_span = 6;
   d.full_rate();
   d.set(0xFFFFFFFFu, other);
   bench.run_frames(2);
@@ -797,6 +800,107 @@ void active_after_reset(Directed& d) {
   }
 }
 
+// Status of one channel as the host reads it
+Cfg read_status(Directed& d, int channel) {
+  Bench& bench = d.bench();
+  size_t first = bench.status_log.size();
+  bench.status(channel);
+  bench.run_until([&] { return bench.status_log.size() > first; }, 200);
+  d.check(bench.status_log.size() > first, "no status answer for channel %d", channel);
+  return bench.status_log.size() > first ? bench.status_log[first].cfg : Cfg();
+}
+
+// ANTENNA and COMBINE_SPAN through commit and abort, and the hit's lane fields in the tokens
+void antenna_settings(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 21;
+  d.step("ANTENNA and COMBINE_SPAN adopted by a commit, in tokens and status");
+  d.short_frames(1u << channel);
+  Cfg combined = Bench::enabled(5);
+  combined.antenna = 2;
+  combined.combine_span = 5;
+  d.set(1u << channel, combined);
+  Token token = d.token(channel);
+  d.check(token.cfg.antenna == 2 && token.cfg.combine_span == 5 && token.lane_weighted == 0,
+          "token after the commit: %s", token.text().c_str());
+  Cfg status = read_status(d, channel);
+  d.check(status.antenna == 2 && status.combine_span == 5, "status ANTENNA %d COMBINE_SPAN %d",
+          status.antenna, status.combine_span);
+
+  d.step("lane fields of the hit in every later token of the burst");
+  Detection detection = d.hit(channel, d.frame(channel));
+  detection.lane_weighted = 3;
+  detection.lane_shift[0] = 0;
+  detection.lane_shift[1] = 17;
+  bench.detection(detection, 8);
+  Token timing = d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+  const auto& log = bench.token_log[channel];
+  Token before = log[log.size() - 2];
+  d.check(before.state == SEARCH && before.lane_weighted == 0 && before.lane_shift[1] == 0,
+          "SEARCH token after the hit: %s", before.text().c_str());
+  d.check(timing.lane_weighted == 3 && timing.lane_shift[0] == 0 && timing.lane_shift[1] == 17,
+          "TIMING token: %s", timing.text().c_str());
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 5);
+  Token track = d.until_state(channel, TRACK, 4);
+  d.send(SRC_FSYNC, EV_SYNC, channel, 0x0102030405060708ull, 0);
+  Token frame = d.until_state(channel, FRAME, 4);
+  d.send(SRC_VIT, EV_HEADER, channel, (0x44u << 8) | 20);
+  bench.run_frames(HEADER_APPLY_FRAMES + 2);
+  d.send(SRC_FSYNC, EV_FRAME_COMPLETE, channel, 0x00FEDCBA, 0xC3A70456u);
+  Token drain = d.until_state(channel, DRAIN, 4);
+  for (const Token& seen : {track, frame, drain}) {
+    d.check(seen.lane_weighted == 3 && seen.lane_shift[1] == 17, "%s token: %s",
+            state_name(seen.state), seen.text().c_str());
+  }
+
+  d.step("plain commit inside the burst, whose record keeps the old ANTENNA");
+  Cfg single_b = Bench::enabled(5);
+  single_b.antenna = 1;
+  single_b.combine_span = 2;
+  bench.write_shadow(channel, single_b);
+  bench.commit(1u << channel, false);
+  bench.run(100);
+  d.check(bench.model().channel(channel).pending, "commit should wait for the burst's end");
+  d.send(SRC_VIT, EV_DECODE_DONE, channel, (0x44u << 8) | 20, 0x1);
+  Token search = d.until_state(channel, SEARCH, DRAIN_FRAMES + 4);
+  d.check(search.cfg.antenna == 1 && search.cfg.combine_span == 2 && search.lane_weighted == 0,
+          "token after the adoption: %s", search.text().c_str());
+  bench.run(100);
+  Record decoded = d.last_record(channel);
+  d.check(decoded.status == RS_DECODED && decoded.antenna == 2 && decoded.b_share == 0xA7 &&
+              decoded.esn0 == 0x0456,
+          "decoded record: %s", decoded.text().c_str());
+  status = read_status(d, channel);
+  d.check(status.antenna == 1 && status.combine_span == 2, "status after the adoption");
+
+  d.step("abort inside a burst to ANTENNA 3, which the records carry as written");
+  d.detect(channel);
+  Cfg reserved = Bench::enabled(5);
+  reserved.antenna = 3;
+  reserved.combine_span = 7;
+  bench.write_shadow(channel, reserved);
+  bench.commit(1u << channel, true);
+  bench.run(200);
+  Record aborted = d.last_record(channel);
+  d.check(aborted.status == RS_ABORTED && (aborted.flags & 2) && aborted.antenna == 1 &&
+              aborted.b_share == 0,
+          "aborted record: %s", aborted.text().c_str());
+  token = d.token(channel);
+  d.check(token.state == SEARCH && token.cfg.antenna == 3 && token.cfg.combine_span == 7,
+          "token after the abort: %s", token.text().c_str());
+
+  d.step("header-only records carry ANTENNA and no B share");
+  d.detect(channel);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 2);
+  d.until_state(channel, TRACK, 4);
+  d.send(SRC_TRK, EV_LOSS_OF_LOCK, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(100);
+  Record lost = d.last_record(channel);
+  d.check(lost.status == RS_LOST_LOCK && lost.antenna == 3 && lost.b_share == 0,
+          "lost-lock record: %s", lost.text().c_str());
+}
+
 }  // namespace
 
 int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
@@ -822,6 +926,7 @@ int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
       {"search", commit_to_search},
       {"limit", over_limit},
       {"quiet", quiet_after_loss},
+      {"antenna", antenna_settings},
   };
   std::string list = "," + only + ",";
   int ran = 0;

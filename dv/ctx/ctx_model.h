@@ -71,6 +71,9 @@ class Model {
     int node = 0;
     uint32_t loop_word = 0;
     int esn0 = 0;
+    int b_share = 0;
+    int lane_weighted = 0;
+    int lane_shift[2] = {0, 0};
   };
 
   struct Status {
@@ -168,6 +171,10 @@ class Model {
       c.node = 0;
       c.loop_word = 0;
       c.esn0 = 0;
+      c.b_share = 0;
+      c.lane_weighted = d.lane_weighted;
+      c.lane_shift[0] = d.lane_shift[0];
+      c.lane_shift[1] = d.lane_shift[1];
     }
     plain_adoption(d.channel, c, false, false);
   }
@@ -224,6 +231,7 @@ class Model {
           c.drain_exit = unwrap(e.frame) + DRAIN_FRAMES;
           c.loop_word = static_cast<uint32_t>(e.data);
           c.esn0 = static_cast<int>(e.aux & 0xFFFF);
+          c.b_share = static_cast<int>((e.aux >> 16) & 0xFF);
         }
         break;
       case EV_HEADER:
@@ -329,6 +337,9 @@ class Model {
     token.bank = bank;
     token.cfg = c.active;
     token.nco_word = (c.state == SEARCH) ? 0 : c.coarse_word;
+    token.lane_weighted = (c.state == SEARCH) ? 0 : c.lane_weighted;
+    token.lane_shift[0] = (c.state == SEARCH) ? 0 : c.lane_shift[0];
+    token.lane_shift[1] = (c.state == SEARCH) ? 0 : c.lane_shift[1];
     token.timing_offset =
         (c.state == TRACK || c.state == FRAME || c.state == DRAIN) ? c.timing_offset : 0;
     token.coded_length =
@@ -402,6 +413,7 @@ class Model {
       record.epoch = c.epoch;
       record.sequence_number = c.sequence++;
       record.flags = c.burst_open ? 2 : 0;
+      record.antenna = c.active.antenna;
       records[index].push_back(record);
       c.aborted_out = true;
       if (c.state == TIMING || c.state == TRACK || c.state == FRAME) {
@@ -472,6 +484,8 @@ class Model {
     record.stamp = c.sync_stamp;
     record.frequency = decoded ? c.loop_word : c.coarse_word;
     record.esn0 = decoded ? c.esn0 : 0;
+    record.b_share = decoded ? c.b_share : 0;
+    record.antenna = c.active.antenna;
     record.flags = c.inverted | (payload ? 4 : 0);
     record.exponent = c.exponent;
     record.peak = c.peak;

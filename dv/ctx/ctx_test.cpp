@@ -100,7 +100,7 @@ void Bench::lane_token(const Token& token) {
     int64_t at = now_frame + 1 + static_cast<int64_t>(draw(30));
     if (chance(95)) {
       lane_event(lane, at, SRC_FSYNC, EV_FRAME_COMPLETE, token, random_() & 0xFFFFFFFFu,
-                 static_cast<uint32_t>(draw(65536)));
+                 static_cast<uint32_t>(draw(65536)) | static_cast<uint32_t>(draw_field(1u << 16) << 16));
     } else {
       lane_event(lane, at, SRC_TRK, EV_LOSS_OF_LOCK, token);
     }
@@ -121,6 +121,9 @@ void Bench::lane_token(const Token& token) {
     item.detection.exponent = static_cast<int>(draw(32));
     item.detection.window_frame = token.frame;
     item.detection.window_stamp = random_();
+    item.detection.lane_weighted = static_cast<int>(draw_field(4));
+    item.detection.lane_shift[0] = static_cast<int>(draw_field(32));
+    item.detection.lane_shift[1] = static_cast<int>(draw_field(32));
     lane.scheduled.push_back(item);
     lane.window_waiting = true;
   }
@@ -163,6 +166,8 @@ Cfg random_cfg(Bench& bench, int enable_percent) {
   cfg.loop_ki = static_cast<int>(bench.draw(16));
   cfg.timing_gain = static_cast<int>(bench.draw(16));
   cfg.lock_windows = static_cast<int>(bench.draw(16));
+  cfg.antenna = static_cast<int>(bench.draw_field(4));
+  cfg.combine_span = static_cast<int>(bench.draw_field(8));
   return cfg;
 }
 
@@ -266,6 +271,11 @@ void test_random(Bench& bench, tb::Bench& run) {
   require(run, coverage, "token TIMING", 20);
   require(run, coverage, "token DRAIN", 20);
   require(run, coverage, "status", 100);
+  for (int antenna = 0; antenna < 4; ++antenna) {
+    require(run, coverage, ("record antenna " + std::to_string(antenna)).c_str(), 5);
+  }
+  require(run, coverage, "record b_share", 10);
+  require(run, coverage, "token two lanes", 20);
 }
 
 }  // namespace

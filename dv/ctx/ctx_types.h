@@ -109,9 +109,9 @@ enum OpKind {
   OP_TSRCH = 7
 };
 
-constexpr int CFG_W = 91;
-constexpr int TOKEN_W = 181;
-constexpr int DETECTION_W = 203;
+constexpr int CFG_W = 96;
+constexpr int TOKEN_W = 198;
+constexpr int DETECTION_W = 215;
 constexpr int EVENT_W = 137;
 constexpr int RECORD_W = 259;
 
@@ -139,6 +139,8 @@ struct Cfg {
   int loop_ki = 9;
   int timing_gain = 4;
   int lock_windows = 4;
+  int antenna = 0;
+  int combine_span = 0;
 
   void put(BitWriter& writer) const {
     writer.put(enable, 1);
@@ -153,6 +155,8 @@ struct Cfg {
     writer.put(loop_ki, 4);
     writer.put(timing_gain, 4);
     writer.put(lock_windows, 4);
+    writer.put(antenna, 2);
+    writer.put(combine_span, 3);
   }
 
   void get(BitReader& reader) {
@@ -168,6 +172,8 @@ struct Cfg {
     loop_ki = static_cast<int>(reader.get(4));
     timing_gain = static_cast<int>(reader.get(4));
     lock_windows = static_cast<int>(reader.get(4));
+    antenna = static_cast<int>(reader.get(2));
+    combine_span = static_cast<int>(reader.get(3));
   }
 
   std::vector<uint32_t> pack() const {
@@ -191,6 +197,8 @@ struct Token {
   uint32_t nco_word = 0;
   int timing_offset = 0;
   int coded_length = 0;
+  int lane_weighted = 0;
+  int lane_shift[2] = {0, 0};
 
   static Token unpack(const std::vector<uint32_t>& words) {
     BitReader reader(words, TOKEN_W);
@@ -205,16 +213,20 @@ struct Token {
     token.nco_word = static_cast<uint32_t>(reader.get(32));
     token.timing_offset = static_cast<int>(reader.get(4));
     token.coded_length = static_cast<int>(reader.get(12));
+    token.lane_weighted = static_cast<int>(reader.get(2));
+    token.lane_shift[1] = static_cast<int>(reader.get(5));
+    token.lane_shift[0] = static_cast<int>(reader.get(5));
     return token;
   }
 
   std::string text() const {
-    char line[200];
+    char line[240];
     std::snprintf(line, sizeof line,
                   "ch %d epoch %u %s first %d frame %u bank %d nco 0x%08x offset %d coded %d "
-                  "rate %d en %d",
+                  "rate %d en %d antenna %d span %d lanes %d shifts %d %d",
                   channel, epoch, state_name(state), first, frame, bank, nco_word, timing_offset,
-                  coded_length, cfg.rate, cfg.enable);
+                  coded_length, cfg.rate, cfg.enable, cfg.antenna, cfg.combine_span, lane_weighted,
+                  lane_shift[0], lane_shift[1]);
     return line;
   }
 
@@ -222,7 +234,9 @@ struct Token {
     return channel == other.channel && epoch == other.epoch && state == other.state &&
            first == other.first && frame == other.frame && bank == other.bank &&
            cfg == other.cfg && nco_word == other.nco_word &&
-           timing_offset == other.timing_offset && coded_length == other.coded_length;
+           timing_offset == other.timing_offset && coded_length == other.coded_length &&
+           lane_weighted == other.lane_weighted && lane_shift[0] == other.lane_shift[0] &&
+           lane_shift[1] == other.lane_shift[1];
   }
 };
 
@@ -236,6 +250,8 @@ struct Detection {
   int exponent = 0;
   uint16_t window_frame = 0;
   uint64_t window_stamp = 0;
+  int lane_weighted = 1;
+  int lane_shift[2] = {0, 0};
 
   std::vector<uint32_t> pack() const {
     BitWriter writer(DETECTION_W);
@@ -248,6 +264,9 @@ struct Detection {
     writer.put(exponent, 5);
     writer.put(window_frame, 16);
     writer.put(window_stamp, 64);
+    writer.put(lane_weighted, 2);
+    writer.put(lane_shift[1], 5);
+    writer.put(lane_shift[0], 5);
     return writer.words();
   }
 };
@@ -277,7 +296,7 @@ struct Record {
   uint32_t peak = 0;
   int exponent = 0;
   int flags = 0;
-  int reserved = 0;
+  int b_share = 0;
   int esn0 = 0;
   uint32_t frequency = 0;
   uint64_t stamp = 0;
@@ -286,6 +305,7 @@ struct Record {
   uint16_t sequence_number = 0;
   uint16_t epoch = 0;
   int reserved_low = 0;
+  int antenna = 0;
   int channel = 0;
   int status = 0;
   int reserved_valid = 0;
@@ -301,7 +321,7 @@ struct Record {
     record.peak = static_cast<uint32_t>(reader.get(32));
     record.exponent = static_cast<int>(reader.get(5));
     record.flags = static_cast<int>(reader.get(3));
-    record.reserved = static_cast<int>(reader.get(8));
+    record.b_share = static_cast<int>(reader.get(8));
     record.esn0 = static_cast<int>(reader.get(16));
     record.frequency = static_cast<uint32_t>(reader.get(32));
     record.stamp = reader.get(64);
@@ -309,7 +329,8 @@ struct Record {
     record.node = static_cast<int>(reader.get(8));
     record.sequence_number = static_cast<uint16_t>(reader.get(16));
     record.epoch = static_cast<uint16_t>(reader.get(16));
-    record.reserved_low = static_cast<int>(reader.get(3));
+    record.reserved_low = static_cast<int>(reader.get(1));
+    record.antenna = static_cast<int>(reader.get(2));
     record.channel = static_cast<int>(reader.get(5));
     record.status = static_cast<int>(reader.get(4));
     record.reserved_valid = static_cast<int>(reader.get(3));
@@ -321,23 +342,24 @@ struct Record {
   }
 
   std::string text() const {
-    char line[320];
+    char line[360];
     std::snprintf(line, sizeof line,
                   "ch %d status %d epoch %u seq %u node %d len %d stamp 0x%llx freq 0x%08x "
                   "esn0 %d flags %d exp %d peak 0x%x floor 0x%x valid %d payload %d discard %d "
-                  "buffer %d",
+                  "buffer %d antenna %d b_share %d",
                   channel, status, epoch, sequence_number, node, length,
                   static_cast<unsigned long long>(stamp), frequency, esn0, flags, exponent, peak,
-                  floor_level, valid, has_payload, discard, buffer);
+                  floor_level, valid, has_payload, discard, buffer, antenna, b_share);
     return line;
   }
 
   bool operator==(const Record& other) const {
     return floor_level == other.floor_level && peak == other.peak && exponent == other.exponent &&
-           flags == other.flags && reserved == other.reserved && esn0 == other.esn0 &&
+           flags == other.flags && b_share == other.b_share && esn0 == other.esn0 &&
            frequency == other.frequency && stamp == other.stamp && length == other.length &&
            node == other.node && sequence_number == other.sequence_number &&
            epoch == other.epoch && reserved_low == other.reserved_low &&
+           antenna == other.antenna &&
            channel == other.channel && status == other.status &&
            reserved_valid == other.reserved_valid && valid == other.valid &&
            has_payload == other.has_payload && discard == other.discard &&

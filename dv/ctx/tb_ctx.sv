@@ -76,7 +76,9 @@ module tb_ctx
       loop_kp: 4'h5,
       loop_ki: 4'h9,
       timing_gain: 4'h4,
-      lock_windows: 4'h4
+      lock_windows: 4'h4,
+      antenna: 2'd0,
+      combine_span: 3'd0
   };
 
   wr_frame_if frames ();
@@ -97,8 +99,12 @@ module tb_ctx
   assign frames.frame = frame_number;
   assign frames.stamp = '0;
   assign frames.gain = GAIN_RESET;
+  assign frames.gain_b = GAIN_RESET;
+  assign frames.b_present = 1'b0;
   assign frames.rd_i = '0;
   assign frames.rd_q = '0;
+  assign frames.rd_i_b = '0;
+  assign frames.rd_q_b = '0;
   assign frames.rd_en = 1'b0;
   assign frames.rd_bank = 1'b0;
   assign frames.rd_channel = '0;
@@ -186,6 +192,7 @@ module tb_ctx
   // Ports the unit does not drive or read
   logic unused_tb;
   assign unused_tb = ^{frames.rd_en, frames.rd_bank, frames.rd_channel, frames.rd_i, frames.rd_q,
-      frames.gain, shadow_write_channel};
+      frames.gain, frames.gain_b, frames.b_present, frames.rd_i_b, frames.rd_q_b,
+      shadow_write_channel};
 
 endmodule

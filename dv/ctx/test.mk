@@ -51,3 +51,12 @@ ctx_late_F       := $(CTX_F)
 ctx_late_CPP     := $(CTX_CPP)
 ctx_late_ARGS    := +test=late +seed=1 +ctx_late_ok
 ctx_late_TIMEOUT := 120
+
+# ANTENNA and COMBINE_SPAN through commit and abort into status and tokens, the hit's lane fields in
+# the burst's tokens, and the record's ANTENNA and B share
+TESTS += ctx_antenna
+ctx_antenna_TOP     := tb_ctx
+ctx_antenna_F       := $(CTX_F)
+ctx_antenna_CPP     := $(CTX_CPP)
+ctx_antenna_ARGS    := +name=ctx_antenna +test=directed +cases=antenna +seed=1
+ctx_antenna_TIMEOUT := 120

@@ -143,6 +143,7 @@ module wr_ctx_core
       .shadow_enable      (shadow_cfg.enable),
       .shadow_rate        (shadow_cfg.rate),
       .shadow_length_limit(shadow_cfg.length_limit),
+      .shadow_antenna     (shadow_cfg.antenna),
       .word               (word),
       .absorb             (absorb),
       .adopted            (adopted),

@@ -59,6 +59,8 @@ module wr_ctx_core_checker
   logic                     late_seen;
   logic                     writes_served;
   logic                     reads_written;
+  logic                     adopt_seen;
+  logic      [  ADDR_W-1:0] adopt_address;
 
   // Allow late results only in the test that forces them
   initial late_allowed = $test$plusargs("ctx_late_ok");
@@ -92,6 +94,8 @@ module wr_ctx_core_checker
     late_seen <= late_result;
     writes_served <= (!cfg_write || (channel_ok && adopted)) && (!burst_write || channel_ok);
     reads_written <= !(channel_ok && cfg_read) || cfg_valid[address];
+    adopt_seen <= rst_n && channel_ok && adopted;
+    adopt_address <= address;
   end
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
@@ -139,12 +143,13 @@ module wr_ctx_core_checker
         |-> !words[channel].burst_open)
     else $error("%m: channel %0d has a burst open outside a burst", channel);
 
-    // Leave OFF only with written settings, and keep the reset copies of rate and limit until then
+    // Leave OFF only with written settings, and keep the reset copies of the settings until then
     a_settings_written :
     assert property (@(posedge clk) disable iff (!rst_n)
         checked && !cfg_valid[channel]
         |-> (words[channel].state == ST_OFF) && (words[channel].rate == ACTIVE_RESET.rate) &&
-            (words[channel].length_limit == ACTIVE_RESET.length_limit))
+            (words[channel].length_limit == ACTIVE_RESET.length_limit) &&
+            (words[channel].antenna == ACTIVE_RESET.antenna))
     else $error("%m: channel %0d uses settings that were never adopted", channel);
 
     // Keep the epoch of an open burst
@@ -191,5 +196,12 @@ module wr_ctx_core_checker
   a_no_late_result :
   assert property (@(posedge clk) disable iff (!rst_n) checked && late_seen |-> late_allowed)
   else $error("%m: shared-engine result arrived after its application frame");
+
+  // Cover an adoption of each ANTENNA code
+  for (genvar code = 0; code < 4; code++) begin : g_antenna
+    c_antenna_adopted :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        adopt_seen && (words[adopt_address].antenna == 2'(code)));
+  end
 
 endmodule

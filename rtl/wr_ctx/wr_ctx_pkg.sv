@@ -41,6 +41,7 @@ package wr_ctx_pkg;
     logic [COUNT_W-1:0]  quiet;
     logic [RATE_W-1:0]   rate;
     logic [LENGTH_W-1:0] length_limit;
+    logic [1:0]          antenna;
   } ctx_word_t;
 
   // Active settings before a channel's first adoption
@@ -51,21 +52,25 @@ package wr_ctx_pkg;
       state: ST_OFF,
       rate: ACTIVE_RESET.rate,
       length_limit: ACTIVE_RESET.length_limit,
+      antenna: ACTIVE_RESET.antenna,
       default: '0
   };
 
   // Burst information kept in the burst RAM
   typedef struct packed {
-    logic [NODE_W-1:0]  node;
-    logic [NCO_W-1:0]   coarse_word;
-    logic [PEAK_W-1:0]  peak;
-    logic [PEAK_W-1:0]  floor_level;
-    logic [EXP_W-1:0]   exponent;
-    logic [3:0]         timing_offset;
-    logic [STAMP_W-1:0] sync_stamp;
-    logic               inverted;
-    logic [NCO_W-1:0]   loop_word;
-    logic [ESN0_W-1:0]  esn0;
+    logic [NODE_W-1:0]                  node;
+    logic [NCO_W-1:0]                   coarse_word;
+    logic [PEAK_W-1:0]                  peak;
+    logic [PEAK_W-1:0]                  floor_level;
+    logic [EXP_W-1:0]                   exponent;
+    logic [3:0]                         timing_offset;
+    logic [STAMP_W-1:0]                 sync_stamp;
+    logic                               inverted;
+    logic [NCO_W-1:0]                   loop_word;
+    logic [ESN0_W-1:0]                  esn0;
+    logic [SHARE_W-1:0]                 b_share;
+    logic [LANES-1:0]                   lane_weighted;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   } burst_t;
 
   // Aborted record waiting for the record port
@@ -73,6 +78,7 @@ package wr_ctx_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [SEQ_W-1:0]   sequence_number;
     logic               in_progress;
+    logic [1:0]         antenna;
   } held_record_t;
 
   // Frame numbers wrap, so a due frame is reached when it lies at most half the range behind

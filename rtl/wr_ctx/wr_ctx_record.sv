@@ -124,6 +124,7 @@ module wr_ctx_record
     held_out.header.epoch = held[held_pick].epoch;
     held_out.header.sequence_number = held[held_pick].sequence_number;
     held_out.header.flags[FLAG_IN_PROGRESS] = held[held_pick].in_progress;
+    held_out.header.antenna = held[held_pick].antenna;
   end
 
   always_ff @(posedge clk) begin

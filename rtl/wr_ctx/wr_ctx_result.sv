@@ -75,6 +75,8 @@ module wr_ctx_result
       s3_token.cfg <= shadow_cfg;
       s3_token.nco_word <= '0;
       s3_token.timing_offset <= '0;
+      s3_token.lane_weighted <= '0;
+      s3_token.lane_shift <= '0;
       s3_token.coded_length <= token_framed ? coded_length(token_length) : '0;
       s3_cfg_from_ram <= token_cfg_from_ram;
     end
@@ -97,6 +99,8 @@ module wr_ctx_result
     end
     if (s3_token.state != ST_SEARCH) begin
       token_data.nco_word = burst.coarse_word;
+      token_data.lane_weighted = burst.lane_weighted;
+      token_data.lane_shift = burst.lane_shift;
     end
     if ((s3_token.state == ST_TRACK) || (s3_token.state == ST_FRAME) ||
         (s3_token.state == ST_DRAIN)) begin
@@ -109,6 +113,7 @@ module wr_ctx_result
       record_data.header.stamp = burst.sync_stamp;
       record_data.header.frequency = s3_record_loop ? burst.loop_word : burst.coarse_word;
       record_data.header.esn0 = s3_record_loop ? burst.esn0 : '0;
+      record_data.header.b_share = s3_record_loop ? burst.b_share : '0;
       record_data.header.flags[FLAG_INVERTED] = burst.inverted;
       record_data.header.exponent = burst.exponent;
       record_data.header.peak = burst.peak;

@@ -26,6 +26,7 @@ module wr_ctx_write
     input logic                     shadow_enable,
     input logic      [  RATE_W-1:0] shadow_rate,
     input logic      [LENGTH_W-1:0] shadow_length_limit,
+    input logic      [         1:0] shadow_antenna,
 
     // Updated control word and the decisions behind it
     output ctx_word_t word,
@@ -116,13 +117,14 @@ module wr_ctx_write
         held_record.epoch = word.epoch;
         held_record.sequence_number = word.sequence_number;
         held_record.in_progress = word.burst_open;
+        held_record.antenna = word.antenna;
         word.sequence_number = word.sequence_number + 1'b1;
         if ((word.state == ST_TIMING) || (word.state == ST_TRACK) || (word.state == ST_FRAME)) begin
           word.quiet = quiet_tokens(word.rate);
         end else if ((word.state == ST_DRAIN) && word.drain_hold) begin
           word.quiet = word.count;
         end
-        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit);
+        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna);
       end
 
       // Apply the operation
@@ -139,6 +141,8 @@ module wr_ctx_write
             burst_wdata.peak = s2_detection.peak;
             burst_wdata.floor_level = s2_detection.floor_level;
             burst_wdata.exponent = s2_detection.exponent;
+            burst_wdata.lane_weighted = s2_detection.lane_weighted;
+            burst_wdata.lane_shift = s2_detection.lane_shift;
             burst_wmask = '1;
           end
         end
@@ -204,8 +208,10 @@ module wr_ctx_write
                 burst_write = 1'b1;
                 burst_wdata.loop_word = s2_event.data[NCO_W-1:0];
                 burst_wdata.esn0 = s2_event.aux[ESN0_W-1:0];
+                burst_wdata.b_share = s2_event.aux[ESN0_W+:SHARE_W];
                 burst_wmask.loop_word = '1;
                 burst_wmask.esn0 = '1;
+                burst_wmask.b_share = '1;
               end
             end
 
@@ -322,6 +328,7 @@ module wr_ctx_write
         record_base.header.valid = 1'b1;
         record_base.header.channel = s2_channel;
         record_base.header.epoch = word.epoch;
+        record_base.header.antenna = word.antenna;
         record_base.header.sequence_number = word.sequence_number;
         word.sequence_number = word.sequence_number + 1'b1;
         word.burst_open = 1'b0;
@@ -345,7 +352,7 @@ module wr_ctx_write
       if (word.pending && !word.pending_abort &&
           ((word.state == ST_OFF) || end_burst || adopt_due)) begin
         plain_adopt = 1'b1;
-        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit);
+        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna);
       end
 
       // Mark a changed state or epoch for the next token
@@ -368,9 +375,9 @@ module wr_ctx_write
   assign adopted = abort_first || plain_adopt;
 
   // Adopt the shadow settings
-  function automatic ctx_word_t adopt_word(input ctx_word_t current, input logic enable,
-                                           input logic [RATE_W-1:0] rate,
-                                           input logic [LENGTH_W-1:0] length_limit);
+  function automatic ctx_word_t adopt_word(
+      input ctx_word_t current, input logic enable, input logic [RATE_W-1:0] rate,
+      input logic [LENGTH_W-1:0] length_limit, input logic [1:0] antenna);
     adopt_word = current;
     adopt_word.epoch = current.pending_epoch;
     adopt_word.pending = 1'b0;
@@ -388,6 +395,7 @@ module wr_ctx_write
     adopt_word.length = '0;
     adopt_word.rate = rate;
     adopt_word.length_limit = length_limit;
+    adopt_word.antenna = antenna;
     if (!enable) begin
       adopt_word.quiet = '0;
     end
@@ -396,6 +404,6 @@ module wr_ctx_write
   // Fields that only the checker reads
   logic unused_write;
   assign unused_write = ^{s2_detection.channel, s2_detection.window_stamp,
-      s2_event.channel, s2_event.aux[31:16]};
+      s2_event.channel, s2_event.aux[31:24]};
 
 endmodule
