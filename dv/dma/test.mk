@@ -1,6 +1,6 @@
 # Record writer unit tests
 
-DMA_SCENARIOS := dma_basic dma_discard dma_stall dma_switch dma_error dma_coalesce dma_reset
+DMA_SCENARIOS := dma_basic dma_discard dma_stall dma_switch dma_error dma_coalesce dma_reset dma_fields
 
 define dma_test
 TESTS += $(1)

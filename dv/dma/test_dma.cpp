@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/wr_regs.h"
 #include "Vtb_dma.h"
 #include "tb_util.h"
 
@@ -157,6 +158,8 @@ class DmaTest {
       coalesce();
     } else if (scenario_ == "dma_reset") {
       reset_in_traffic();
+    } else if (scenario_ == "dma_fields") {
+      antenna_fields();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -511,6 +514,39 @@ class DmaTest {
     bench_.progress("at most %u writes outstanding", memory_.max_outstanding_seen);
     if (memory_.max_outstanding_seen > 4) {
       bench_.error("more than four writes outstanding");
+    }
+  }
+
+  // Records with every ANTENNA code and B share go to their channel's ring, header bytes unchanged
+  void antenna_fields() {
+    memory_.stall_percent = 25;
+    setup_rings(3);
+    for (int antenna = 0; antenna < 4; ++antenna) {
+      for (int channel = 0; channel < 32; channel += 3) {
+        Record record = make_record(channel, (channel % 2) ? int(8 + bench_.draw(121)) : 0);
+        uint8_t b_share = uint8_t((antenna * 85 + channel) & 0xFF);
+        record.header[1] = uint8_t(channel | (antenna << 5));
+        record.header[16 + 6] = b_share;
+        uint64_t word0 = 0;
+        uint64_t word2 = 0;
+        for (int index = 0; index < 8; ++index) {
+          word0 |= uint64_t(record.header[index]) << (8 * index);
+          word2 |= uint64_t(record.header[16 + index]) << (8 * index);
+        }
+        bench_.expect((word0 & WR_REC_ANTENNA_MASK) >> WR_REC_ANTENNA_SHIFT, uint64_t(antenna),
+                      "ANTENNA field of the record");
+        bench_.expect((word0 >> WR_REC_CHANNEL_SHIFT) & 0x1F, uint64_t(channel), "channel field");
+        bench_.expect((word2 & WR_REC_B_SHARE_MASK) >> WR_REC_B_SHARE_SHIFT, b_share, "B share field");
+        source_.push_back(record);
+      }
+    }
+    bench_.progress("%zu records queued", source_.size());
+    drain(200000);
+    check_accounting("end");
+    for (int ring = 0; ring < kRings; ++ring) {
+      bench_.expect(drops(ring), 0, "drops with the host keeping up");
+      bench_.expect(hosts_[ring].expected.size(), 0, "records left unwritten");
+      bench_.progress("ring %d: %llu written", ring, (unsigned long long)hosts_[ring].written);
     }
   }
 
