@@ -1,8 +1,8 @@
 # Commit atomicity of wr_ctx at CHANNELS = 2.
 # prove: unbounded, by k-induction of depth 6 (a base case of 6 cycles from reset and an
 #        induction step over 6 cycles).
-# cover: a burst's record, an abort inside a burst and an adoption that clears a pending flag,
-#        each within 30 cycles of reset.
+# cover: a burst's record, an abort inside a burst, an adoption that clears a pending flag and
+#        an adoption of combined settings, each within 30 cycles of reset.
 # Run from the repository root.
 
 [tasks]

@@ -7,26 +7,35 @@ module wr_ctx_props
     parameter int unsigned CHANNELS = 2,
     parameter int unsigned ADDR_W   = 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input ctx_word_t    [CHANNELS-1:0] words,
-    input logic         [CHANNELS-1:0] mailbox_valid,
-    input logic         [CHANNELS-1:0] mailbox_abort,
-    input logic         [ EPOCH_W-1:0] mailbox_epoch[CHANNELS],
-    input logic                        channel_ok,
-    input logic         [  ADDR_W-1:0] address,
-    input ctx_word_t                   word_old,
-    input logic                        absorb,
-    input logic                        adopted,
-    input logic                        commit_valid,
-    input logic         [CHANNELS-1:0] commit_mask,
-    input logic                        record_make,
-    input record_req_t                 record_base,
-    input event_t                      s2_event,
-    input logic                        held_set,
-    input held_record_t                held_record,
-    input logic                        cfg_write,
-    input logic                        burst_write
+    input logic                         clk,
+    input logic                         rst_n,
+    input ctx_word_t    [ CHANNELS-1:0] words,
+    input logic         [ CHANNELS-1:0] mailbox_valid,
+    input logic         [ CHANNELS-1:0] mailbox_abort,
+    input logic         [  EPOCH_W-1:0] mailbox_epoch [CHANNELS],
+    input logic                         channel_ok,
+    input logic         [   ADDR_W-1:0] address,
+    input ctx_word_t                    word_old,
+    input logic                         absorb,
+    input logic                         adopted,
+    input logic                         commit_valid,
+    input logic         [ CHANNELS-1:0] commit_mask,
+    input logic                         record_make,
+    input record_req_t                  record_base,
+    input event_t                       s2_event,
+    input logic                         held_set,
+    input held_record_t                 held_record,
+    input logic                         cfg_write,
+    input logic                         burst_write,
+    input chan_cfg_t                    shadow_cfg,
+    input logic         [ CHANNELS-1:0] cfg_valid,
+    input chan_cfg_t                    cfg_memory    [CHANNELS],
+    input logic                         status_stage,
+    input logic         [CHANNEL_W-1:0] status_channel,
+    input logic                         status_valid,
+    input chan_cfg_t                    status_cfg,
+    input logic                         token_push,
+    input token_t                       token_data
 );
 
   // Values of the previous cycle
@@ -40,6 +49,27 @@ module wr_ctx_props
   ctx_word_t                word_before    [CHANNELS];
   logic      [ EPOCH_W+1:0] waiting_before [CHANNELS];
   logic      [ EPOCH_W-1:0] burst_epoch    [CHANNELS];
+  chan_cfg_t                active         [CHANNELS];
+  chan_cfg_t                status_wanted;
+
+  // Settings each channel adopted last, every field taken in one step
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (!rst_n) begin
+        active[channel] <= ACTIVE_RESET;
+      end else if (cfg_write && (address == ADDR_W'(channel))) begin
+        active[channel] <= shadow_cfg;
+      end
+    end
+  end
+
+  // The status answer shows the settings active in the cycle before it
+  always_ff @(posedge clk) begin
+    if (status_stage) begin
+      status_wanted <= ({1'b0, status_channel} < (CHANNEL_W + 1)'(CHANNELS)) ?
+          active[status_channel[ADDR_W-1:0]] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     checked <= rst_n;
@@ -105,6 +135,22 @@ module wr_ctx_props
       // An aborted record carries the epoch it ended
       assert (!held_set || (held_record.epoch == word_old.epoch));
 
+      // The active settings, ANTENNA and COMBINE_SPAN among them, are the adopted ones: the word's
+      // copies, the settings memory, the status answer, every token and every record's ANTENNA
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        assert (words[channel].antenna == active[channel].antenna);
+        assert (words[channel].rate == active[channel].rate);
+        assert (words[channel].length_limit == active[channel].length_limit);
+        assert (!cfg_valid[channel] || (cfg_memory[channel] == active[channel]));
+        assert (cfg_valid[channel] || ((active[channel] == ACTIVE_RESET) &&
+                                       (words[channel].state == ST_OFF)));
+      end
+      assert (!(channel_ok && record_make && !record_base.discard) ||
+              (record_base.header.antenna == active[address].antenna));
+      assert (!held_set || (held_record.antenna == active[address].antenna));
+      assert (!status_valid || (status_cfg == status_wanted));
+      assert (!token_push || (token_data.cfg == active[token_data.channel[ADDR_W-1:0]]));
+
       // The settings and burst memories are written only for the channel in the write stage
       assert (!cfg_write || (channel_ok && adopted));
       assert (!burst_write || channel_ok);
@@ -113,6 +159,7 @@ module wr_ctx_props
       cover (channel_ok && record_make && !record_base.discard);
       cover (held_set && word_old.burst_open);
       cover (checked && pending_before[0] && !mailbox_valid[0] && !words[0].pending);
+      cover (cfg_write && (shadow_cfg.antenna == ANTENNA_COMBINED) && (shadow_cfg.combine_span != '0));
     end
   end
 
