@@ -77,6 +77,8 @@ Token fields:
      - The symbol boundary found by ``wr_tsrch``. Valid from TRACK on.
    * - ``coded_length``
      - The frame length in coded symbols, from the decoded header. Zero until the header result has been applied.
+   * - ``lane_weighted``, ``lane_shift``
+     - Zero in SEARCH. From TIMING on, those of the search hit.
 
 Antenna B and the two lanes
 ---------------------------

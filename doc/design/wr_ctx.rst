@@ -119,9 +119,9 @@ Each channel has one control word in flops.
    * - ``quiet``
      - 23
      - Tokens left during which failed detections write no record.
-   * - ``rate``, ``length_limit``
-     - 11
-     - Copies of the active settings that the write stage needs.
+   * - ``rate``, ``length_limit``, ``antenna``
+     - 13
+     - Copies of the active settings that the write stage and the records need.
 
 A commit is first held in a mailbox per channel (valid, epoch, abort).
 A COMMIT that names a channel whose mailbox is full replaces the epoch and keeps the abort bit.
@@ -248,6 +248,7 @@ Taking it sets ``pending`` with the commit's epoch and ORs in its abort bit.
 A plain commit to a searching channel starts the 512-token count unless one is already running.
 
 Adoption writes the shadow settings into the settings RAM in one cycle, sets the epoch to the pending epoch, clears the pending flag and every burst field, and moves the channel to SEARCH, or to OFF if the settings disable it.
+ANTENNA and COMBINE_SPAN are fields of ``chan_cfg_t`` like the others, so they reach the active bank, the status and every token's ``cfg`` in that same step.
 It happens:
 
 * at once with the abort bit, unless the channel's aborted record is still waiting for the port,
@@ -279,8 +280,12 @@ Records
      - The hit.
    * - Has payload, buffer
      - ``aux[1]`` and ``aux[2]`` of ``EV_DECODE_DONE``.
+   * - ANTENNA
+     - The control word's copy of the active setting, taken with the epoch, so it is the setting of the record's epoch. Code 3 is written as it stands.
+   * - B share
+     - ``aux[23:16]`` of ``EV_FRAME_COMPLETE`` for DECODED and CRC_ERROR, otherwise 0.
 
-An ABORTED record carries only channel, epoch, sequence number and In progress.
+An ABORTED record carries only channel, epoch, ANTENNA of that epoch, sequence number and In progress.
 A discard carries the channel, the event's epoch and the buffer, with ``valid`` clear.
 
 Records of the pipeline go through the record queue.
@@ -309,20 +314,25 @@ Memories
      - Depth x width
      - Port type
    * - Burst information
-     - 32 x 226
+     - 32 x 246
      - Single-port. One access per operation, in the write stage.
    * - Active settings
-     - 32 x 91
+     - 32 x 96
      - Dual-port. Port A reads for the status port, port B reads tokens and writes adoptions. Flops, under the wrapper's limit.
 
-The control words (143 bits), mailboxes (18 bits) and aborted-record slots (34 bits) are flops, 6,240 for 32 channels.
+The control words (145 bits), mailboxes (18 bits) and aborted-record slots (36 bits) are flops, 6,368 for 32 channels.
+
+The burst information also keeps ``lane_weighted`` and ``lane_shift`` of the hit, which every token from TIMING on carries, and the B share of ``EV_FRAME_COMPLETE``.
+A hit clears the B share with the rest of the burst's fields, so no record takes it from an earlier burst.
+Tokens in SEARCH carry zero in both lane fields, as they do in ``nco_word``.
 
 Checks and proof
 ----------------
 
 ``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``, the first to ``wr_ctx`` and the second to ``wr_ctx_core``, whose nets carry the write stage's decisions.
 They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
-They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate`` and ``length_limit``.
+They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate``, ``length_limit`` and ``antenna``.
+Cover points ``g_antenna[0]`` to ``g_antenna[3]`` (``c_antenna_adopted``) record an adoption of each ANTENNA code.
 Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.
 
 The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, starting in reset.
@@ -337,9 +347,9 @@ The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs,
      - Run time
    * - ``prove``
      - k-induction of depth 6 (smtbmc with Yices), unbounded
-     - about 5 s
+     - about 15 s
    * - ``cover``
-     - a burst's record, an abort inside a burst and an adoption that clears a pending flag, within 30 cycles of reset
+     - a burst's record, an abort inside a burst, an adoption that clears a pending flag and an adoption of combined settings with a non-zero COMBINE_SPAN, within 30 cycles of reset
      - about 5 s
 
 .. list-table::
@@ -362,6 +372,8 @@ The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs,
      - A burst's record carries the epoch its burst started under, a payload is committed only for a decode of that epoch, and an ABORTED record carries the epoch it ended.
    * - Memory writes
      - The burst and settings RAMs are written only for the channel in the write stage.
+   * - Active settings
+     - The proof keeps the settings that each channel adopted last, all fields taken from the shadow block in one step. The settings RAM of a channel that has adopted, every status answer and every token's ``cfg`` equal them in every field, ANTENNA and COMBINE_SPAN included. The control word's copies of RATE, LENGTH_LIMIT and ANTENNA equal them, every record and ABORTED record carries their ANTENNA, and a channel that has not adopted is OFF with the reset settings.
 
 Tests
 -----
@@ -378,7 +390,7 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - Content
      - Cycles
    * - ``ctx_random``
-     - 32 channels at full rate (``frames.done`` every 1,250 cycles), lane units emulated from the tokens, random commits, aborts, double commits, shadow writes, status reads, record-port stalls and stale events, a reset in mid-traffic and every input in the first cycle after it.
+     - 32 channels at full rate (``frames.done`` every 1,250 cycles), lane units emulated from the tokens, random commits, aborts, double commits, shadow writes, status reads, record-port stalls and stale events, a reset in mid-traffic and every input in the first cycle after it. Settings take every ANTENNA code and COMBINE_SPAN, hits carry random lane fields and frame results a random B share, each drawn from a stream of their own so the traffic is that of the single-antenna test.
      - 6,250,044
    * - ``ctx_fixed_counts``
      - Scheduler order, OFF channels skipped and first flags, a whole burst with the hit, header and DRAIN at their frames, every burst ending with its record and sequence number, stale events, detections and decodes.
@@ -395,6 +407,9 @@ The model applies the inputs in the order the ports took them, and takes the ord
    * - ``ctx_late``
      - A late hit, header and decode, with the late-result assertion allowed.
      - 16,481
+   * - ``ctx_antenna``
+     - ANTENNA and COMBINE_SPAN through a commit into tokens and status, the hit's lane fields in the TIMING, TRACK, FRAME and DRAIN tokens and not in SEARCH, a plain commit inside a burst whose decoded record keeps the old ANTENNA and gets its B share, an abort to code 3 whose ABORTED record carries the old code, and a LOST_LOCK record under code 3 with no B share.
+     - 91,077
 
 The whole set takes about 2 minutes with the simulator, one test after another with two build jobs, builds included.
 Apart from the scheduler case, the directed cases run with 48-cycle frames (8 cycles for the quiet time), with only the channels under test switched on.

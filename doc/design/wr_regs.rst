@@ -3,7 +3,7 @@ wr_regs
 
 The register block is an APB4 target on ``clk``.
 Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states).
-The active words are packed from ``status_cfg`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
+The active words are packed from ``status_cfg`` by ``settings_words`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
 The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
 Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET`` and ``WR_LOOP_RESET``.
@@ -18,5 +18,23 @@ The timebase adds TB_STEP_NS and TB_STEP_FRAC every cycle.
 PPS passes through a ``wr_sync`` synchronizer, and its rising edge captures the timebase and, when armed, loads TB_LOAD in the same cycle.
 Reading TB_NOW_LO captures the upper half for the following read of TB_NOW_HI.
 
-IRQ_STATUS bits are set by one-cycle pulses (ring record interrupts, overflow, missed window, PPS) or by changes of ring state (a new halt, a change of a drop counter), and are cleared by writing 1.
-``irq_records`` and ``irq_events`` are registered ORs of the enabled bits.
+IRQ_STATUS bits are set by one-cycle pulses (ring record interrupts, overflow, missed window, PPS, B lost, B overflow) or by changes of ring state (a new halt, a change of a drop counter), and are cleared by writing 1.
+``irq_records`` and ``irq_events`` are registered ORs of the enabled bits, with bits 16 and 17 in the events group.
+
+Antenna B
+---------
+
+CTRL bit 12 drives ``global_cfg.b_enable`` and B_LOSS_FRAMES drives ``global_cfg.b_loss_frames`` as written, so a value of 0 reaches ``wr_chan``, which takes it as 1.
+POWER_B and GAIN_B read ``power_level_b`` and ``gain_level_b`` of ``wr_ingress_b``, which hold their reset values while B is disabled.
+OVERFLOWS_B counts ``overflow_event_b`` and B_SLIPS counts ``b_slip``, both saturating at 0xFFFFFFFF.
+``wr_chan`` decides when a slip counts, so the register block counts every pulse.
+
+B_STATUS.PAIRED is ``b_paired`` gated by B_ENABLE.
+LOST is a flop set by ``b_lost`` and cleared by the next rising edge of ``b_paired``, and it is held clear while B_ENABLE is clear, so B_STATUS reads 0 after B_ENABLE is set again until B starts.
+
+Tests
+-----
+
+``dv/regs`` drives ``wr_regs`` through ``tb_regs`` from C++, with the expected values taken from the register header.
+``regs_antenna_b`` checks the reset values, access types and reserved bits of antenna B's registers, CTRL.B_ENABLE, ANTENNA and COMBINE_SPAN in the shadow and status words, every B_STATUS transition, the counters, and IRQ_STATUS bits 16 and 17 with their enables.
+The saturation of all five counters is checked by forcing them to 0xFFFFFFFC from the testbench, which only this test allows (``+counter_preset``), and counting past full scale.
