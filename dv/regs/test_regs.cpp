@@ -595,6 +595,12 @@ class RegsTest {
     cycle();
     cycle();
     bench_.expect(dut_->irq_events, 0, "irq_events after the clear");
+    pulse(dut_->overflow_event_b);
+    bench_.expect(dut_->irq_events, 1, "irq_events on a B overflow while enabled");
+    write(WR_IRQ_STATUS, WR_IRQ_B_OVERFLOW);
+    cycle();
+    cycle();
+    bench_.expect(dut_->irq_events, 0, "irq_events after the second clear");
     expect_read(WR_IRQ_STATUS, 0, "IRQ_STATUS empty");
   }
 
