@@ -105,23 +105,41 @@ inline int QuarterSine(int index) {
   return static_cast<int>(std::lround(32767.0 * std::sin(2.0 * M_PI * (index + 0.5) / 1024.0)));
 }
 
-// One channel's context
+// One channel's context: the NCO phase and two lanes of halfband stages. Lane 1 runs only in
+// the slots that ask for it, with lane 0's phase.
 class Channel {
  public:
   Channel() {
-    for (int s = 1; s <= kStages; ++s) stages_.emplace_back(s);
+    for (int s = 1; s <= kStages; ++s) {
+      stages_.emplace_back(s);
+      lane1_stages_.emplace_back(s);
+    }
   }
 
   void Clear() {
     phase_ = 0;
     for (auto& stage : stages_) stage.Clear();
+    for (auto& stage : lane1_stages_) stage.Clear();
   }
 
   // Process one slot: in is the channelizer sample (18-bit I and Q)
   SlotResult Slot(int in_i, int in_q, uint32_t word, int rate, int state, bool first) {
-    if (first && (state == kSearch || state == kTiming)) Clear();
+    return Slot(Sample{in_i, in_q}, word, rate, state, first, nullptr, nullptr);
+  }
 
-    // Mix by exp(-j phase) with the top 10 phase bits
+  // Process one slot of lane 0 and, with lane1_in given, of lane 1
+  SlotResult Slot(const Sample& in, uint32_t word, int rate, int state, bool first,
+                  const Sample* lane1_in, SlotResult* lane1_result) {
+    if (first && (state == kSearch || state == kTiming)) Clear();
+    SlotResult result = Run(stages_, Mix(in), rate);
+    if (lane1_in && lane1_result) *lane1_result = Run(lane1_stages_, Mix(*lane1_in), rate);
+    phase_ += word;
+    return result;
+  }
+
+ private:
+  // Mix by exp(-j phase) with the top 10 phase bits
+  Sample Mix(const Sample& in) const {
     int top = static_cast<int>(phase_ >> 22);
     int quadrant = top >> 8;
     int index = top & 255;
@@ -136,17 +154,19 @@ class Channel {
       default: sine = -mirror; cosine = direct; break;
     }
     Sample value;
-    value.i = Clamp16(ShiftDown(int64_t(in_i) * cosine + int64_t(in_q) * sine + 65536, 17));
-    value.q = Clamp16(ShiftDown(int64_t(in_q) * cosine - int64_t(in_i) * sine + 65536, 17));
-    phase_ += word;
+    value.i = Clamp16(ShiftDown(int64_t(in.i) * cosine + int64_t(in.q) * sine + 65536, 17));
+    value.q = Clamp16(ShiftDown(int64_t(in.q) * cosine - int64_t(in.i) * sine + 65536, 17));
+    return value;
+  }
 
-    // Run the stages the rate needs while each produces an output
+  // Run the stages the rate needs while each produces an output
+  static SlotResult Run(std::vector<Halfband>& stages, Sample value, int rate) {
     SlotResult result;
     int last = LastStage(rate);
     int track = TrackStage(rate);
     for (int s = 1; s <= last; ++s) {
       Sample out;
-      if (!stages_[s - 1].Push(value, &out)) break;
+      if (!stages[s - 1].Push(value, &out)) break;
       value = out;
       if (s == kSearchStage) {
         result.search_valid = true;
@@ -160,9 +180,9 @@ class Channel {
     return result;
   }
 
- private:
   uint32_t phase_ = 0;
   std::vector<Halfband> stages_;
+  std::vector<Halfband> lane1_stages_;
 };
 
 }  // namespace ddc

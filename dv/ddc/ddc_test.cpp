@@ -33,6 +33,11 @@ constexpr int kGainReset = 48;
 constexpr size_t kGainHistory = 8;
 constexpr int kGainDelayFrames[6] = {497, 305, 209, 161, 41, 21};
 
+// Antenna settings; code 3 is reserved and acts as A
+constexpr int kAntennaA = 0;
+constexpr int kAntennaB = 1;
+constexpr int kCombined = 2;
+
 // Deterministic per-(channel, frame) random numbers
 uint64_t Mix(uint64_t value) {
   value += 0x9e3779b97f4a7c15ULL;
@@ -92,6 +97,7 @@ struct Slot {
   int rate = 5;
   uint32_t word = 0;
   uint16_t epoch = 0;
+  int antenna = kAntennaA;
 };
 
 using FramePlan = std::array<Slot, kChannels>;
@@ -111,15 +117,23 @@ struct Token {
   uint16_t threshold = 0;
   int search_range = 0;
   uint32_t misc = 0;
+  int antenna = kAntennaA;
+  int combine_span = 0;
+  int lane_weighted = 0;
+  int lane_shift = 0;
   uint64_t stamp = 0;
   int gain = 0;
+  int lane1_gain = 0;
+  bool lane1_valid = false;
   uint64_t accept_cycle = 0;
   ddc::SlotResult expected;
+  ddc::SlotResult lane1_expected;
 };
 
 struct TapRecord {
   uint64_t frame_index = 0;
   ddc::SlotResult result;
+  ddc::SlotResult lane1;
 };
 
 class Harness {
@@ -127,6 +141,7 @@ class Harness {
   Harness(VerilatedContext* context, Vtb_ddc* dut, tb::Bench* bench)
       : context_(context), dut_(dut), bench_(bench) {
     stimulus_.resize(kChannels);
+    stimulus_b_.resize(kChannels);
     records_.resize(kChannels);
     for (int channel = 0; channel < kChannels; ++channel) {
       models_.emplace_back(new ddc::Channel());
@@ -137,6 +152,12 @@ class Harness {
   }
 
   std::vector<Stimulus>& stimulus() { return stimulus_; }
+  std::vector<Stimulus>& stimulus_b() { return stimulus_b_; }
+
+  // Let antenna B's gain step on its own and its presence drop out in some frames
+  void EnableLaneB() { lane_b_ = true; }
+  uint64_t lane1_slots() const { return lane1_slots_; }
+  uint64_t lane1_absent_slots() const { return lane1_absent_slots_; }
   std::vector<std::vector<TapRecord>>& records() { return records_; }
 
   // Token timing: gap range after each accept, and the first token's delay after done
@@ -160,6 +181,10 @@ class Harness {
     initialized_.fill(false);
     back_to_back_ = false;
     gain_history_ = GainHistory();
+    gain_b_history_ = GainHistory();
+    gain_b_ = kGainReset;
+    next_gain_b_change_ = 0;
+    lane1_held_ = Lane1Outputs();
     dut_->rst_n = 1;
   }
 
@@ -175,6 +200,7 @@ class Harness {
     int bank = frame_number_ & 1;
     for (int channel = 0; channel < kChannels; ++channel) {
       frame_data_[bank][channel] = stimulus_[channel].At(frame_index_);
+      frame_data_b_[bank][channel] = stimulus_b_[channel].At(frame_index_);
     }
     uint64_t stamp = StampOf(frame_index_);
 
@@ -189,6 +215,23 @@ class Harness {
     }
     gain_history_.Announce(uint16_t(frame_number_), gain_);
 
+    // Step B's gain by up to three steps at its own times, and drop B from a frame now and then:
+    // runs of absent frames, and single frames in between
+    bool b_present = true;
+    if (lane_b_) {
+      if (frame_number_ >= next_gain_b_change_) {
+        const uint64_t bits = Hash(bench_->seed(), frame_index_, 0, 19);
+        const int size = 1 + int((bits >> 1) % 3);
+        const bool fast = (frame_number_ % 768) >= 300 && (frame_number_ % 768) < 360;
+        gain_b_ = std::max(0, std::min(127, gain_b_ + ((bits & 1) ? size : -size)));
+        next_gain_b_change_ = frame_number_ + (fast ? 1 + uint32_t((bits >> 3) % 3)
+                                                    : 20 + uint32_t((bits >> 3) % 90));
+      }
+      const uint64_t presence = Hash(bench_->seed(), frame_index_ / 40, 0, 21);
+      b_present = (presence % 4) != 0 && (Hash(bench_->seed(), frame_index_, 0, 22) % 23) != 0;
+    }
+    gain_b_history_.Announce(uint16_t(frame_number_), gain_b_);
+
     for (int channel = 0; channel < kChannels; ++channel) {
       const Slot& slot = plan[channel];
       if (!slot.on) continue;
@@ -198,6 +241,7 @@ class Harness {
       token.state = slot.state;
       token.first = slot.first;
       token.word = slot.word;
+      token.antenna = slot.antenna;
 
       // A channel's first slot after reset starts a search, as the scheduler's would
       if (!initialized_[channel]) {
@@ -216,8 +260,17 @@ class Harness {
       token.threshold = uint16_t(bits >> 48);
       token.search_range = int((bits >> 20) & 0x3ff);
       token.misc = uint32_t(Hash(bench_->seed(), frame_index_, channel, 8) & 0x3fffffff);
+      const uint64_t lane_bits = Hash(bench_->seed(), frame_index_, channel, 10);
+      token.combine_span = int(lane_bits & 7);
+      token.lane_weighted = int((lane_bits >> 3) & 3);
+      token.lane_shift = int((lane_bits >> 5) & 0x3ff);
       token.stamp = stamp;
-      token.gain = gain_history_.At(uint16_t(frame_number_), kGainDelayFrames[std::min(slot.rate, 5)]);
+      const int delay = kGainDelayFrames[std::min(slot.rate, 5)];
+      const int gain_a = gain_history_.At(uint16_t(frame_number_), delay);
+      const int gain_b = gain_b_history_.At(uint16_t(frame_number_), delay);
+      token.gain = (token.antenna == kAntennaB) ? gain_b : gain_a;
+      token.lane1_gain = gain_b;
+      token.lane1_valid = (token.antenna == kCombined) && b_present;
       pending_.push_back(token);
     }
     frame_index_map_[uint16_t(frame_number_)] = frame_index_;
@@ -228,6 +281,8 @@ class Harness {
     dut_->done_frame = uint16_t(frame_number_);
     dut_->done_stamp = stamp;
     dut_->done_gain = gain_;
+    dut_->done_gain_b = gain_b_;
+    dut_->done_b_present = b_present;
     uint64_t done_cycle = bench_->cycles();
     uint64_t engine_start = engine_edges_;
     hold_ = max_lead_ > 0 ? int(bench_->draw(max_lead_ + 1)) : 0;
@@ -319,11 +374,22 @@ class Harness {
     return 0x0000123400000000ULL + frame_index * 15625ULL + (frame_index << 40);
   }
 
+  // Lane 1's outputs as last sent, which only a combined slot may change
+  struct Lane1Outputs {
+    int gain = kGainReset;
+    int search_i = 0;
+    int search_q = 0;
+    int track_i = 0;
+    int track_q = 0;
+  };
+
   void Idle() {
     dut_->done = 0;
     dut_->token_valid = 0;
     dut_->rd_i = 0;
     dut_->rd_q = 0;
+    dut_->rd_i_b = 0;
+    dut_->rd_q_b = 0;
   }
 
   void DriveToken() {
@@ -347,6 +413,10 @@ class Harness {
     dut_->token_threshold = token.threshold;
     dut_->token_search_range = token.search_range;
     dut_->token_misc = token.misc;
+    dut_->token_antenna = token.antenna;
+    dut_->token_combine_span = token.combine_span;
+    dut_->token_lane_weighted = token.lane_weighted;
+    dut_->token_lane_shift = token.lane_shift;
   }
 
   void Cycle() {
@@ -378,6 +448,8 @@ class Harness {
     if (read) {
       dut_->rd_i = frame_data_[read_bank][read_channel].i;
       dut_->rd_q = frame_data_[read_bank][read_channel].q;
+      dut_->rd_i_b = frame_data_b_[read_bank][read_channel].i;
+      dut_->rd_q_b = frame_data_b_[read_bank][read_channel].q;
     }
     if (accept) Accept();
   }
@@ -386,9 +458,13 @@ class Harness {
     Token token = pending_.front();
     pending_.pop_front();
     token.accept_cycle = bench_->cycles();
-    const ddc::Sample& in = frame_data_[token.bank][token.channel];
-    token.expected = models_[token.channel]->Slot(in.i, in.q, token.word, token.rate, token.state,
-                                                  token.first);
+    const ddc::Sample& in_a = frame_data_[token.bank][token.channel];
+    const ddc::Sample& in_b = frame_data_b_[token.bank][token.channel];
+    const bool combined = token.antenna == kCombined;
+    token.expected = models_[token.channel]->Slot(token.antenna == kAntennaB ? in_b : in_a,
+                                                  token.word, token.rate, token.state, token.first,
+                                                  combined ? &in_b : nullptr,
+                                                  combined ? &token.lane1_expected : nullptr);
     if (last_accept_cycle_ != 0 && back_to_back_) {
       uint64_t period = token.accept_cycle - last_accept_cycle_;
       max_slot_cycles_ = std::max(max_slot_cycles_, period);
@@ -443,8 +519,14 @@ class Harness {
     Expect(dut_->taps_threshold, token.threshold, what, "threshold");
     Expect(dut_->taps_search_range, token.search_range, what, "search_range");
     Expect(dut_->taps_misc, token.misc, what, "cfg");
+    Expect(dut_->taps_antenna, token.antenna, what, "antenna");
+    Expect(dut_->taps_combine_span, token.combine_span, what, "combine_span");
+    Expect(dut_->taps_lane_weighted, token.lane_weighted, what, "lane_weighted");
+    Expect(dut_->taps_lane_shift, token.lane_shift, what, "lane_shift");
     Expect(dut_->taps_stamp, token.stamp, what, "stamp");
     Expect(dut_->taps_gain, token.gain, what, "gain");
+    Expect(dut_->lane1_valid, token.lane1_valid, what, "lane1_valid");
+    CheckLane1(token, what);
     const ddc::SlotResult& expected = token.expected;
     Expect(dut_->search_valid, expected.search_valid, what, "search_valid");
     Expect(dut_->track_valid, expected.track_valid, what, "track_valid");
@@ -470,7 +552,43 @@ class Harness {
     TapRecord record;
     record.frame_index = frame_index_map_[token.frame];
     record.result = seen;
+    record.lane1.search_valid = token.antenna == kCombined && seen.search_valid;
+    record.lane1.track_valid = token.antenna == kCombined && seen.track_valid;
+    record.lane1.search = {lane1_held_.search_i, lane1_held_.search_q};
+    record.lane1.track = {lane1_held_.track_i, lane1_held_.track_q};
     records_[token.channel].push_back(record);
+  }
+
+  // Lane 1 against the model in a combined slot; elsewhere its outputs must not move
+  void CheckLane1(const Token& token, const char* what) {
+    Lane1Outputs seen;
+    seen.gain = dut_->lane1_gain;
+    seen.search_i = int16_t(dut_->lane1_search_i);
+    seen.search_q = int16_t(dut_->lane1_search_q);
+    seen.track_i = int16_t(dut_->lane1_track_i);
+    seen.track_q = int16_t(dut_->lane1_track_q);
+    if (token.antenna != kCombined) {
+      bool still = seen.gain == lane1_held_.gain && seen.search_i == lane1_held_.search_i &&
+                   seen.search_q == lane1_held_.search_q && seen.track_i == lane1_held_.track_i &&
+                   seen.track_q == lane1_held_.track_q;
+      if (!still) bench_->error("%s: lane 1 outputs changed in a slot of antenna setting %d", what,
+                                token.antenna);
+      lane1_held_ = seen;
+      return;
+    }
+    ++lane1_slots_;
+    if (!token.lane1_valid) ++lane1_absent_slots_;
+    Expect(seen.gain, token.lane1_gain, what, "lane1_gain");
+    const ddc::SlotResult& expected = token.lane1_expected;
+    if (expected.search_valid) {
+      Expect(uint16_t(seen.search_i), uint16_t(expected.search.i), what, "lane1_search_i");
+      Expect(uint16_t(seen.search_q), uint16_t(expected.search.q), what, "lane1_search_q");
+    }
+    if (expected.track_valid) {
+      Expect(uint16_t(seen.track_i), uint16_t(expected.track.i), what, "lane1_track_i");
+      Expect(uint16_t(seen.track_q), uint16_t(expected.track.q), what, "lane1_track_q");
+    }
+    lane1_held_ = seen;
   }
 
   bool Expect(uint64_t seen, uint64_t expected, const char* what, const char* field) {
@@ -484,6 +602,7 @@ class Harness {
   Vtb_ddc* dut_;
   tb::Bench* bench_;
   std::vector<Stimulus> stimulus_;
+  std::vector<Stimulus> stimulus_b_;
   std::vector<std::unique_ptr<ddc::Channel>> models_;
   std::vector<std::vector<TapRecord>> records_;
   std::deque<Token> pending_;
@@ -493,11 +612,19 @@ class Harness {
   std::map<int, uint64_t> slot_by_stages_;
   std::array<bool, kChannels> initialized_{};
   ddc::Sample frame_data_[2][kChannels];
+  ddc::Sample frame_data_b_[2][kChannels];
   uint32_t frame_number_ = 0;
   uint64_t frame_index_ = 0;
   int gain_ = kGainReset;
   uint32_t next_gain_change_ = 0;
   GainHistory gain_history_;
+  bool lane_b_ = false;
+  int gain_b_ = kGainReset;
+  uint32_t next_gain_b_change_ = 0;
+  GainHistory gain_b_history_;
+  Lane1Outputs lane1_held_;
+  uint64_t lane1_slots_ = 0;
+  uint64_t lane1_absent_slots_ = 0;
   int max_gap_ = 0;
   int max_lead_ = 0;
   int hold_ = 0;
@@ -967,6 +1094,111 @@ int RunReset(Harness& harness, tb::Bench& bench) {
   return 0;
 }
 
+// Antenna setting of a channel's segment. The setting changes only on a first slot in SEARCH or
+// TIMING of a segment that is not OFF, because only such a slot clears the lanes, as adoption
+// always does.
+int AntennaOf(uint64_t seed, int channel, uint64_t frame) {
+  uint64_t base = Hash(seed, channel, 1000);
+  uint64_t period = 96 + (base >> 8) % 160;
+  for (uint64_t segment = frame / period + 1; segment-- > 0;) {
+    uint64_t bits = Hash(seed, channel, segment, 3);
+    int state = 1 + int((bits >> 3) % 5);
+    bool on = (bits % 8) != 0;
+    if (segment == 0 || (on && (state == ddc::kSearch || state == ddc::kTiming))) {
+      return int(Hash(seed, channel, segment, 5) % 4);
+    }
+  }
+  return kAntennaA;
+}
+
+// Full-scale stimulus on both antennas, different on each, so that a lane that takes the other
+// antenna's samples shows at once
+void DualStimulus(Harness& harness, uint64_t seed) {
+  RandomStimulus(harness, seed);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    Stimulus& a = harness.stimulus()[channel];
+    Stimulus& b = harness.stimulus_b()[channel];
+    b.seed = Hash(seed, channel, 2011);
+    b.noise = 0.02 + 0.1 * Uniform(Hash(seed, channel, 2010));
+    b.tones.push_back({-2500.0 + 5000.0 * Uniform(Hash(seed, channel, 2012)), 0.3});
+    b.tones.push_back({-30000.0 + 60000.0 * Uniform(Hash(seed, channel, 2013)), 0.2});
+    if (channel % 3 == 0) {
+      a.tones[0].amplitude = 0.9;
+      b.tones[0].amplitude = 0.9;
+    }
+  }
+  harness.EnableLaneB();
+}
+
+// Channels in the A, B, combined and reserved settings, changing at their clearing first slots,
+// against the model on each lane, with B's gain and presence moving on their own
+int RunAntenna(Harness& harness, tb::Bench& bench) {
+  const uint64_t seed = bench.seed();
+  const int frames = 1200;
+  DualStimulus(harness, seed);
+  harness.SetGaps(2, 8);
+  int settings[4] = {0, 0, 0, 0};
+  for (int frame = 0; frame < frames && bench.running(); ++frame) {
+    FramePlan plan;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      plan[channel] = RandomSlot(seed, channel, frame, 0);
+      plan[channel].antenna = AntennaOf(seed, channel, frame);
+      if (plan[channel].on) ++settings[plan[channel].antenna];
+    }
+    harness.RunFrame(plan, false);
+    if (frame % 200 == 0) bench.progress("antenna: frame %d of %d", frame, frames);
+  }
+  bench.progress("antenna: slots in the A, B, combined and reserved settings: %d, %d, %d, %d",
+                 settings[0], settings[1], settings[2], settings[3]);
+  bench.progress("antenna: %llu combined slots checked on lane 1, %llu of them with B absent",
+                 (unsigned long long)harness.lane1_slots(),
+                 (unsigned long long)harness.lane1_absent_slots());
+  for (int setting = 0; setting < 4; ++setting) {
+    if (settings[setting] == 0) bench.error("no slot in antenna setting %d", setting);
+  }
+  if (harness.lane1_absent_slots() == 0) bench.error("no combined slot with B absent");
+  return 0;
+}
+
+// Cycle budget with every channel combined at r = 0, so that both lanes run all seven stages
+int RunBudgetCombined(Harness& harness, tb::Bench& bench) {
+  DualStimulus(harness, bench.seed());
+  const int frames = 272;
+  uint64_t worst_engine = 0;
+  for (int frame = 0; frame < frames && bench.running(); ++frame) {
+    FramePlan plan;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      plan[channel].on = true;
+      plan[channel].rate = (frame < 136) ? 0 : channel % 6;
+      plan[channel].first = (frame == 0) || (frame == 136);
+      plan[channel].antenna = kCombined;
+    }
+    harness.RunFrame(plan, true);
+    worst_engine = std::max(worst_engine, harness.frame_engine_edges());
+    if (frame == 127 || frame == 255) {
+      bench.progress("budget_combined: all-stages frame %d took %llu cycles from done to the last tap",
+                     frame, (unsigned long long)harness.max_frame_span());
+    }
+  }
+  std::printf("stages run  longest slot (cycles)\n");
+  for (const auto& entry : harness.slot_cycles_by_stages()) {
+    std::printf("%d           %llu\n", entry.first, (unsigned long long)entry.second);
+  }
+  std::printf("longest slot %llu cycles (budget %d), longest frame %llu cycles after done (budget %d)\n",
+              (unsigned long long)harness.max_slot_cycles(), kSlotBudget,
+              (unsigned long long)harness.max_frame_span(), kFrameBudget);
+  std::printf("engine clock ran at most %llu of %d cycles in a frame\n", (unsigned long long)worst_engine,
+              kFramePeriod);
+  std::printf("combined slots checked on lane 1: %llu\n", (unsigned long long)harness.lane1_slots());
+  if (harness.slot_cycles_by_stages().count(7) == 0) bench.error("no all-stages slot was measured");
+  if (worst_engine >= uint64_t(kFramePeriod)) bench.error("engine clock never gated");
+  if (harness.lane1_slots() != uint64_t(frames) * kChannels) {
+    bench.error("%llu combined slots checked, expected %d", (unsigned long long)harness.lane1_slots(),
+                frames * kChannels);
+  }
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -994,6 +1226,10 @@ int main(int argc, char** argv) {
     RunBackpressure(harness, bench);
   } else if (test == "reset") {
     RunReset(harness, bench);
+  } else if (test == "antenna") {
+    RunAntenna(harness, bench);
+  } else if (test == "budget_combined") {
+    RunBudgetCombined(harness, bench);
   } else {
     bench.error("unknown test '%s'", test.c_str());
   }

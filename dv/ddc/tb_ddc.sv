@@ -12,11 +12,15 @@ module tb_ddc
     input  logic        [      FRAME_W-1:0] done_frame,
     input  logic        [      STAMP_W-1:0] done_stamp,
     input  logic        [       GAIN_W-1:0] done_gain,
+    input  logic        [       GAIN_W-1:0] done_gain_b,
+    input  logic                            done_b_present,
     output logic                            rd_en,
     output logic                            rd_bank,
     output logic        [    CHANNEL_W-1:0] rd_channel,
     input  logic signed [CHAN_SAMPLE_W-1:0] rd_i,
     input  logic signed [CHAN_SAMPLE_W-1:0] rd_q,
+    input  logic signed [CHAN_SAMPLE_W-1:0] rd_i_b,
+    input  logic signed [CHAN_SAMPLE_W-1:0] rd_q_b,
 
     // Slot tokens
     input  logic                   token_valid,
@@ -35,6 +39,10 @@ module tb_ddc
     input  logic [           15:0] token_threshold,
     input  logic [            9:0] token_search_range,
     input  logic [           29:0] token_misc,
+    input  logic [            1:0] token_antenna,
+    input  logic [            2:0] token_combine_span,
+    input  logic [      LANES-1:0] token_lane_weighted,
+    input  logic [            9:0] token_lane_shift,
 
     // Slot results
     output logic                          taps_valid,
@@ -52,6 +60,10 @@ module tb_ddc
     output logic        [           15:0] taps_threshold,
     output logic        [            9:0] taps_search_range,
     output logic        [           29:0] taps_misc,
+    output logic        [            1:0] taps_antenna,
+    output logic        [            2:0] taps_combine_span,
+    output logic        [      LANES-1:0] taps_lane_weighted,
+    output logic        [            9:0] taps_lane_shift,
     output logic        [    STAMP_W-1:0] taps_stamp,
     output logic        [     GAIN_W-1:0] taps_gain,
     output logic                          search_valid,
@@ -60,6 +72,12 @@ module tb_ddc
     output logic                          track_valid,
     output logic signed [      TAP_W-1:0] track_i,
     output logic signed [      TAP_W-1:0] track_q,
+    output logic                          lane1_valid,
+    output logic        [     GAIN_W-1:0] lane1_gain,
+    output logic signed [      TAP_W-1:0] lane1_search_i,
+    output logic signed [      TAP_W-1:0] lane1_search_q,
+    output logic signed [      TAP_W-1:0] lane1_track_i,
+    output logic signed [      TAP_W-1:0] lane1_track_q,
 
     // Engine clock, for counting gated cycles
     output logic engine_clk
@@ -75,11 +93,15 @@ module tb_ddc
   assign frames.frame = done_frame;
   assign frames.stamp = done_stamp;
   assign frames.gain = done_gain;
+  assign frames.gain_b = done_gain_b;
+  assign frames.b_present = done_b_present;
   assign rd_en = frames.rd_en;
   assign rd_bank = frames.rd_bank;
   assign rd_channel = frames.rd_channel;
   assign frames.rd_i = rd_i;
   assign frames.rd_q = rd_q;
+  assign frames.rd_i_b = rd_i_b;
+  assign frames.rd_q_b = rd_q_b;
 
   // Tokens
   assign tokens.valid = token_valid;
@@ -105,6 +127,10 @@ module tb_ddc
   assign tokens.token.nco_word = token_nco_word;
   assign tokens.token.timing_offset = token_timing_offset;
   assign tokens.token.coded_length = token_coded_length;
+  assign tokens.token.cfg.antenna = token_antenna;
+  assign tokens.token.cfg.combine_span = token_combine_span;
+  assign tokens.token.lane_weighted = token_lane_weighted;
+  assign tokens.token.lane_shift = token_lane_shift;
 
   // Taps
   assign taps_valid = taps.valid;
@@ -131,6 +157,10 @@ module tb_ddc
     taps.token.cfg.timing_block,
     taps.token.cfg.enable
   };
+  assign taps_antenna = taps.token.cfg.antenna;
+  assign taps_combine_span = taps.token.cfg.combine_span;
+  assign taps_lane_weighted = taps.token.lane_weighted;
+  assign taps_lane_shift = taps.token.lane_shift;
   assign taps_stamp = taps.stamp;
   assign taps_gain = taps.gain;
   assign search_valid = taps.search_valid;
@@ -139,6 +169,12 @@ module tb_ddc
   assign track_valid = taps.track_valid;
   assign track_i = taps.track_i;
   assign track_q = taps.track_q;
+  assign lane1_valid = taps.lane1_valid;
+  assign lane1_gain = taps.lane1_gain;
+  assign lane1_search_i = taps.lane1_search_i;
+  assign lane1_search_q = taps.lane1_search_q;
+  assign lane1_track_i = taps.lane1_track_i;
+  assign lane1_track_q = taps.lane1_track_q;
 
   wr_ddc u_ddc (
       .clk   (clk),

@@ -37,9 +37,11 @@ module wr_ddc
   logic                            engine_clk;
   logic                            gate_enable;
 
-  // Frame stamps by bank, and the gain at the tracking tap
-  logic        [      STAMP_W-1:0] bank_stamp          [2];
-  logic        [       GAIN_W-1:0] track_gain;
+  // Frame stamps and B's presence by bank, and each antenna's gain at the tracking tap
+  logic        [      STAMP_W-1:0] bank_stamp                [2];
+  logic        [              1:0] bank_b_present;
+  logic        [       GAIN_W-1:0] track_gain_a;
+  logic        [       GAIN_W-1:0] track_gain_b;
 
   // Slot sequencing
   logic                            accept;
@@ -49,6 +51,10 @@ module wr_ddc
   logic        [      CYCLE_W-1:0] slot_end;
   token_t                          slot_token;
   logic                            clear;
+
+  // Antenna of each lane
+  logic                            lane0_b;
+  logic                            combined;
 
   // Channel context
   logic                            control_en;
@@ -73,11 +79,19 @@ module wr_ddc
   stage_t                          start_stage;
   logic        [      INDEX_W-1:0] start_index;
 
-  // Mixer
+  // Mixers
   logic signed [CHAN_SAMPLE_W-1:0] mixer_in_i;
   logic signed [CHAN_SAMPLE_W-1:0] mixer_in_q;
   logic        [  PHASE_TOP_W-1:0] mixer_phase;
   sample_t                         mixed;
+  logic signed [CHAN_SAMPLE_W-1:0] lane1_mixer_in_i;
+  logic signed [CHAN_SAMPLE_W-1:0] lane1_mixer_in_q;
+  logic        [  PHASE_TOP_W-1:0] lane1_mixer_phase;
+  sample_t                         lane1_mixed;
+
+  // Stage work started in the slot
+  logic                            partial_start;
+  logic                            chain_load;
 
   // Delay lines
   logic                            line_read_en;
@@ -87,6 +101,13 @@ module wr_ddc
   logic        [  WORD_ADDR_W-1:0] line_write_word;
   sample_t                         line_write_data;
   sample_t                         line_unused_data;
+  logic                            lane1_line_read_en;
+  logic        [  WORD_ADDR_W-1:0] lane1_line_read_word;
+  sample_t                         lane1_line_read_data;
+  logic                            lane1_line_write_en;
+  logic        [  WORD_ADDR_W-1:0] lane1_line_write_word;
+  sample_t                         lane1_line_write_data;
+  sample_t                         lane1_line_unused_data;
 
   // Partial sums
   logic                            partial_read_en;
@@ -95,15 +116,25 @@ module wr_ddc
   logic                            partial_write_en;
   stage_t                          partial_write_stage;
   partial_t                        partial_write_data;
+  logic                            lane1_partial_read_en;
+  stage_t                          lane1_partial_read_stage;
+  partial_t                        lane1_partial_read_data;
+  logic                            lane1_partial_write_en;
+  stage_t                          lane1_partial_write_stage;
+  partial_t                        lane1_partial_write_data;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads these.
   logic                            partial_busy;
   logic                            chain_busy;
+  logic                            lane1_partial_busy;
+  logic                            lane1_chain_busy;
   // verilator lint_on UNUSEDSIGNAL
 
   // Taps
   sample_t                         search_sample;
   sample_t                         track_sample;
+  sample_t                         lane1_search_sample;
+  sample_t                         lane1_track_sample;
 
   // Run the engine while a token waits, a slot runs or its tap pulse is out, and in reset
   assign gate_enable = !rst_n || tokens.valid || slot_active || taps.valid;
@@ -115,17 +146,19 @@ module wr_ddc
       .gclk       (engine_clk)
   );
 
-  // Keep each frame's stamp until its slots are done
+  // Keep each frame's stamp and B's presence until its slots are done
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_stamp[0] <= '0;
-      bank_stamp[1] <= '0;
+      bank_stamp[0]  <= '0;
+      bank_stamp[1]  <= '0;
+      bank_b_present <= '0;
     end else if (frames.done) begin
-      bank_stamp[frames.bank] <= frames.stamp;
+      bank_stamp[frames.bank]     <= frames.stamp;
+      bank_b_present[frames.bank] <= frames.b_present;
     end
   end
 
-  // Follow the AGC gain to the tracking tap
+  // Follow each antenna's AGC gain to the tracking tap
   wr_ddc_gain u_gain (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -134,7 +167,18 @@ module wr_ddc
       .frame_gain(frames.gain),
       .tap_frame (slot_token.frame),
       .tap_rate  (slot_token.cfg.rate),
-      .tap_gain  (track_gain)
+      .tap_gain  (track_gain_a)
+  );
+
+  wr_ddc_gain u_gain_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .frame_done(frames.done),
+      .frame     (frames.frame),
+      .frame_gain(frames.gain_b),
+      .tap_frame (slot_token.frame),
+      .tap_rate  (slot_token.cfg.rate),
+      .tap_gain  (track_gain_b)
   );
 
   // Take a token when idle or in the last cycle of a slot
@@ -193,6 +237,10 @@ module wr_ddc
   assign clear = slot_token.first
       && (slot_token.state == ST_SEARCH || slot_token.state == ST_TIMING);
 
+  // Lane 0 takes B alone in the B setting; lane 1 runs only for combined channels
+  assign lane0_b = (slot_token.cfg.antenna == ANTENNA_B);
+  assign combined = (slot_token.cfg.antenna == ANTENNA_COMBINED);
+
   assign read_phase = clear ? '0 : control_read.phase;
   assign read_count = clear ? '0 : control_read.count;
   assign read_primed = clear ? 1'b0 : control_read.primed;
@@ -229,12 +277,20 @@ module wr_ddc
   assign partial_end = (odd_stage != '0) ? CYCLE_W'({odd_pairs, 1'b0}) + CYCLE_W'(PARTIAL_END) : '0;
   assign slot_end = (chain_end > partial_end) ? chain_end : partial_end;
 
-  // Mix with the NCO
+  // Mix both lanes with the channel's one NCO phase
   always_ff @(posedge engine_clk) begin
     if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE)) begin
-      mixer_in_i  <= frames.rd_i;
-      mixer_in_q  <= frames.rd_q;
+      mixer_in_i  <= lane0_b ? frames.rd_i_b : frames.rd_i;
+      mixer_in_q  <= lane0_b ? frames.rd_q_b : frames.rd_q;
       mixer_phase <= read_phase[NCO_W-1-:PHASE_TOP_W];
+    end
+  end
+
+  always_ff @(posedge engine_clk) begin
+    if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE) && combined) begin
+      lane1_mixer_in_i  <= frames.rd_i_b;
+      lane1_mixer_in_q  <= frames.rd_q_b;
+      lane1_mixer_phase <= read_phase[NCO_W-1-:PHASE_TOP_W];
     end
   end
 
@@ -246,11 +302,22 @@ module wr_ddc
       .mixed(mixed)
   );
 
+  wr_ddc_mixer u_lane1_mixer (
+      .clk  (engine_clk),
+      .in_i (lane1_mixer_in_i),
+      .in_q (lane1_mixer_in_q),
+      .phase(lane1_mixer_phase),
+      .mixed(lane1_mixed)
+  );
+
+  assign partial_start = slot_active && slot_cycle == CYCLE_W'(PARTIAL_START) && start_stage != '0;
+  assign chain_load    = slot_active && slot_cycle == CYCLE_W'(CHAIN_START - 1);
+
   // Form the partial sum of the stage that takes a non-computing sample
   wr_ddc_partial u_partial (
       .clk         (engine_clk),
       .rst_n       (rst_n),
-      .start       (slot_active && slot_cycle == CYCLE_W'(PARTIAL_START) && start_stage != '0),
+      .start       (partial_start),
       .stage       (start_stage),
       .index       (start_index),
       .primed      (read_primed),
@@ -267,7 +334,7 @@ module wr_ddc
   wr_ddc_chain u_chain (
       .clk          (engine_clk),
       .rst_n        (rst_n),
-      .load         (slot_active && slot_cycle == CYCLE_W'(CHAIN_START - 1)),
+      .load         (chain_load),
       .mixed        (mixed),
       .finals       (finals),
       .odd_stage    (odd_stage),
@@ -318,6 +385,78 @@ module wr_ddc
       .rdata(partial_read_data)
   );
 
+  // Run lane 1 in lockstep with lane 0, from the same plan and context
+  wr_ddc_partial u_lane1_partial (
+      .clk         (engine_clk),
+      .rst_n       (rst_n),
+      .start       (partial_start && combined),
+      .stage       (start_stage),
+      .index       (start_index),
+      .primed      (read_primed),
+      .read_en     (lane1_line_read_en),
+      .read_address(lane1_line_read_word),
+      .read_data   (lane1_line_read_data),
+      .write_en    (lane1_partial_write_en),
+      .write_stage (lane1_partial_write_stage),
+      .write_data  (lane1_partial_write_data),
+      .busy        (lane1_partial_busy)
+  );
+
+  wr_ddc_chain u_lane1_chain (
+      .clk          (engine_clk),
+      .rst_n        (rst_n),
+      .load         (chain_load && combined),
+      .mixed        (lane1_mixed),
+      .finals       (finals),
+      .odd_stage    (odd_stage),
+      .track_stage  (tap_stage),
+      .count        (context_count),
+      .write_en     (lane1_line_write_en),
+      .write_address(lane1_line_write_word),
+      .write_data   (lane1_line_write_data),
+      .read_en      (lane1_partial_read_en),
+      .read_stage   (lane1_partial_read_stage),
+      .read_data    (lane1_partial_read_data),
+      .search_sample(lane1_search_sample),
+      .track_sample (lane1_track_sample),
+      .busy         (lane1_chain_busy)
+  );
+
+  wr_ram_2p #(
+      .WIDTH($bits(sample_t)),
+      .DEPTH(2 ** SAMPLE_ADDR_W)
+  ) u_lane1_line_ram (
+      .clk    (engine_clk),
+      .a_en   (lane1_line_read_en),
+      .a_we   (1'b0),
+      .a_addr ({slot_token.channel, lane1_line_read_word}),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata(lane1_line_read_data),
+      .b_en   (lane1_line_write_en),
+      .b_we   (1'b1),
+      .b_addr ({slot_token.channel, lane1_line_write_word}),
+      .b_wdata(lane1_line_write_data),
+      .b_wmask({$bits(sample_t) {1'b1}}),
+      .b_rdata(lane1_line_unused_data)
+  );
+
+  wr_ram_1p #(
+      .WIDTH($bits(partial_t)),
+      .DEPTH(2 ** PARTIAL_ADDR_W)
+  ) u_lane1_partial_ram (
+      .clk(engine_clk),
+      .en(lane1_partial_read_en || lane1_partial_write_en),
+      .we(lane1_partial_write_en),
+      .addr({
+        slot_token.channel,
+        lane1_partial_write_en ? lane1_partial_write_stage : lane1_partial_read_stage
+      }),
+      .wdata(lane1_partial_write_data),
+      .wmask({$bits(partial_t) {1'b1}}),
+      .rdata(lane1_partial_read_data)
+  );
+
   // Send the slot result
   always_ff @(posedge engine_clk) begin
     if (!rst_n) begin
@@ -331,12 +470,14 @@ module wr_ddc
       taps.track_valid  <= 1'b0;
       taps.track_i      <= '0;
       taps.track_q      <= '0;
+      taps.lane1_valid  <= 1'b0;
     end else begin
       taps.valid <= slot_last;
       if (slot_last) begin
         taps.token        <= slot_token;
         taps.stamp        <= bank_stamp[slot_token.bank];
-        taps.gain         <= track_gain;
+        taps.gain         <= lane0_b ? track_gain_b : track_gain_a;
+        taps.lane1_valid  <= combined && bank_b_present[slot_token.bank];
         taps.search_valid <= (finals >= 3'(SEARCH_STAGE));
         taps.search_i     <= search_sample.i;
         taps.search_q     <= search_sample.q;
@@ -344,6 +485,23 @@ module wr_ddc
         taps.track_i      <= track_sample.i;
         taps.track_q      <= track_sample.q;
       end
+    end
+  end
+
+  // Lane 1's taps change only in combined slots
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      taps.lane1_gain     <= GAIN_RESET;
+      taps.lane1_search_i <= '0;
+      taps.lane1_search_q <= '0;
+      taps.lane1_track_i  <= '0;
+      taps.lane1_track_q  <= '0;
+    end else if (slot_last && combined) begin
+      taps.lane1_gain     <= track_gain_b;
+      taps.lane1_search_i <= lane1_search_sample.i;
+      taps.lane1_search_q <= lane1_search_sample.q;
+      taps.lane1_track_i  <= lane1_track_sample.i;
+      taps.lane1_track_q  <= lane1_track_sample.q;
     end
   end
 

@@ -19,5 +19,9 @@ bind wr_ddc wr_ddc_checker u_ddc_checker (
     .partial_read_en  (partial_read_en),
     .partial_write_en (partial_write_en),
     .partial_rounded_i(u_partial.rounded_i),
-    .partial_rounded_q(u_partial.rounded_q)
+    .partial_rounded_q(u_partial.rounded_q),
+    .slot_antenna     (slot_token.cfg.antenna),
+    .lane1_busy       (lane1_partial_busy || lane1_chain_busy),
+    .taps_antenna     (taps.token.cfg.antenna),
+    .taps_lane1_valid (taps.lane1_valid)
 );

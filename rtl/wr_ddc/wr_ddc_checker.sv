@@ -22,7 +22,11 @@ module wr_ddc_checker
     input logic                 partial_read_en,
     input logic                 partial_write_en,
     input logic   [  ACC_W-1:0] partial_rounded_i,
-    input logic   [  ACC_W-1:0] partial_rounded_q
+    input logic   [  ACC_W-1:0] partial_rounded_q,
+    input logic   [        1:0] slot_antenna,
+    input logic                 lane1_busy,
+    input logic   [        1:0] taps_antenna,
+    input logic                 taps_lane1_valid
 );
 
   localparam int unsigned FRAME_BUDGET = 1100;
@@ -169,5 +173,28 @@ module wr_ddc_checker
       partial_rounded_q[PARTIAL_W-1:0]
   ))))
   else $error("%m: partial sum overflows its word");
+
+  // Keep lane 1 still outside combined slots
+  a_lane1_combined_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane1_busy |-> slot_active && (slot_antenna == ANTENNA_COMBINED))
+  else $error("%m: lane 1 busy in a slot of antenna setting %0d", slot_antenna);
+
+  a_lane1_valid_combined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps_valid && taps_lane1_valid |-> (taps_antenna == ANTENNA_COMBINED))
+  else $error("%m: lane1_valid in a slot of antenna setting %0d", taps_antenna);
+
+  // Cover points
+  c_combined_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taps_valid && (taps_antenna == ANTENNA_COMBINED));
+
+  c_b_setting_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) taps_valid && (taps_antenna == ANTENNA_B));
+
+  c_lane1_absent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taps_valid && (taps_antenna == ANTENNA_COMBINED) && !taps_lane1_valid);
 
 endmodule

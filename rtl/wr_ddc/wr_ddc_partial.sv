@@ -132,9 +132,11 @@ module wr_ddc_partial
 
   // Track each read to its data; samples from before the last clear count as zero
   always_ff @(posedge clk) begin
-    data_kind  <= step_kind;
-    data_term  <= step_term;
-    data_known <= active_primed || (active_index >= INDEX_W'(step_offset));
+    if (reading) begin
+      data_kind  <= step_kind;
+      data_term  <= step_term;
+      data_known <= active_primed || (active_index >= INDEX_W'(step_offset));
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -146,9 +148,11 @@ module wr_ddc_partial
   end
 
   always_ff @(posedge clk) begin
-    sample_kind  <= data_kind;
-    sample_term  <= data_term;
-    sample_value <= data_known ? read_data : '0;
+    if (data_pending) begin
+      sample_kind  <= data_kind;
+      sample_term  <= data_term;
+      sample_value <= data_known ? read_data : '0;
+    end
   end
 
   // Seed with the centre tap, pre-add pairs
