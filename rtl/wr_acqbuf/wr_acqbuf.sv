@@ -23,7 +23,7 @@ module wr_acqbuf
   localparam int unsigned SETTLE_W = 5;
   localparam logic [SETTLE_W-1:0] SETTLE_SAMPLES = 5'd24;
 
-  // Ring storage: 32 rings of 768 words in one single-port array
+  // Ring storage: 32 rings of 768 words a lane, each lane in one single-port array
   localparam int unsigned HOP_W = FFT_MAX_LOG2 - 1;
   localparam int unsigned RING_DEPTH = NUM_CHANNELS * RING_WORDS;
   localparam int unsigned RING_PHYS_W = $clog2(RING_DEPTH);
@@ -41,18 +41,27 @@ module wr_acqbuf
     logic [HOP_W-1:0]       hop_count;
     logic                   hop_full;
     logic [LEVEL_W-1:0]     level;
+    logic [SCALE_W-1:0]     lane1_scale;
+    logic [SCALE_W-1:0]     lane1_scale_previous;
+    logic [LEVEL_W-1:0]     lane1_level;
+    logic                   lane1_absent;
+    logic                   lane1_absent_previous;
   } context_t;
 
   typedef struct packed {
     logic [RING_ADDR_W-1:0] word;
     logic [LANE_W-1:0]      lane;
     logic [BYTE_W-1:0]      data;
+    logic                   lane1;
+    logic [BYTE_W-1:0]      lane1_data;
   } pending_write_t;
 
   typedef struct packed {
     logic                  valid;
     logic                  first;
     logic sample;
+    logic                  combined;
+    logic                  lane1_valid;
     logic [CHANNEL_W-1:0]  channel;
     logic [EPOCH_W-1:0]    epoch;
     logic [FFT_LOG2_W-1:0] log2_points;
@@ -66,6 +75,8 @@ module wr_acqbuf
   slot_t                   capture;
   logic signed [TAP_W-1:0] capture_i;
   logic signed [TAP_W-1:0] capture_q;
+  logic signed [TAP_W-1:0] capture_lane1_i;
+  logic signed [TAP_W-1:0] capture_lane1_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,6 +87,8 @@ module wr_acqbuf
       capture.valid        <= taps.valid && (taps.token.state == ST_SEARCH);
       capture.first        <= taps.token.first;
       capture.sample       <= taps.search_valid;
+      capture.combined     <= (taps.token.cfg.antenna == ANTENNA_COMBINED);
+      capture.lane1_valid  <= taps.lane1_valid;
       capture.channel      <= taps.token.channel;
       capture.epoch        <= taps.token.epoch;
       capture.log2_points  <= window_log2(taps.token.cfg.rate);
@@ -88,6 +101,13 @@ module wr_acqbuf
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (taps.valid && taps.token.cfg.antenna == ANTENNA_COMBINED) begin
+      capture_lane1_i <= taps.lane1_search_i;
+      capture_lane1_q <= taps.lane1_search_q;
+    end
+  end
+
   // Keep one context per channel
   context_t                  contexts      [NUM_CHANNELS];
   context_t                  context_next;
@@ -97,6 +117,8 @@ module wr_acqbuf
   context_t                  quant_context;
   logic signed [QUANT_W-1:0] quant_i;
   logic signed [QUANT_W-1:0] quant_q;
+  logic signed [QUANT_W-1:0] quant_lane1_i;
+  logic signed [QUANT_W-1:0] quant_lane1_q;
   slot_t                     quant_slot;
 
   function automatic logic signed [QUANT_W-1:0] quantize(input logic signed [TAP_W-1:0] value,
@@ -130,6 +152,13 @@ module wr_acqbuf
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (capture.valid && capture.combined) begin
+      quant_lane1_i <= quantize(capture_lane1_i, contexts[capture.channel].lane1_scale);
+      quant_lane1_q <= quantize(capture_lane1_q, contexts[capture.channel].lane1_scale);
+    end
+  end
+
   // Count samples, hops and the level
   logic           [    HOP_W:0] hop_length;
   logic           [  HOP_W-1:0] hop_last;
@@ -138,10 +167,16 @@ module wr_acqbuf
   logic           [LEVEL_W-1:0] level_low;
   logic           [QUANT_W-1:0] magnitude_i;
   logic           [QUANT_W-1:0] magnitude_q;
+  logic           [LEVEL_W-1:0] lane1_level_sum;
+  logic           [QUANT_W-1:0] lane1_magnitude_i;
+  logic           [QUANT_W-1:0] lane1_magnitude_q;
+  logic                         lane1_accept;
+  logic                         lane1_absent;
   logic                         accept_sample;
   logic                         hop_end;
   logic                         post_window;
   logic           [SCALE_W-1:0] scale_next;
+  logic           [SCALE_W-1:0] lane1_scale_next;
   pending_write_t               new_write;
   window_req_t                  new_request;
 
@@ -150,12 +185,22 @@ module wr_acqbuf
   assign magnitude_i = quant_i[QUANT_W-1] ? QUANT_W'(-quant_i) : QUANT_W'(quant_i);
   assign magnitude_q = quant_q[QUANT_W-1] ? QUANT_W'(-quant_q) : QUANT_W'(quant_q);
   assign level_sum = quant_context.level + LEVEL_W'(magnitude_i) + LEVEL_W'(magnitude_q);
+  assign lane1_magnitude_i = quant_lane1_i[QUANT_W-1] ? QUANT_W'(-quant_lane1_i)
+                                                      : QUANT_W'(quant_lane1_i);
+  assign lane1_magnitude_q = quant_lane1_q[QUANT_W-1] ? QUANT_W'(-quant_lane1_q)
+                                                      : QUANT_W'(quant_lane1_q);
+  assign lane1_level_sum = quant_context.lane1_level + LEVEL_W'(lane1_magnitude_i)
+      + LEVEL_W'(lane1_magnitude_q);
   assign level_high = (LEVEL_W'(hop_length) << 2) + LEVEL_W'(hop_length);
   assign level_low = LEVEL_W'(hop_length) << 1;
   assign accept_sample = quant_slot.valid && !quant_slot.first && quant_slot.sample &&
                          (quant_context.settle == '0);
   assign hop_end = accept_sample && (quant_context.hop_count == hop_last);
   assign post_window = hop_end && quant_context.hop_full;
+  assign lane1_accept = accept_sample && quant_slot.combined;
+
+  // Note a slot without B among the samples of this hop and the one before
+  assign lane1_absent = quant_context.lane1_absent || !quant_slot.lane1_valid;
 
   // Step the scale by one at most, and only at a hop end
   always_comb begin
@@ -168,17 +213,33 @@ module wr_acqbuf
   end
 
   always_comb begin
+    lane1_scale_next = quant_context.lane1_scale;
+    if (lane1_level_sum > level_high && quant_context.lane1_scale != SCALE_MAX) begin
+      lane1_scale_next = quant_context.lane1_scale + 1'b1;
+    end else if (lane1_level_sum < level_low && quant_context.lane1_scale != '0) begin
+      lane1_scale_next = quant_context.lane1_scale - 1'b1;
+    end
+  end
+
+  always_comb begin
     context_next  = quant_context;
     context_write = 1'b0;
     if (quant_slot.valid && quant_slot.first) begin
-      context_write               = 1'b1;
+      context_write = 1'b1;
       context_next.scale_previous = quant_context.scale;
-      context_next.settle         = quant_slot.sample ? SETTLE_SAMPLES - 1'b1 : SETTLE_SAMPLES;
-      context_next.word           = '0;
-      context_next.lane           = '0;
-      context_next.hop_count      = '0;
-      context_next.hop_full       = 1'b0;
-      context_next.level          = '0;
+      context_next.settle = quant_slot.sample ? SETTLE_SAMPLES - 1'b1 : SETTLE_SAMPLES;
+      context_next.word = '0;
+      context_next.lane = '0;
+      context_next.hop_count = '0;
+      context_next.hop_full = 1'b0;
+      context_next.level = '0;
+
+      // Restart lane 1's scale, which may be left from a time the lane was unused
+      context_next.lane1_scale = SCALE_RESET;
+      context_next.lane1_scale_previous = SCALE_RESET;
+      context_next.lane1_level = '0;
+      context_next.lane1_absent = 1'b0;
+      context_next.lane1_absent_previous = 1'b0;
     end else if (quant_slot.valid && quant_slot.sample && quant_context.settle != '0) begin
       context_write       = 1'b1;
       context_next.settle = quant_context.settle - 1'b1;
@@ -198,16 +259,28 @@ module wr_acqbuf
         context_next.hop_count = quant_context.hop_count + 1'b1;
         context_next.level     = level_sum;
       end
+      if (lane1_accept && hop_end) begin
+        context_next.lane1_level           = '0;
+        context_next.lane1_scale_previous  = quant_context.lane1_scale;
+        context_next.lane1_scale           = lane1_scale_next;
+        context_next.lane1_absent          = 1'b0;
+        context_next.lane1_absent_previous = lane1_absent;
+      end else if (lane1_accept) begin
+        context_next.lane1_level  = lane1_level_sum;
+        context_next.lane1_absent = lane1_absent;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        contexts[channel]                <= '0;
-        contexts[channel].scale          <= SCALE_RESET;
-        contexts[channel].scale_previous <= SCALE_RESET;
-        contexts[channel].settle         <= SETTLE_SAMPLES;
+        contexts[channel]                      <= '0;
+        contexts[channel].scale                <= SCALE_RESET;
+        contexts[channel].scale_previous       <= SCALE_RESET;
+        contexts[channel].settle               <= SETTLE_SAMPLES;
+        contexts[channel].lane1_scale          <= SCALE_RESET;
+        contexts[channel].lane1_scale_previous <= SCALE_RESET;
       end
     end else if (context_write) begin
       contexts[quant_slot.channel] <= context_next;
@@ -217,6 +290,8 @@ module wr_acqbuf
   assign new_write.word = quant_context.word;
   assign new_write.lane = quant_context.lane;
   assign new_write.data = {quant_q, quant_i};
+  assign new_write.lane1 = quant_slot.combined;
+  assign new_write.lane1_data = {quant_lane1_q, quant_lane1_i};
 
   always_comb begin
     new_request              = '0;
@@ -230,6 +305,12 @@ module wr_acqbuf
     new_request.end_stamp    = quant_slot.stamp;
     new_request.search_range = quant_slot.search_range;
     new_request.threshold    = quant_slot.threshold;
+    if (quant_slot.combined) begin
+      new_request.combined           = 1'b1;
+      new_request.lane1_present      = !(lane1_absent || quant_context.lane1_absent_previous);
+      new_request.lane1_scale_first  = quant_context.lane1_scale_previous;
+      new_request.lane1_scale_second = quant_context.lane1_scale;
+    end
   end
 
   // Drop the channel's waiting request on a restart
@@ -318,6 +399,7 @@ module wr_acqbuf
   assign write_mask    = 32'hFF << (write_entry.lane * BYTE_W);
 
   logic [31:0] ring_rdata;
+  logic [31:0] lane1_ring_rdata;
 
   wr_ram_1p #(
       .WIDTH(32),
@@ -332,6 +414,20 @@ module wr_acqbuf
       .rdata(ring_rdata)
   );
 
+  // Write lane 1's byte only for a combined channel
+  wr_ram_1p #(
+      .WIDTH(32),
+      .DEPTH(RING_DEPTH)
+  ) u_lane1_ring (
+      .clk  (clk),
+      .en   (windows.rd_en || (retire && write_entry.lane1)),
+      .we   (!windows.rd_en),
+      .addr (windows.rd_en ? read_address : write_address),
+      .wdata({4{write_entry.lane1_data}}),
+      .wmask(write_mask),
+      .rdata(lane1_ring_rdata)
+  );
+
   // Merge a write still waiting for the ring into the read data
   pending_write_t              read_pending;
   logic                        read_hit;
@@ -340,6 +436,9 @@ module wr_acqbuf
   logic           [LANE_W-1:0] read_lane_held;
   logic           [BYTE_W-1:0] read_byte_held;
   logic           [      31:0] read_merged;
+  logic                        lane1_read_hit_held;
+  logic           [BYTE_W-1:0] lane1_read_byte_held;
+  logic           [      31:0] lane1_read_merged;
 
   assign read_pending = pending[windows.rd_channel];
   assign read_hit     = pending_valid[windows.rd_channel] && (read_pending.word == windows.rd_word);
@@ -350,11 +449,15 @@ module wr_acqbuf
       read_hit_held  <= 1'b0;
       read_lane_held <= '0;
       read_byte_held <= '0;
+      lane1_read_hit_held  <= 1'b0;
+      lane1_read_byte_held <= '0;
     end else begin
       read_issued    <= windows.rd_en;
       read_hit_held  <= windows.rd_en && read_hit;
       read_lane_held <= read_pending.lane;
       read_byte_held <= read_pending.data;
+      lane1_read_hit_held  <= windows.rd_en && read_hit && read_pending.lane1;
+      lane1_read_byte_held <= read_pending.lane1_data;
     end
   end
 
@@ -363,15 +466,21 @@ module wr_acqbuf
     if (read_hit_held) begin
       read_merged[read_lane_held*BYTE_W+:BYTE_W] = read_byte_held;
     end
+    lane1_read_merged = lane1_ring_rdata;
+    if (lane1_read_hit_held) begin
+      lane1_read_merged[read_lane_held*BYTE_W+:BYTE_W] = lane1_read_byte_held;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       windows.rd_valid <= 1'b0;
-      windows.rd_data  <= '0;
+      windows.rd_data <= '0;
+      windows.rd_data_lane1 <= '0;
     end else begin
       windows.rd_valid <= read_issued;
-      windows.rd_data  <= read_merged;
+      windows.rd_data <= read_merged;
+      windows.rd_data_lane1 <= lane1_read_merged;
     end
   end
 

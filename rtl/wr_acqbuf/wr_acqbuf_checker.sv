@@ -21,7 +21,11 @@ module wr_acqbuf_checker
     input logic                    context_write,
     input logic [             2:0] scale,
     input logic [             2:0] scale_next_written,
-    input logic                    clear_valid
+    input logic                    clear_valid,
+    input logic [             2:0] lane1_scale,
+    input logic [             2:0] lane1_scale_next_written,
+    input logic                    request_combined,
+    input logic                    request_lane1_present
 );
 
   // Answer every ring read exactly RING_READ_LATENCY cycles later
@@ -65,5 +69,32 @@ module wr_acqbuf_checker
       quant_valid && quant_first
   ))
   else $error("%m: clear without a restart");
+
+  // Move lane 1's scale by the same rule, and restart it with the ring
+  a_lane1_scale_at_hop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      context_write && !quant_first && (lane1_scale_next_written != lane1_scale) |->
+          hop_end && ((lane1_scale_next_written == lane1_scale + 3'd1)
+                      || (lane1_scale_next_written + 3'd1 == lane1_scale)))
+  else
+    $error(
+        "%m: lane 1 scale moved from %0d to %0d outside a hop end",
+        lane1_scale,
+        lane1_scale_next_written
+    );
+
+  a_lane1_scale_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      context_write && quant_valid && quant_first |-> lane1_scale_next_written == 3'd2)
+  else $error("%m: lane 1 scale %0d after a restart", lane1_scale_next_written);
+
+  // Cover points
+  c_combined_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      post_window && request_combined && request_lane1_present);
+
+  c_combined_window_without_b :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      post_window && request_combined && !request_lane1_present);
 
 endmodule
