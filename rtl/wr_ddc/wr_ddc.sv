@@ -122,6 +122,7 @@ module wr_ddc
   logic                            lane1_partial_write_en;
   stage_t                          lane1_partial_write_stage;
   partial_t                        lane1_partial_write_data;
+  stage_t                          lane1_partial_stage;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads these.
   logic                            partial_busy;
@@ -441,19 +442,19 @@ module wr_ddc
       .b_rdata(lane1_line_unused_data)
   );
 
+  assign lane1_partial_stage = lane1_partial_write_en ? lane1_partial_write_stage
+                                                      : lane1_partial_read_stage;
+
   wr_ram_1p #(
       .WIDTH($bits(partial_t)),
       .DEPTH(2 ** PARTIAL_ADDR_W)
   ) u_lane1_partial_ram (
-      .clk(engine_clk),
-      .en(lane1_partial_read_en || lane1_partial_write_en),
-      .we(lane1_partial_write_en),
-      .addr({
-        slot_token.channel,
-        lane1_partial_write_en ? lane1_partial_write_stage : lane1_partial_read_stage
-      }),
+      .clk  (engine_clk),
+      .en   (lane1_partial_read_en || lane1_partial_write_en),
+      .we   (lane1_partial_write_en),
+      .addr ({slot_token.channel, lane1_partial_stage}),
       .wdata(lane1_partial_write_data),
-      .wmask({$bits(partial_t) {1'b1}}),
+      .wmask({$bits(partial_t){1'b1}}),
       .rdata(lane1_partial_read_data)
   );
 
