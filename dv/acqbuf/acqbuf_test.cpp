@@ -354,22 +354,23 @@ class Harness {
 };
 
 // Every channel with its own rate, antenna setting and level on each lane, restarting now and
-// then, B dropping out in runs of slots, and both lanes driven to full scale in some stretches
+// then, B dropping out in runs of slots, and both lanes driven to full scale in some stretches.
+// Channel 0 searches combined from start to end, so that both of its rings wrap.
 int RunLanes(Harness& harness, tb::Bench& bench) {
   const uint64_t seed = bench.seed();
-  const int frames = 2600;
+  const int frames = 3200;
   int epoch[kChannels] = {};
   for (int frame = 0; frame < frames && bench.running(); ++frame) {
     for (int channel = 0; channel < kChannels; ++channel) {
       ChannelPlan& plan = harness.plan(channel);
-      const uint64_t period = 200 + Hash(seed, channel, 100) % 700;
+      const uint64_t period = channel == 0 ? frames : 200 + Hash(seed, channel, 100) % 700;
       const uint64_t segment = frame / period;
       const uint64_t bits = Hash(seed, channel, segment, 101);
       if (frame % period == 0) {
         plan.first = true;
         plan.epoch = ++epoch[channel];
-        plan.antenna = int(bits % 4);
-        plan.state = (bits >> 2) % 5 == 0 ? kStateTiming : kStateSearch;
+        plan.antenna = channel == 0 ? kCombined : int(bits % 4);
+        plan.state = (bits >> 2) % 5 == 0 && channel != 0 ? kStateTiming : kStateSearch;
         plan.rate = int(((bits >> 5) + channel) % 6);
       }
 
@@ -379,10 +380,10 @@ int RunLanes(Harness& harness, tb::Bench& bench) {
         const double levels[8] = {60.0, 150.0, 400.0, 1500.0, 4000.0, 12000.0, 40000.0, 90000.0};
         plan.amplitude[lane] = levels[level];
       }
-      plan.sample = Hash(seed, channel, frame, 120) % 16 != 0;
+      plan.sample = channel == 0 || Hash(seed, channel, frame, 120) % 16 != 0;
       const bool run_absent = Hash(seed, channel, frame / 50, 121) % 6 == 0;
       plan.lane1_valid = !run_absent && Hash(seed, channel, frame, 122) % 300 != 0;
-      plan.on = Hash(seed, channel, segment, 123) % 10 != 0;
+      plan.on = channel == 0 || Hash(seed, channel, segment, 123) % 10 != 0;
     }
     harness.RunFrame();
     if (frame % 400 == 0) {
@@ -398,6 +399,10 @@ int RunLanes(Harness& harness, tb::Bench& bench) {
                  (unsigned long long)harness.absent_requests());
   if (harness.combined_requests() == 0) bench.error("no combined window");
   if (harness.absent_requests() == 0) bench.error("no combined window without B");
+  if (harness.model().accepted(0) <= uint64_t(acqbuf::kRingWords) * 4) {
+    bench.error("channel 0 wrote %llu samples, too few to wrap its ring",
+                (unsigned long long)harness.model().accepted(0));
+  }
   return 0;
 }
 
