@@ -58,6 +58,10 @@ The figures are measured by the unit tests named in the last column.
      - 32 slots of at most 34 cycles within 1,100 cycles
      - Slots of 12 to 28 cycles, 32 all-stage slots in 897 cycles
      - ``ddc_budget``
+   * - ``wr_ddc``, every channel combined
+     - The same
+     - The same, lane 1 in lockstep with lane 0
+     - ``ddc_budget_combined``
    * - ``wr_fft``
      - 32 windows of 2,048 points, each result within 8 ms of its window's end
      - 13,912 cycles per job, worst result 5.55 ms after its window's end
@@ -123,12 +127,27 @@ Smaller arrays stay in flops.
      - Single-port
      - SRAM macro
    * - ``wr_ddc``
+     - Delay lines, lane 1
+     - 2,048 x 32
+     - Dual-port
+     - SRAM macros in banks
+   * - ``wr_ddc``
+     - Partial sums, lane 1
+     - 256 x 48
+     - Single-port
+     - SRAM macro
+   * - ``wr_ddc``
      - Control words
      - 32 x 42
      - Single-port
      - Flops
    * - ``wr_acqbuf``
      - Search rings
+     - 24,576 x 32
+     - Single-port
+     - SRAM macros
+   * - ``wr_acqbuf``
+     - Search rings, lane 1
      - 24,576 x 32
      - Single-port
      - SRAM macros

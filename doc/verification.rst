@@ -602,6 +602,12 @@ Requirements and findings
    * - AGC steps with power blocks of 256 samples (more than eight changes within 512 frames) at 125, 62.5 and 31.25 symbols/s, with the gain from the DDC's gain history. Outside CI (``make FULL=1 run-lane_gain_short_blocks``). Fails with seed 1, see the known issues.
      - ``lane_gain_short_blocks``
      -
+   * - The second lane of the DDC: lane 0 on B's samples in the B setting, lane 1 bit for bit in combined slots, a gain history for each antenna, ``lane1_valid`` from ``b_present``, and the slot budget with every channel combined
+     - ``ddc_antenna``, ``ddc_budget_combined``
+     -
+   * - The second lane of the search buffer: lane 1's ring and scales bit for bit, lane 1's scale restarting with the channel after a stale scale (C3), and ``lane1_present`` cleared by one absent slot in the window
+     - ``acqbuf_lanes``, ``acqbuf_restart``, ``acqbuf_present``
+     -
    * - R2 DC and channels 0 and 31
      - ``top_dc_edges``
      -

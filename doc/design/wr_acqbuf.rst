@@ -8,6 +8,10 @@ It also serves the ring reads of ``wr_fft``, always ``RING_READ_LATENCY`` (2) cy
 The unit runs on the ungated ``clk``.
 It acts only on tap pulses whose token state is SEARCH and ignores every other slot.
 
+A combined channel (``token.cfg.antenna`` = 2) also fills a second ring from lane 1 of the tap bus (``lane1_search_i`` and ``lane1_search_q``), with its own quantiser scale.
+Both lanes share the write position, the hop count and the settling count, so the two rings always hold the same samples in time.
+Lane 1's capture, quantiser and context fields change only in slots of a combined channel, and its ring is written only in those slots.
+
 Slot pipeline
 -------------
 
@@ -38,6 +42,8 @@ Over each hop the unit sums |q_I| + |q_Q|.
 If the mean is above 5 (rail RMS above about 3.1 steps) the scale goes up by one, and if it is below 2 (about 1.25 steps) it goes down by one.
 A step of one halves or doubles the level, so the band between the two limits is wide enough that a step never lands beyond the opposite limit.
 The scale resets to 2 and is kept across restarts, so a channel that searches again starts at the level it last saw.
+Lane 1 follows the same rule on its own level sum, except that a restart sets its scale back to 2.
+Lane 1 may have been unused since its last combined search, or used for another antenna setting, so the scale it holds can be stale by several steps.
 At the search-tap noise of 20 to 100 LSBs per rail that the DDC budget gives, the scale settles at 0 to 3.
 
 A strong burst is clipped at ±7 until the scale has caught up with it, one step a hop.
@@ -73,6 +79,16 @@ Because N/2 is a multiple of 4 and writing starts at byte 0, every window ends o
      - ``token.frame`` and ``taps.stamp`` of the slot that wrote the last sample.
    * - ``epoch``, ``log2_points``, ``search_range``, ``threshold``
      - From the same token.
+   * - ``combined``
+     - Set for a combined channel.
+   * - ``lane1_present``
+     - Set for a combined channel when every slot that wrote one of the window's samples had ``lane1_valid`` set.
+   * - ``lane1_scale_first``, ``lane1_scale_second``
+     - Lane 1's scales of the two hops, as for lane 0.
+
+The four lane 1 fields are zero for a channel in the A or B setting.
+``lane1_present`` comes from two flags in the context: one collects the current hop's slots, and the other holds the previous hop's.
+A slot without a search sample, or one of the 24 settling samples, does not affect it.
 
 Requests wait in a four-entry FIFO (``wr_fifo``) for ``req_ready``.
 ``wr_fft`` takes every request in the cycle it is offered, so the FIFO never holds more than one entry in practice, and an assertion flags a request lost to a full FIFO.
@@ -87,22 +103,27 @@ Ring memory
      - Depth x width
      - Port type
      - Contents
-   * - Ring
+   * - Ring (``u_ring``)
      - 24,576 x 32
      - Single port (``wr_ram_1p``)
      - Word channel x 768 + w holds samples 4w to 4w + 3 of the channel's ring, the oldest in bits 7:0, each byte Q in 7:4 and I in 3:0.
+   * - Lane 1 ring (``u_lane1_ring``)
+     - 24,576 x 32
+     - Single port (``wr_ram_1p``)
+     - Lane 1's samples in the same layout, at the same address as lane 0's.
    * - Contexts
-     - 32 x 48
+     - 32 x 70
      - Flops, reset
-     - Scale, previous scale, settle count, write word and byte, hop count, hop-full flag, level sum.
+     - Scale, previous scale, settle count, write word and byte, hop count, hop-full flag, level sum, and lane 1's scale, previous scale, level sum and two absence flags.
    * - Pending writes
-     - 32 x 21
+     - 32 x 30
      - Flops, reset
-     - One byte waiting for the ring per channel, with its word, byte lane and a valid bit.
+     - One byte a lane waiting for the ring per channel, with its word, byte lane, a lane 1 flag and a valid bit.
 
 A ring read has priority over a write in every cycle, so ``wr_fft`` gets its data on time whatever the tap traffic.
 Each new sample waits in the channel's pending write until a cycle without a read, and the lowest channel with a pending byte goes first, as a masked byte write.
 A read that finds a pending byte of the same channel and word merges it into the data it returns, so a request can be posted in the same slot as its last sample.
+Every read returns both rings' words of the address, lane 1's in ``rd_data_lane1``, each with its own merge.
 ``wr_fft`` reads for at most N/4 = 512 cycles in a row and then runs its butterflies, so every pending write reaches the ring long before the channel's next sample, and an assertion checks it.
 
 Assertions
@@ -129,3 +150,33 @@ Assertions
      - The scale changes only at a hop end, by one step.
    * - ``a_clear_on_restart``
      - ``clear_valid`` follows a restart slot.
+   * - ``a_lane1_scale_at_hop``
+     - Lane 1's scale changes only at a hop end, by one step.
+   * - ``a_lane1_scale_restart``
+     - A restart sets lane 1's scale to 2.
+
+The cover points ``c_combined_window`` and ``c_combined_window_without_b`` count combined requests with and without ``lane1_present``.
+
+Verification
+------------
+
+The search-lane tests (``dv/search``) run the unit with ``wr_fft`` on channels in the A setting.
+The unit tests in ``dv/acqbuf`` drive ``tb_acqbuf`` alone from a C++ harness that plays the tap bus and the FFT's side of the window interface.
+Every request is compared field by field, and every word of its window in both rings bit for bit, with a C++ model of the quantiser, the level control and the rings (``dv/acqbuf/acqbuf_model.h``).
+The harness takes each request with ``req_ready`` low on a fifth of the cycles, reads the window's newest word at once and the rest in bursts of 16 reads, so that reads meet bytes still waiting for the ring.
+A restart drops the reads still to come for its channel, as ``wr_fft`` drops the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it runs and checks
+   * - ``acqbuf_lanes``
+     - 3,200 frames of 32 channels at every rate and antenna setting, with restarts, TIMING stretches, slots without a sample, levels from 60 to 90,000 tap LSBs on each lane (far over full scale) and ``lane1_valid`` clear in runs and single slots. Channel 0 searches combined throughout, so that both of its rings wrap.
+   * - ``acqbuf_restart``
+     - Lane 1 of four combined channels driven to scale 7, then two channels restarted into the A setting and back, and one restarted while combined. The first combined window after each restart has lane 1 scales of 2 and 2.
+   * - ``acqbuf_present``
+     - One slot with ``lane1_valid`` clear in each of six combined channels: in the middle of a hop, at a hop's last sample and at the next hop's first, at the last sample of the first hop, in a slot without a sample and in a settling sample. Exactly the windows that hold the sample have ``lane1_present`` clear.
+
+Each takes about 2 s in the simulator and about 20 s with Verilator, build included.
+

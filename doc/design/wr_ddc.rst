@@ -5,6 +5,10 @@ The DDC is one engine shared by the 32 channels.
 For every slot token it reads the channel's sample from the channelizer's frame buffer, mixes it with the channel's NCO, runs the halfband stages that fire on this input, writes the channel's context back and sends one ``taps.valid`` pulse with the token, the frame stamp, the AGC gain at the tracking tap and the two taps.
 The channel's state lives in three memories, so a slot touches no other channel's words.
 
+The engine has two datapath lanes.
+Lane 0 carries the channel's one antenna in the A and B settings and antenna A in the combined setting, and lane 1 carries antenna B in the combined setting only.
+Both lanes run from the same token, plan, count and NCO phase, each through its own mixer, partial sum, chain and data memories.
+
 Seven halfband decimators take the channel from 64 kS/s down to 500 S/s.
 The search tap is the stage 4 output at 4 kS/s.
 The tracking tap is the output of stage 7 - r (r = ``token.cfg.rate``), which carries 16 samples per symbol at every rate.
@@ -89,6 +93,43 @@ Slot length is the interval between two tokens taken back to back.
 
 The longest slot is 28 cycles against the budget of 34.
 The frame of 32 all-stages slots ends 897 cycles after ``frames.done`` against the budget of 1,100, and the engine clock then runs 898 of the frame's 1,250 cycles.
+``ddc_budget_combined`` repeats the run with every channel combined and gives the same figures, because lane 1 runs in lockstep with lane 0 and adds no cycle.
+
+Antenna settings
+----------------
+
+``token.cfg.antenna`` selects each lane's input when the channel sample is taken in cycle 1.
+Code 3 is reserved and acts as A.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Lane 0 mixes
+     - Lane 1
+     - ``taps.gain``
+     - ``lane1_valid``
+   * - A (0)
+     - ``rd_i``, ``rd_q``
+     - Idle
+     - A's history
+     - 0
+   * - B (1)
+     - ``rd_i_b``, ``rd_q_b``
+     - Idle
+     - B's history
+     - 0
+   * - Combined (2)
+     - ``rd_i``, ``rd_q``
+     - Mixes ``rd_i_b``, ``rd_q_b``
+     - A's history
+     - ``b_present`` of the slot's frame
+
+Lane 1's partial sum and chain start only in combined slots, and its mixer inputs and tap outputs (``lane1_gain``, ``lane1_search_*``, ``lane1_track_*``) are registered only in those slots, so they hold their last values through every other slot.
+A clearing first slot clears both lanes through the shared count and primed flag.
+The adoption of a new ANTENNA setting always restarts the search with such a slot, so a lane never mixes the history of two antennas.
+Lane 1 keeps running in a combined slot whose frame had ``b_present`` clear, on the zeros that the channelizer then delivers, so its delay lines stay in step with the frames.
+``b_present`` is kept for each bank on ``clk``, like the stamp.
 
 Halfband stages
 ---------------
@@ -293,7 +334,9 @@ An AGC step reaches a tracking tap sample smeared over the filters' response, an
      - 41
      - 21
 
-``wr_ddc_gain`` keeps the last eight gain changes with the frame that brought each, on ``clk`` like the stamps, and the gain in force before the oldest of them.
+Each antenna has its own ``wr_ddc_gain``: ``u_gain`` follows ``frames.gain`` and ``u_gain_b`` follows ``frames.gain_b``.
+``taps.gain`` comes from lane 0's antenna and ``lane1_gain`` from B's.
+Each instance keeps the last eight gain changes with the frame that brought each, on ``clk`` like the stamps, and the gain in force before the oldest of them.
 A change older than 512 frames, or pushed out by a ninth, folds into that base gain.
 For a slot it answers with the newest change that is at least D frames older than the slot's frame, or the base gain.
 The answer is exact while the gain changes at most once in 64 frames, which the AGC guarantees with power blocks of 1,024 samples or more.
@@ -392,6 +435,14 @@ Memories
      - ``wr_ram_1p``, kept in flops (1,344 bits)
      - 32 x 42
      - Phase (bits 41:10), input count (9:1), primed flag (0).
+   * - Lane 1 delay lines (``u_lane1_line_ram``)
+     - ``wr_ram_2p``, as lane 0's
+     - 2,048 x 32
+     - Lane 1's samples, in lane 0's layout.
+   * - Lane 1 partial sums (``u_lane1_partial_ram``)
+     - ``wr_ram_1p``
+     - 256 x 48
+     - Lane 1's partial sums.
 
 Each stage keeps two circular delay lines addressed by the stage's input index c >> s.
 The even line holds the computing inputs (at least 2K + 1), the odd line the non-computing inputs (at least K), and each is a power of two aligned to its size.
@@ -469,6 +520,12 @@ Assertions
      - The partial-sum memory sees one access a cycle, and every partial sum fits its 24 bits.
    * - ``a_even_fits``, ``a_odd_fits``
      - Every delay line is long enough for its stage's length.
+   * - ``a_lane1_combined_only``
+     - Lane 1's partial sum and chain are busy only in a slot of a combined channel.
+   * - ``a_lane1_valid_combined``
+     - ``lane1_valid`` is set only in a slot of a combined channel.
+
+The checker also has three cover points: ``c_combined_slot``, ``c_b_setting_slot`` and ``c_lane1_absent`` (a combined slot with ``lane1_valid`` clear).
 
 Verification
 ------------
@@ -477,6 +534,8 @@ The tests in ``dv/ddc`` drive ``tb_ddc`` from one C++ harness that models the fr
 Every tap pulse is compared field by field with the token, with the frame stamp, with the gain that the harness's own model of the gain history gives for the slot, and bit for bit with a C++ model of the cascade (``dv/ddc/ddc_model.h``), written in direct form from the formats above.
 In every test the harness steps the frame gain by one every 64 to 127 frames, and in frames 512 to 599 of every 1,024 every 2 to 5 frames, which overfills the history.
 The model clears a channel on the same first-slot rule and knows nothing of partial sums, delay-line layout or counts.
+It runs a second set of stages for lane 1 in combined slots, with lane 0's NCO phase.
+In every slot that is not combined the harness checks that lane 1's outputs have not moved.
 
 .. list-table::
    :header-rows: 1
@@ -497,5 +556,10 @@ The model clears a channel on the same first-slot rule and knows nothing of part
      - 600 frames of random traffic with random gaps after each token and random delays after ``frames.done``.
    * - ``ddc_reset``
      - Four resets at 2, 37, 150 and 333 cycles into a frame. In the first cycle after each, ``frames.done`` and a token arrive together. The ports stay quiet in reset and the engine clock runs through it.
+   * - ``ddc_antenna``
+     - 1,200 frames of random traffic with every channel in the A, B, combined or reserved setting, changed at clearing first slots. Both antennas carry different tones and noise, a third of the channels at 0.9 of full scale. B's gain steps by one to three on its own, and ``b_present`` is clear in runs of 40 frames and in single frames. Lane 0 is checked on B's samples in the B setting, lane 1 bit for bit in combined slots, ``gain`` and ``lane1_gain`` against one gain history model for each antenna, and ``lane1_valid`` against ``b_present``.
+   * - ``ddc_budget_combined``
+     - ``ddc_budget`` with every channel combined and both lanes at full scale, lane 1 checked in each of the 8,704 slots.
 
 Each test takes under 10 s in the simulator and under a minute with Verilator, build included. The longest, ``ddc_tones``, runs 3.4 million cycles.
+``ddc_antenna`` runs 456,196 cycles and ``ddc_budget_combined`` 340,020.
