@@ -225,21 +225,14 @@ module wr_acqbuf
     context_next  = quant_context;
     context_write = 1'b0;
     if (quant_slot.valid && quant_slot.first) begin
-      context_write = 1'b1;
+      context_write               = 1'b1;
       context_next.scale_previous = quant_context.scale;
-      context_next.settle = quant_slot.sample ? SETTLE_SAMPLES - 1'b1 : SETTLE_SAMPLES;
-      context_next.word = '0;
-      context_next.lane = '0;
-      context_next.hop_count = '0;
-      context_next.hop_full = 1'b0;
-      context_next.level = '0;
-
-      // Restart lane 1's scale, which may be left from a time the lane was unused
-      context_next.lane1_scale = SCALE_RESET;
-      context_next.lane1_scale_previous = SCALE_RESET;
-      context_next.lane1_level = '0;
-      context_next.lane1_absent = 1'b0;
-      context_next.lane1_absent_previous = 1'b0;
+      context_next.settle         = quant_slot.sample ? SETTLE_SAMPLES - 1'b1 : SETTLE_SAMPLES;
+      context_next.word           = '0;
+      context_next.lane           = '0;
+      context_next.hop_count      = '0;
+      context_next.hop_full       = 1'b0;
+      context_next.level          = '0;
     end else if (quant_slot.valid && quant_slot.sample && quant_context.settle != '0) begin
       context_write       = 1'b1;
       context_next.settle = quant_context.settle - 1'b1;
@@ -269,6 +262,15 @@ module wr_acqbuf
         context_next.lane1_level  = lane1_level_sum;
         context_next.lane1_absent = lane1_absent;
       end
+    end
+
+    // Restart lane 1's scale too, which may be left from a time the lane was unused
+    if (quant_slot.valid && quant_slot.first) begin
+      context_next.lane1_scale           = SCALE_RESET;
+      context_next.lane1_scale_previous  = SCALE_RESET;
+      context_next.lane1_level           = '0;
+      context_next.lane1_absent          = 1'b0;
+      context_next.lane1_absent_previous = 1'b0;
     end
   end
 
