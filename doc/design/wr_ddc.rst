@@ -8,6 +8,7 @@ The channel's state lives in three memories, so a slot touches no other channel'
 The engine has two datapath lanes.
 Lane 0 carries the channel's one antenna in the A and B settings and antenna A in the combined setting, and lane 1 carries antenna B in the combined setting only.
 Both lanes run from the same token, plan, count and NCO phase, each through its own mixer, partial sum, chain and data memories.
+The sine table (``wr_ddc_nco``) is looked up once for both mixers.
 
 Seven halfband decimators take the channel from 64 kS/s down to 500 S/s.
 The search tap is the stage 4 output at 4 kS/s.

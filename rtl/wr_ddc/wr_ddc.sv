@@ -83,10 +83,11 @@ module wr_ddc
   logic signed [CHAN_SAMPLE_W-1:0] mixer_in_i;
   logic signed [CHAN_SAMPLE_W-1:0] mixer_in_q;
   logic        [  PHASE_TOP_W-1:0] mixer_phase;
+  logic signed [       SINE_W-1:0] nco_sine;
+  logic signed [       SINE_W-1:0] nco_cosine;
   sample_t                         mixed;
   logic signed [CHAN_SAMPLE_W-1:0] lane1_mixer_in_i;
   logic signed [CHAN_SAMPLE_W-1:0] lane1_mixer_in_q;
-  logic        [  PHASE_TOP_W-1:0] lane1_mixer_phase;
   sample_t                         lane1_mixed;
 
   // Stage work started in the slot
@@ -289,26 +290,36 @@ module wr_ddc
 
   always_ff @(posedge engine_clk) begin
     if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE) && combined) begin
-      lane1_mixer_in_i  <= frames.rd_i_b;
-      lane1_mixer_in_q  <= frames.rd_q_b;
-      lane1_mixer_phase <= read_phase[NCO_W-1-:PHASE_TOP_W];
+      lane1_mixer_in_i <= frames.rd_i_b;
+      lane1_mixer_in_q <= frames.rd_q_b;
     end
   end
 
+  // Look up the NCO once for both lanes; each mixer holds its own copy of sine and cosine
+  wr_ddc_nco u_nco (
+      .phase (mixer_phase),
+      .sine  (nco_sine),
+      .cosine(nco_cosine)
+  );
+
   wr_ddc_mixer u_mixer (
-      .clk  (engine_clk),
-      .in_i (mixer_in_i),
-      .in_q (mixer_in_q),
-      .phase(mixer_phase),
-      .mixed(mixed)
+      .clk       (engine_clk),
+      .enable    (1'b1),
+      .in_i      (mixer_in_i),
+      .in_q      (mixer_in_q),
+      .nco_sine  (nco_sine),
+      .nco_cosine(nco_cosine),
+      .mixed     (mixed)
   );
 
   wr_ddc_mixer u_lane1_mixer (
-      .clk  (engine_clk),
-      .in_i (lane1_mixer_in_i),
-      .in_q (lane1_mixer_in_q),
-      .phase(lane1_mixer_phase),
-      .mixed(lane1_mixed)
+      .clk       (engine_clk),
+      .enable    (combined),
+      .in_i      (lane1_mixer_in_i),
+      .in_q      (lane1_mixer_in_q),
+      .nco_sine  (nco_sine),
+      .nco_cosine(nco_cosine),
+      .mixed     (lane1_mixed)
   );
 
   assign partial_start = slot_active && slot_cycle == CYCLE_W'(PARTIAL_START) && start_stage != '0;

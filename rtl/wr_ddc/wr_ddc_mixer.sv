@@ -1,13 +1,15 @@
-// NCO lookup and complex mixer
+// Complex mixer
 
 module wr_ddc_mixer
   import wr_pkg::CHAN_SAMPLE_W;
   import wr_ddc_pkg::*;
 (
     input  logic                            clk,
+    input  logic                            enable,
     input  logic signed [CHAN_SAMPLE_W-1:0] in_i,
     input  logic signed [CHAN_SAMPLE_W-1:0] in_q,
-    input  logic        [  PHASE_TOP_W-1:0] phase,
+    input  logic signed [       SINE_W-1:0] nco_sine,
+    input  logic signed [       SINE_W-1:0] nco_cosine,
     output sample_t                         mixed
 );
 
@@ -15,10 +17,6 @@ module wr_ddc_mixer
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned OUT_SHIFT = CHAN_SAMPLE_W - 1;
 
-  logic        [              1:0] quadrant;
-  logic        [              7:0] index;
-  logic signed [       SINE_W-1:0] table_direct;
-  logic signed [       SINE_W-1:0] table_mirror;
   logic signed [       SINE_W-1:0] sine;
   logic signed [       SINE_W-1:0] cosine;
   logic signed [CHAN_SAMPLE_W-1:0] held_i;
@@ -30,34 +28,14 @@ module wr_ddc_mixer
   logic signed [        SUM_W-1:0] sum_i;
   logic signed [        SUM_W-1:0] sum_q;
 
-  // Fold the phase onto the first quadrant
-  assign quadrant     = phase[PHASE_TOP_W-1-:2];
-  assign index        = phase[7:0];
-  assign table_direct = SINE_W'(wr_ddc_tables_pkg::quarter_sine(index));
-  assign table_mirror = SINE_W'(wr_ddc_tables_pkg::quarter_sine(~index));
-
   // Register sine and cosine beside the sample
   always_ff @(posedge clk) begin
-    held_i <= in_i;
-    held_q <= in_q;
-    case (quadrant)
-      2'd0: begin
-        sine   <= table_direct;
-        cosine <= table_mirror;
-      end
-      2'd1: begin
-        sine   <= table_mirror;
-        cosine <= -table_direct;
-      end
-      2'd2: begin
-        sine   <= -table_direct;
-        cosine <= -table_mirror;
-      end
-      default: begin
-        sine   <= -table_mirror;
-        cosine <= table_direct;
-      end
-    endcase
+    if (enable) begin
+      held_i <= in_i;
+      held_q <= in_q;
+      sine   <= nco_sine;
+      cosine <= nco_cosine;
+    end
   end
 
   // Multiply by exp(-j phase)
