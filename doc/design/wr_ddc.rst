@@ -3,7 +3,7 @@ wr_ddc
 
 The DDC is one engine shared by the 32 channels.
 For every slot token it reads the channel's sample from the channelizer's frame buffer, mixes it with the channel's NCO, runs the halfband stages that fire on this input, writes the channel's context back and sends one ``taps.valid`` pulse with the token, the frame stamp, the AGC gain at the tracking tap and the two taps.
-The channel's state lives in three memories, so a slot touches no other channel's words.
+The channel's state lives in three memories, and two more for lane 1, so a slot touches no other channel's words.
 
 The engine has two datapath lanes.
 Lane 0 carries the channel's one antenna in the A and B settings and antenna A in the combined setting, and lane 1 carries antenna B in the combined setting only.
