@@ -2,8 +2,10 @@ wr_fft_pkg.sv
 wr_fft_twiddle_rom.sv
 wr_fft_twiddle.sv
 wr_fft_butterfly.sv
+wr_fft_lane.sv
 wr_fft_sqrt.sv
 wr_fft_divider.sv
+wr_fft_weight.sv
 wr_fft_table.sv
 wr_fft_engine.sv
 wr_fft_finish.sv

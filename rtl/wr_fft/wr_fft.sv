@@ -64,6 +64,7 @@ module wr_fft
       .rd_word      (windows.rd_word),
       .rd_valid     (windows.rd_valid),
       .rd_data      (windows.rd_data),
+      .rd_data_lane1(windows.rd_data_lane1),
       .summary_valid(summary_valid),
       .summary_ready(summary_ready),
       .summary      (summary),

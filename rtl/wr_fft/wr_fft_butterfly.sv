@@ -5,6 +5,7 @@ module wr_fft_butterfly
 (
     input logic               clk,
     input logic               rst_n,
+    input logic               enable,
     input logic [SHIFT_W-1:0] shift,
 
     // Operands, twiddle one cycle later
@@ -41,10 +42,12 @@ module wr_fft_butterfly
   end
 
   always_ff @(posedge clk) begin
-    sum_re        <= WIDE_W'(in_a.re) + WIDE_W'(in_b.re);
-    sum_im        <= WIDE_W'(in_a.im) + WIDE_W'(in_b.im);
-    difference_re <= WIDE_W'(in_a.re) - WIDE_W'(in_b.re);
-    difference_im <= WIDE_W'(in_a.im) - WIDE_W'(in_b.im);
+    if (enable) begin
+      sum_re        <= WIDE_W'(in_a.re) + WIDE_W'(in_b.re);
+      sum_im        <= WIDE_W'(in_a.im) + WIDE_W'(in_b.im);
+      difference_re <= WIDE_W'(in_a.re) - WIDE_W'(in_b.re);
+      difference_im <= WIDE_W'(in_a.im) - WIDE_W'(in_b.im);
+    end
   end
 
   // Twiddle multiply over two register stages
@@ -67,18 +70,20 @@ module wr_fft_butterfly
   end
 
   always_ff @(posedge clk) begin
-    product_rr[0] <= difference_re * w_re;
-    product_ii[0] <= difference_im * w_im;
-    product_ri[0] <= difference_re * w_im;
-    product_ir[0] <= difference_im * w_re;
-    delayed_re[0] <= sum_re;
-    delayed_im[0] <= sum_im;
-    product_rr[1] <= product_rr[0];
-    product_ii[1] <= product_ii[0];
-    product_ri[1] <= product_ri[0];
-    product_ir[1] <= product_ir[0];
-    delayed_re[1] <= delayed_re[0];
-    delayed_im[1] <= delayed_im[0];
+    if (enable) begin
+      product_rr[0] <= difference_re * w_re;
+      product_ii[0] <= difference_im * w_im;
+      product_ri[0] <= difference_re * w_im;
+      product_ir[0] <= difference_im * w_re;
+      delayed_re[0] <= sum_re;
+      delayed_im[0] <= sum_im;
+      product_rr[1] <= product_rr[0];
+      product_ii[1] <= product_ii[0];
+      product_ri[1] <= product_ri[0];
+      product_ir[1] <= product_ir[0];
+      delayed_re[1] <= delayed_re[0];
+      delayed_im[1] <= delayed_im[0];
+    end
   end
 
   // Round and scale by the stage shift
@@ -121,10 +126,12 @@ module wr_fft_butterfly
   end
 
   always_ff @(posedge clk) begin
-    out_a.re <= scale_sum(delayed_re[1], shift);
-    out_a.im <= scale_sum(delayed_im[1], shift);
-    out_b.re <= scale_product(rotated_re, shift);
-    out_b.im <= scale_product(rotated_im, shift);
+    if (enable) begin
+      out_a.re <= scale_sum(delayed_re[1], shift);
+      out_a.im <= scale_sum(delayed_im[1], shift);
+      out_b.re <= scale_product(rotated_re, shift);
+      out_b.im <= scale_product(rotated_im, shift);
+    end
   end
 
   // Bound on the larger result's magnitude, |re| + |im|, for the next stage's shift

@@ -14,13 +14,20 @@ module wr_fft_checker
     input logic        [   CHANNEL_W-1:0] req_channel,
     input logic        [             2:0] req_scale_first,
     input logic        [             2:0] req_scale_second,
+    input logic                           req_combined,
+    input logic        [             2:0] req_lane1_scale_first,
+    input logic        [             2:0] req_lane1_scale_second,
     input logic                           clear_valid,
     input logic        [   CHANNEL_W-1:0] clear_channel,
     input logic                           job_valid,
     input logic        [   CHANNEL_W-1:0] job_channel,
     input logic        [  FFT_LOG2_W-1:0] job_log2_points,
+    input logic                           job_combined,
     input logic                           summary_valid,
     input logic                           summary_ready,
+    input logic                           summary_combined,
+    input logic                           summary_lane1_present,
+    input logic        [       LANES-1:0] summary_lane_weighted,
     input logic                           detect_valid,
     input logic                           detect_ready,
     input logic        [   CHANNEL_W-1:0] detect_channel,
@@ -32,7 +39,14 @@ module wr_fft_checker
     input logic signed [            16:0] butterfly_sum_re,
     input logic signed [            16:0] butterfly_sum_im,
     input logic signed [            33:0] butterfly_rotated_re,
-    input logic signed [            33:0] butterfly_rotated_im
+    input logic signed [            33:0] butterfly_rotated_im,
+    input logic                           lane1_enable,
+    input logic                           lane1_butterfly_valid,
+    input logic        [             1:0] lane1_butterfly_shift,
+    input logic signed [            16:0] lane1_butterfly_sum_re,
+    input logic signed [            16:0] lane1_butterfly_sum_im,
+    input logic signed [            33:0] lane1_butterfly_rotated_re,
+    input logic signed [            33:0] lane1_butterfly_rotated_im
 );
 
   // A result lands within 8 ms of its request
@@ -40,19 +54,21 @@ module wr_fft_checker
   localparam int unsigned CYCLE_W = 32;
 
   logic [   CYCLE_W-1:0] cycle;
-  logic [   CYCLE_W-1:0] waiting_since[NUM_CHANNELS];
-  logic [   CYCLE_W-1:0] running_since[NUM_CHANNELS];
+  logic [   CYCLE_W-1:0] waiting_since   [NUM_CHANNELS];
+  logic [   CYCLE_W-1:0] running_since   [NUM_CHANNELS];
   logic [   CYCLE_W-1:0] job_started;
   logic [FFT_LOG2_W-1:0] job_log2;
+  logic                  job_is_combined;
   logic                  accept;
 
   assign accept = req_valid && req_ready && !(clear_valid && clear_channel == req_channel);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle       <= '0;
-      job_started <= '0;
-      job_log2    <= '0;
+      cycle           <= '0;
+      job_started     <= '0;
+      job_log2        <= '0;
+      job_is_combined <= 1'b0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         waiting_since[channel] <= '0;
         running_since[channel] <= '0;
@@ -66,6 +82,7 @@ module wr_fft_checker
         running_since[job_channel] <= waiting_since[job_channel];
         job_started                <= cycle;
         job_log2                   <= job_log2_points;
+        job_is_combined            <= job_combined;
       end
     end
   end
@@ -80,11 +97,17 @@ module wr_fft_checker
       (table_busy || engine_busy || finish_busy || detect_valid) |-> gate_enable)
   else $error("%m: clock gate closed with a job queued or running");
 
-  // Halves differ by one scale step at most
+  // Halves differ by one scale step at most, compared in four bits because 7 is a legal scale
+  function automatic logic one_step(input logic [2:0] first, input logic [2:0] second);
+    one_step = ({1'b0, first} <= {1'b0, second} + 4'd1) && ({1'b0, second} <= {1'b0, first} + 4'd1);
+  endfunction
+
   a_scale_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (req_scale_first <= req_scale_second + 3'd1) &&
-                    (req_scale_second <= req_scale_first + 3'd1))
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> one_step(
+      req_scale_first, req_scale_second
+  ) && (!req_combined || one_step(
+      req_lane1_scale_first, req_lane1_scale_second
+  )))
   else $error("%m: window halves differ by more than one scale step");
 
   // Accept every request at once
@@ -92,19 +115,31 @@ module wr_fft_checker
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_ready)
   else $error("%m: request not accepted");
 
-  // Finish the engine's share of a job within its budget
-  function automatic logic [CYCLE_W-1:0] job_budget(input logic [FFT_LOG2_W-1:0] log2_points);
+  // Finish the engine's share of a job within its budget, a combined one with its sum pass and
+  // two reciprocals
+  function automatic logic [CYCLE_W-1:0] job_budget(input logic [FFT_LOG2_W-1:0] log2_points,
+                                                    input logic combined);
     logic [CYCLE_W-1:0] points;
     points = CYCLE_W'(1) << log2_points;
     job_budget = (points >> 2) + CYCLE_W'(log2_points) * ((points >> 1) + 16) + points + 32;
+    if (combined) begin
+      job_budget = job_budget + points + 192;
+    end
   endfunction
 
   a_job_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       summary_valid && summary_ready |-> cycle - job_started <= job_budget(
-      job_log2
+      job_log2, job_is_combined
   ))
-  else $error("%m: job took %0d cycles, budget %0d", cycle - job_started, job_budget(job_log2));
+  else
+    $error(
+        "%m: job took %0d cycles, budget %0d",
+        cycle - job_started,
+        job_budget(
+            job_log2, job_is_combined
+        )
+    );
 
   // Deliver every result within 8 ms of its request
   a_result_deadline :
@@ -147,5 +182,45 @@ module wr_fft_checker
       butterfly_rotated_im, 6'd15 + 6'(butterfly_shift)
   ))
   else $error("%m: butterfly result out of range at shift %0d", butterfly_shift);
+
+  a_lane1_butterfly_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane1_enable && lane1_butterfly_valid |-> fits(
+      34'(lane1_butterfly_sum_re), 6'(lane1_butterfly_shift)
+  ) && fits(
+      34'(lane1_butterfly_sum_im), 6'(lane1_butterfly_shift)
+  ) && fits(
+      lane1_butterfly_rotated_re, 6'd15 + 6'(lane1_butterfly_shift)
+  ) && fits(
+      lane1_butterfly_rotated_im, 6'd15 + 6'(lane1_butterfly_shift)
+  ))
+  else $error("%m: lane 1 butterfly result out of range at shift %0d", lane1_butterfly_shift);
+
+  // A window of one antenna weights lane 0 alone
+  a_single_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && !summary_combined |-> summary_lane_weighted == 2'b01)
+  else $error("%m: single-antenna window with lane weights %b", summary_lane_weighted);
+
+  // An absent lane 1 never has weight
+  a_absent_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && summary_combined && !summary_lane1_present |->
+          !summary_lane_weighted[1])
+  else $error("%m: absent lane 1 weighted");
+
+  // Cover points
+  c_combined_both :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && summary_combined && summary_lane_weighted == 2'b11);
+
+  c_combined_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && summary_combined && (^summary_lane_weighted));
+
+  c_combined_zero_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && summary_combined &&
+      (!summary_lane_weighted[0] || (summary_lane1_present && !summary_lane_weighted[1])));
 
 endmodule

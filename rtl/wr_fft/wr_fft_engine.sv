@@ -18,6 +18,7 @@ module wr_fft_engine
     output logic [RING_ADDR_W-1:0] rd_word,
     input  logic                   rd_valid,
     input  logic [           31:0] rd_data,
+    input  logic [           31:0] rd_data_lane1,
 
     // Post-pass result
     output logic         summary_valid,
@@ -30,6 +31,7 @@ module wr_fft_engine
   localparam int unsigned HALF_W = FFT_MAX_LOG2 - 1;
   localparam int unsigned STAGE_W = FFT_LOG2_W;
   localparam int unsigned POST_DEPTH = 5;
+  localparam int unsigned WEIGHED_DEPTH = POST_DEPTH + WEIGHT_LATENCY;
   localparam int unsigned WRITE_DEPTH = 5;
   localparam logic [RING_ADDR_W-1:0] LAST_WORD = RING_ADDR_W'(RING_WORDS - 1);
 
@@ -37,6 +39,8 @@ module wr_fft_engine
     PH_IDLE,
     PH_LOAD,
     PH_STAGE,
+    PH_SUM,
+    PH_WEIGH,
     PH_POST,
     PH_FIXUP,
     PH_DONE
@@ -48,57 +52,45 @@ module wr_fft_engine
   logic     [    HALF_W-1:0] last_butterfly;
   logic     [    LOAD_W-1:0] last_load;
   logic     [    LOAD_W-1:0] first_half_words;
-  logic     [   SCALE_W-1:0] scale_low;
   logic     [FFT_LOG2_W-1:0] points_log2;
+  logic                      combined;
+  logic     [     LANES-1:0] lane_enable;
+  logic     [   SCALE_W-1:0] scale_first      [LANES];
+  logic     [   SCALE_W-1:0] scale_second     [LANES];
+  logic     [   SCALE_W-1:0] scale_low        [LANES];
 
   assign points_log2 = current.payload.log2_points;
   assign last_point = POINT_W'((12'd1 << points_log2) - 12'd1);
   assign last_butterfly = HALF_W'(last_point >> 1);
   assign last_load = LOAD_W'(last_point >> 2);
   assign first_half_words = LOAD_W'((12'd1 << points_log2) >> 3);
-  assign scale_low        = (current.payload.scale_first < current.payload.scale_second) ?
-                            current.payload.scale_first : current.payload.scale_second;
+
+  // Lane 1 works only for a combined window whose samples all had antenna B
+  assign combined = current.payload.combined;
+  assign lane_enable = {combined && current.payload.lane1_present, 1'b1};
+  assign scale_first[0] = current.payload.scale_first;
+  assign scale_second[0] = current.payload.scale_second;
+  assign scale_first[1] = current.payload.lane1_scale_first;
+  assign scale_second[1] = current.payload.lane1_scale_second;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      scale_low[lane] = (scale_first[lane] < scale_second[lane]) ? scale_first[lane] :
+                        scale_second[lane];
+    end
+  end
 
   function automatic logic parity(input logic [POINT_W-1:0] point);
     parity = ^point;
   endfunction
 
-  // Bank ports
-  logic                       a_en   [2];
-  logic                       a_we   [2];
-  logic     [BANK_ADDR_W-1:0] a_addr [2];
-  complex_t                   a_wdata[2];
-  complex_t                   a_rdata[2];
-  logic                       b_en   [2];
-  logic                       b_we   [2];
-  logic     [BANK_ADDR_W-1:0] b_addr [2];
-  complex_t                   b_wdata[2];
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    // Port B only writes
-    /* verilator lint_off UNUSEDSIGNAL */
-    complex_t unused_b_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    wr_ram_2p #(
-        .WIDTH(2 * DATA_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_bank (
-        .clk    (clk),
-        .a_en   (a_en[bank]),
-        .a_we   (a_we[bank]),
-        .a_addr (a_addr[bank]),
-        .a_wdata(a_wdata[bank]),
-        .a_wmask('1),
-        .a_rdata(a_rdata[bank]),
-        .b_en   (b_en[bank]),
-        .b_we   (b_we[bank]),
-        .b_addr (b_addr[bank]),
-        .b_wdata(b_wdata[bank]),
-        .b_wmask('1),
-        .b_rdata(unused_b_rdata)
-    );
-  end
+  // Bank ports, shared by the lanes
+  logic                   a_en       [2];
+  logic                   a_we       [2];
+  logic [BANK_ADDR_W-1:0] a_addr     [2];
+  logic                   b_en       [2];
+  logic                   b_we       [2];
+  logic [BANK_ADDR_W-1:0] b_addr     [2];
 
   // Load counters
   logic [     LOAD_W-1:0] read_count;
@@ -122,9 +114,9 @@ module wr_fft_engine
   logic                       issue_done;
   logic                       stage_open;
   logic                       pipeline_empty;
-  logic [        SHIFT_W-1:0] stage_shift;
-  logic [           DATA_W:0] stage_level;
-  logic [          EXP_W-1:0] exponent;
+  logic [        SHIFT_W-1:0] stage_shift    [LANES];
+  logic [           DATA_W:0] stage_level    [LANES];
+  logic [          EXP_W-1:0] exponent       [LANES];
   logic [        STAGE_W-1:0] span_log2;
   logic [        POINT_W-1:0] low_mask;
   logic [        POINT_W-1:0] point_a;
@@ -157,7 +149,7 @@ module wr_fft_engine
 
   assign bin_address  = reverse(bin) >> (4'(FFT_MAX_LOG2) - points_log2);
   assign range_bins   = current.payload.search_range >> (4'(FFT_MAX_LOG2) - points_log2);
-  assign post_issuing = (phase == PH_POST) && !post_done;
+  assign post_issuing = (phase == PH_SUM || phase == PH_POST) && !post_done;
 
   // Bin k is in range when its frequency, k or k - N, is within the range
   always_comb begin
@@ -178,12 +170,12 @@ module wr_fft_engine
   logic        [TWIDDLE_INDEX_W-1:0] twiddle_index_held;
   logic signed [      TWIDDLE_W-1:0] w_re;
   logic signed [      TWIDDLE_W-1:0] w_im;
-  complex_t                          operand_a;
-  complex_t                          operand_b;
+  // Lane 0's copy of the butterfly valid serves both lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [          LANES-1:0] lane_result_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              result_valid;
-  complex_t                          result_a;
-  complex_t                          result_b;
-  logic        [           DATA_W:0] result_level;
+  logic        [           DATA_W:0] result_level       [      LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -207,15 +199,18 @@ module wr_fft_engine
 
   assign read_valid     = write_valid[0];
   assign read_a_bank    = write_bank_a[0];
-  assign operand_a      = read_a_bank ? a_rdata[1] : a_rdata[0];
-  assign operand_b      = read_a_bank ? a_rdata[0] : a_rdata[1];
+  assign result_valid   = lane_result_valid[0];
   assign pipeline_empty = (write_valid == '0);
 
   // Shift a stage so that its results fit: each is at most twice the largest |re| + |im| before it
-  logic [SHIFT_W-1:0] next_shift;
+  logic [SHIFT_W-1:0] next_shift[LANES];
 
-  assign next_shift = (stage_level[DATA_W:DATA_W-1] != '0) ? 2'd2 :
-                      stage_level[DATA_W-2] ? 2'd1 : 2'd0;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      next_shift[lane] = (stage_level[lane][DATA_W:DATA_W-1] != '0) ? 2'd2 :
+                         stage_level[lane][DATA_W-2] ? 2'd1 : 2'd0;
+    end
+  end
 
   wr_fft_twiddle u_twiddle (
       .clk  (clk),
@@ -224,74 +219,37 @@ module wr_fft_engine
       .w_im (w_im)
   );
 
-  wr_fft_butterfly u_butterfly (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .shift    (stage_shift),
-      .in_valid (read_valid),
-      .in_a     (operand_a),
-      .in_b     (operand_b),
-      .w_re     (w_re),
-      .w_im     (w_im),
-      .out_valid(result_valid),
-      .out_a    (result_a),
-      .out_b    (result_b),
-      .out_level(result_level)
-  );
-
   // Equalize the halves while loading
-  function automatic complex_t load_sample(input logic [7:0] packed_sample,
-                                           input logic [1:0] extra_shift);
-    logic signed [DATA_W-1:0] value_i;
-    logic signed [DATA_W-1:0] value_q;
-    value_i = DATA_W'($signed(packed_sample[3:0]));
-    value_q = DATA_W'($signed(packed_sample[7:4]));
-    load_sample.re = value_i <<< (LOAD_SHIFT + 32'(extra_shift));
-    load_sample.im = value_q <<< (LOAD_SHIFT + 32'(extra_shift));
-  endfunction
-
-  logic     [     1:0] load_extra;
-  complex_t            load_samples[4];
-  logic                load_bank;
-  logic     [DATA_W:0] load_level;
-
-  function automatic logic [DATA_W:0] level(input complex_t value);
-    logic [DATA_W:0] magnitude_re;
-    logic [DATA_W:0] magnitude_im;
-    magnitude_re = value.re[DATA_W-1] ? -(DATA_W + 1)'(value.re) : (DATA_W + 1)'(value.re);
-    magnitude_im = value.im[DATA_W-1] ? -(DATA_W + 1)'(value.im) : (DATA_W + 1)'(value.im);
-    level = magnitude_re + magnitude_im;
-  endfunction
+  logic [     1:0] load_extra [LANES];
+  logic            load_bank;
+  logic            load_write;
+  logic [DATA_W:0] load_level [LANES];
 
   always_comb begin
-    if (load_count < first_half_words) begin
-      load_extra = 2'(current.payload.scale_first - scale_low);
-    end else begin
-      load_extra = 2'(current.payload.scale_second - scale_low);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (load_count < first_half_words) begin
+        load_extra[lane] = 2'(scale_first[lane] - scale_low[lane]);
+      end else begin
+        load_extra[lane] = 2'(scale_second[lane] - scale_low[lane]);
+      end
     end
-    for (int lane = 0; lane < 4; lane++) begin
-      load_samples[lane] = load_sample(rd_data[8*lane+:8], load_extra);
-    end
-    load_bank = ^load_count;
-    load_level = level(load_samples[0]) | level(load_samples[1]) | level(load_samples[2]) |
-        level(load_samples[3]);
   end
 
-  // Post pipeline: read, capture, two multiply stages, power, track
-  logic     [POST_DEPTH-1:0] post_valid;
-  logic     [   POINT_W-1:0] post_bin     [POST_DEPTH];
-  logic                      post_in_range[POST_DEPTH];
-  logic                      post_bank;
-  complex_t                  post_value;
-  logic     [  2*DATA_W-1:0] square_re    [         2];
-  logic     [  2*DATA_W-1:0] square_im    [         2];
-  logic     [   POWER_W-1:0] power;
+  assign load_bank  = ^load_count;
+  assign load_write = (phase == PH_LOAD) && rd_valid;
+
+  // Post pipeline: read, capture, two multiply stages, power, then four weighting stages
+  logic [WEIGHED_DEPTH-1:0] post_valid;
+  logic [      POINT_W-1:0] post_bin     [WEIGHED_DEPTH];
+  logic                     post_in_range[WEIGHED_DEPTH];
+  logic                     post_bank;
+  logic [      POWER_W-1:0] lane_power   [        LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       post_valid <= '0;
     end else begin
-      post_valid <= {post_valid[POST_DEPTH-2:0], post_issuing};
+      post_valid <= {post_valid[WEIGHED_DEPTH-2:0], post_issuing};
     end
   end
 
@@ -299,36 +257,55 @@ module wr_fft_engine
     post_bin[0]      <= bin;
     post_in_range[0] <= bin_in_range;
     post_bank        <= parity(bin_address);
-    for (int depth = 1; depth < POST_DEPTH; depth++) begin
+    for (int depth = 1; depth < WEIGHED_DEPTH; depth++) begin
       post_bin[depth]      <= post_bin[depth-1];
       post_in_range[depth] <= post_in_range[depth-1];
     end
   end
 
-  always_ff @(posedge clk) begin
-    post_value   <= post_bank ? a_rdata[1] : a_rdata[0];
-    square_re[0] <= $unsigned((2 * DATA_W)'(post_value.re) * (2 * DATA_W)'(post_value.re));
-    square_im[0] <= $unsigned((2 * DATA_W)'(post_value.im) * (2 * DATA_W)'(post_value.im));
-    square_re[1] <= square_re[0];
-    square_im[1] <= square_im[0];
-    power        <= square_re[1] + square_im[1];
+  // Datapath lanes in lockstep
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    wr_fft_lane u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (lane_enable[lane]),
+        .a_en        (a_en),
+        .a_we        (a_we),
+        .a_addr      (a_addr),
+        .b_en        (b_en),
+        .b_we        (b_we),
+        .b_addr      (b_addr),
+        .load_write  (load_write),
+        .load_bank   (load_bank),
+        .load_extra  (load_extra[lane]),
+        .rd_data     ((lane == 0) ? rd_data : rd_data_lane1),
+        .load_level  (load_level[lane]),
+        .read_valid  (read_valid),
+        .read_a_bank (read_a_bank),
+        .result_bank (write_bank_a[WRITE_DEPTH-1]),
+        .shift       (stage_shift[lane]),
+        .w_re        (w_re),
+        .w_im        (w_im),
+        .result_valid(lane_result_valid[lane]),
+        .result_level(result_level[lane]),
+        .post_bank   (post_bank),
+        .power       (lane_power[lane])
+    );
   end
 
   // Bank port use by phase
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      a_en[bank]    = 1'b0;
-      a_we[bank]    = 1'b0;
-      a_addr[bank]  = '0;
-      a_wdata[bank] = '0;
-      b_en[bank]    = 1'b0;
-      b_we[bank]    = 1'b0;
-      b_addr[bank]  = '0;
-      b_wdata[bank] = '0;
+      a_en[bank]   = 1'b0;
+      a_we[bank]   = 1'b0;
+      a_addr[bank] = '0;
+      b_en[bank]   = 1'b0;
+      b_we[bank]   = 1'b0;
+      b_addr[bank] = '0;
     end
 
-    // Load: samples 0 and 3 of a word share a bank, 1 and 2 the other
-    if (phase == PH_LOAD && rd_valid) begin
+    // Load: four samples a word, two in each bank
+    if (load_write) begin
       for (int bank = 0; bank < 2; bank++) begin
         a_en[bank]   = 1'b1;
         a_we[bank]   = 1'b1;
@@ -337,10 +314,6 @@ module wr_fft_engine
         b_we[bank]   = 1'b1;
         b_addr[bank] = {load_count, 1'b1};
       end
-      a_wdata[load_bank]  = load_samples[0];
-      b_wdata[load_bank]  = load_samples[3];
-      a_wdata[!load_bank] = load_samples[1];
-      b_wdata[!load_bank] = load_samples[2];
     end
 
     // Stages: port A reads the next pair, port B writes back a finished one
@@ -351,14 +324,12 @@ module wr_fft_engine
       a_addr[!parity(point_a)] = address_b;
     end
     if (result_valid) begin
-      b_en[write_bank_a[WRITE_DEPTH-1]]    = 1'b1;
-      b_we[write_bank_a[WRITE_DEPTH-1]]    = 1'b1;
-      b_addr[write_bank_a[WRITE_DEPTH-1]]  = write_addr_a[WRITE_DEPTH-1];
-      b_wdata[write_bank_a[WRITE_DEPTH-1]] = result_a;
-      b_en[!write_bank_a[WRITE_DEPTH-1]]   = 1'b1;
-      b_we[!write_bank_a[WRITE_DEPTH-1]]   = 1'b1;
+      b_en[write_bank_a[WRITE_DEPTH-1]] = 1'b1;
+      b_we[write_bank_a[WRITE_DEPTH-1]] = 1'b1;
+      b_addr[write_bank_a[WRITE_DEPTH-1]] = write_addr_a[WRITE_DEPTH-1];
+      b_en[!write_bank_a[WRITE_DEPTH-1]] = 1'b1;
+      b_we[!write_bank_a[WRITE_DEPTH-1]] = 1'b1;
       b_addr[!write_bank_a[WRITE_DEPTH-1]] = write_addr_b[WRITE_DEPTH-1];
-      b_wdata[!write_bank_a[WRITE_DEPTH-1]] = result_b;
     end
 
     // Post: one bin a cycle in natural order
@@ -369,27 +340,62 @@ module wr_fft_engine
   end
 
   // Peak, neighbours and range sum
-  logic [POINT_W-1:0] peak_bin;
-  logic [POWER_W-1:0] peak;
-  logic [POWER_W-1:0] left;
-  logic [POWER_W-1:0] right;
-  logic               left_in_range;
-  logic               right_in_range;
-  logic               capture_right;
-  logic [POWER_W-1:0] previous_power;
-  logic               previous_in_range;
-  logic [POWER_W-1:0] first_power;
-  logic [  SUM_W-1:0] range_sum;
-  logic [COUNT_W-1:0] range_count;
-  logic               track_valid;
-  logic [POINT_W-1:0] track_bin;
-  logic               track_in_range;
-  logic               new_peak;
+  logic [POINT_W-1:0]                   peak_bin;
+  logic [POWER_W-1:0]                   peak;
+  logic [POWER_W-1:0]                   left;
+  logic [POWER_W-1:0]                   right;
+  logic                                 left_in_range;
+  logic                                 right_in_range;
+  logic                                 capture_right;
+  logic [POWER_W-1:0]                   previous_power;
+  logic                                 previous_in_range;
+  logic [POWER_W-1:0]                   first_power;
+  logic [  SUM_W-1:0]                   range_sum;
+  logic [COUNT_W-1:0]                   range_count;
+  logic                                 sum_valid;
+  logic                                 track_valid;
+  logic [POINT_W-1:0]                   track_bin;
+  logic                                 track_in_range;
+  logic [POWER_W-1:0]                   power;
+  logic                                 new_peak;
+  logic                                 post_drained;
 
-  assign track_valid    = post_valid[POST_DEPTH-1];
-  assign track_bin      = post_bin[POST_DEPTH-1];
-  assign track_in_range = post_in_range[POST_DEPTH-1];
-  assign new_peak       = track_in_range && ((track_bin == '0) || (power > peak));
+  // Noise-floor weighting of a combined window
+  logic [  SUM_W-1:0]                   lane_sum          [LANES];
+  logic                                 sum_drained;
+  logic                                 weigh_done;
+  logic [  LANES-1:0]                   lane_weighted;
+  logic [  LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
+  logic [POWER_W-1:0]                   weighted_power;
+
+  assign sum_drained = (phase == PH_SUM) && post_done && (post_valid[POST_DEPTH-1:0] == '0);
+
+  wr_fft_weight u_weight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (sum_drained),
+      .lane_active   (lane_enable),
+      .lane_sum      (lane_sum),
+      .lane_exponent (exponent),
+      .range_count   (range_count),
+      .done          (weigh_done),
+      .lane_weighted (lane_weighted),
+      .lane_shift    (lane_shift),
+      .enable        (combined && (phase == PH_POST)),
+      .lane_power    (lane_power),
+      .weighted_power(weighted_power)
+  );
+
+  // A combined window tracks the weighted power, four stages later
+  assign sum_valid = (phase == PH_SUM) && post_valid[POST_DEPTH-1];
+  assign track_valid    = (phase == PH_POST) &&
+                          (combined ? post_valid[WEIGHED_DEPTH-1] : post_valid[POST_DEPTH-1]);
+  assign track_bin = combined ? post_bin[WEIGHED_DEPTH-1] : post_bin[POST_DEPTH-1];
+  assign track_in_range = combined ? post_in_range[WEIGHED_DEPTH-1] : post_in_range[POST_DEPTH-1];
+  assign power = combined ? weighted_power : lane_power[0];
+  assign new_peak = track_in_range && ((track_bin == '0) || (power > peak));
+  assign post_drained   = post_done && (combined ? (post_valid == '0) :
+                                                   (post_valid[POST_DEPTH-1:0] == '0));
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -405,9 +411,6 @@ module wr_fft_engine
       butterfly         <= '0;
       issue_done        <= 1'b0;
       stage_open        <= 1'b0;
-      stage_shift       <= '0;
-      stage_level       <= '0;
-      exponent          <= '0;
       bin               <= '0;
       post_done         <= 1'b0;
       peak_bin          <= '0;
@@ -422,18 +425,26 @@ module wr_fft_engine
       first_power       <= '0;
       range_sum         <= '0;
       range_count       <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        stage_shift[lane] <= '0;
+        stage_level[lane] <= '0;
+        exponent[lane]    <= '0;
+        lane_sum[lane]    <= '0;
+      end
     end else begin
       case (phase)
         PH_IDLE: begin
           if (job_valid) begin
-            phase       <= PH_LOAD;
-            current     <= job;
-            read_count  <= '0;
-            load_count  <= '0;
-            rd_en       <= 1'b1;
-            rd_channel  <= job.channel;
-            rd_word     <= start_word;
-            stage_level <= '0;
+            phase      <= PH_LOAD;
+            current    <= job;
+            read_count <= '0;
+            load_count <= '0;
+            rd_en      <= 1'b1;
+            rd_channel <= job.channel;
+            rd_word    <= start_word;
+            for (int lane = 0; lane < LANES; lane++) begin
+              stage_level[lane] <= '0;
+            end
           end
         end
 
@@ -446,21 +457,27 @@ module wr_fft_engine
             end
           end
           if (rd_valid) begin
-            load_count  <= load_count + 1'b1;
-            stage_level <= stage_level | load_level;
+            load_count <= load_count + 1'b1;
+            for (int lane = 0; lane < LANES; lane++) begin
+              stage_level[lane] <= stage_level[lane] | load_level[lane];
+            end
           end
           if (load_last) begin
             phase      <= PH_STAGE;
             stage      <= '0;
             stage_open <= 1'b1;
             issue_done <= 1'b1;
-            exponent   <= EXP_W'(scale_low);
+            for (int lane = 0; lane < LANES; lane++) begin
+              exponent[lane] <= EXP_W'(scale_low[lane]);
+            end
           end
         end
 
         PH_STAGE: begin
           if (result_valid) begin
-            stage_level <= stage_level | result_level;
+            for (int lane = 0; lane < LANES; lane++) begin
+              stage_level[lane] <= stage_level[lane] | result_level[lane];
+            end
           end
           if (issuing) begin
             butterfly <= butterfly + 1'b1;
@@ -470,23 +487,58 @@ module wr_fft_engine
           end else if (pipeline_empty) begin
             if (stage_open) begin
               // Take the stage's shift from the largest result of the stage before
-              stage_open  <= 1'b0;
-              issue_done  <= 1'b0;
-              butterfly   <= '0;
-              stage_level <= '0;
-              stage_shift <= next_shift;
-              exponent    <= exponent + EXP_W'(next_shift);
+              stage_open <= 1'b0;
+              issue_done <= 1'b0;
+              butterfly  <= '0;
+              for (int lane = 0; lane < LANES; lane++) begin
+                stage_level[lane] <= '0;
+                stage_shift[lane] <= next_shift[lane];
+                exponent[lane]    <= exponent[lane] + EXP_W'(next_shift[lane]);
+              end
             end else if (stage == points_log2 - 1'b1) begin
-              phase         <= PH_POST;
+              phase         <= combined ? PH_SUM : PH_POST;
               bin           <= '0;
               post_done     <= 1'b0;
               range_sum     <= '0;
               range_count   <= '0;
               capture_right <= 1'b0;
+              for (int lane = 0; lane < LANES; lane++) begin
+                lane_sum[lane] <= '0;
+              end
             end else begin
               stage      <= stage + 1'b1;
               stage_open <= 1'b1;
             end
+          end
+        end
+
+        // Each lane's sum over the bins in range, for its floor
+        PH_SUM: begin
+          if (post_issuing) begin
+            bin <= bin + 1'b1;
+            if (bin == last_point) begin
+              post_done <= 1'b1;
+            end
+          end
+          if (sum_valid && post_in_range[POST_DEPTH-1]) begin
+            range_count <= range_count + 1'b1;
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (lane_enable[lane]) begin
+                lane_sum[lane] <= lane_sum[lane] + SUM_W'(lane_power[lane]);
+              end
+            end
+          end
+          if (sum_drained) begin
+            phase <= PH_WEIGH;
+          end
+        end
+
+        PH_WEIGH: begin
+          if (weigh_done) begin
+            phase       <= PH_POST;
+            bin         <= '0;
+            post_done   <= 1'b0;
+            range_count <= '0;
           end
         end
 
@@ -519,7 +571,7 @@ module wr_fft_engine
               capture_right  <= 1'b0;
             end
           end
-          if (post_done && post_valid == '0) begin
+          if (post_drained) begin
             phase <= PH_FIXUP;
           end
         end
@@ -561,7 +613,7 @@ module wr_fft_engine
     summary.end_stamp      = current.payload.end_stamp;
     summary.threshold      = current.payload.threshold;
     summary.log2_points    = points_log2;
-    summary.exponent       = exponent;
+    summary.exponent       = combined ? '0 : exponent[0];
     summary.peak_bin       = peak_bin;
     summary.peak           = peak;
     summary.left           = left;
@@ -570,6 +622,8 @@ module wr_fft_engine
     summary.right_in_range = right_in_range;
     summary.range_sum      = range_sum;
     summary.range_count    = range_count;
+    summary.lane_weighted  = combined ? lane_weighted : LANES'(1);
+    summary.lane_shift     = combined ? lane_shift : '0;
   end
 
 endmodule

@@ -26,12 +26,14 @@ module wr_fft_finish
 
   // A hit kept for the next window of its channel, passed on once at most
   typedef struct packed {
-    logic               passed;
-    logic [FRAME_W-1:0] end_frame;
-    logic [NCO_W-1:0]   nco_word;
-    logic [PEAK_W-1:0]  peak;
-    logic [PEAK_W-1:0]  floor_level;
-    logic [EXP_W-1:0]   exponent;
+    logic                               passed;
+    logic [FRAME_W-1:0]                 end_frame;
+    logic [NCO_W-1:0]                   nco_word;
+    logic [PEAK_W-1:0]                  peak;
+    logic [PEAK_W-1:0]                  floor_level;
+    logic [EXP_W-1:0]                   exponent;
+    logic [LANES-1:0]                   lane_weighted;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   } kept_hit_t;
 
   typedef enum logic [2:0] {
@@ -227,12 +229,14 @@ module wr_fft_finish
   kept_hit_t                    unused_kept_a;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign kept_write.passed      = kept_here;
-  assign kept_write.end_frame   = held.end_frame;
-  assign kept_write.nco_word    = own_nco_word;
-  assign kept_write.peak        = held.peak;
-  assign kept_write.floor_level = own_floor_level;
-  assign kept_write.exponent    = held.exponent;
+  assign kept_write.passed        = kept_here;
+  assign kept_write.end_frame     = held.end_frame;
+  assign kept_write.nco_word      = own_nco_word;
+  assign kept_write.peak          = held.peak;
+  assign kept_write.floor_level   = own_floor_level;
+  assign kept_write.exponent      = held.exponent;
+  assign kept_write.lane_weighted = held.lane_weighted;
+  assign kept_write.lane_shift    = held.lane_shift;
 
   wr_ram_2p #(
       .WIDTH($bits(kept_hit_t)),
@@ -377,15 +381,19 @@ module wr_fft_finish
             detections.result.peak <= held.peak;
             detections.result.floor_level <= own_floor_level;
             detections.result.exponent <= held.exponent;
+            detections.result.lane_weighted <= held.lane_weighted;
+            detections.result.lane_shift <= held.lane_shift;
             // Report a kept hit now with the stronger of the two peaks, or keep this window
             // instead when it is stronger but still spread
             if (kept_here) begin
               detections.result.hit <= !pass_now;
               if (!(measured && own_stronger)) begin
-                detections.result.nco_word    <= kept_read.nco_word;
-                detections.result.peak        <= kept_read.peak;
-                detections.result.floor_level <= kept_read.floor_level;
-                detections.result.exponent    <= kept_read.exponent;
+                detections.result.nco_word      <= kept_read.nco_word;
+                detections.result.peak          <= kept_read.peak;
+                detections.result.floor_level   <= kept_read.floor_level;
+                detections.result.exponent      <= kept_read.exponent;
+                detections.result.lane_weighted <= kept_read.lane_weighted;
+                detections.result.lane_shift    <= kept_read.lane_shift;
               end
             end
             detections.result.window_frame <= held.end_frame;

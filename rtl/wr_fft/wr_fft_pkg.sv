@@ -17,6 +17,12 @@ package wr_fft_pkg;
   localparam int unsigned COUNT_W = FFT_MAX_LOG2 + 1;
   localparam int unsigned FRACTION_W = 16;
 
+  // Combined search: reciprocal mantissa of a lane's floor and the bin weighting delay
+  localparam int unsigned WEIGHT_W = 24;
+  localparam int unsigned WEIGHT_SHIFT_W = 6;
+  localparam int unsigned LEVEL_LOG2_W = 7;
+  localparam int unsigned WEIGHT_LATENCY = 4;
+
   // Loaded samples are q x 2^LOAD_SHIFT, one more for the coarser half
   localparam int unsigned LOAD_SHIFT = 10;
 
@@ -35,6 +41,10 @@ package wr_fft_pkg;
     logic [STAMP_W-1:0]     end_stamp;
     logic [9:0]             search_range;
     logic [15:0]            threshold;
+    logic                   combined;
+    logic                   lane1_present;
+    logic [SCALE_W-1:0]     lane1_scale_first;
+    logic [SCALE_W-1:0]     lane1_scale_second;
   } fft_payload_t;
 
   typedef struct packed {
@@ -45,21 +55,23 @@ package wr_fft_pkg;
 
   // Post-pass result, engine to finish
   typedef struct packed {
-    logic [CHANNEL_W-1:0]  channel;
-    logic [EPOCH_W-1:0]    epoch;
-    logic [FRAME_W-1:0]    end_frame;
-    logic [STAMP_W-1:0]    end_stamp;
-    logic [15:0]           threshold;
-    logic [FFT_LOG2_W-1:0] log2_points;
-    logic [EXP_W-1:0]      exponent;
-    logic [POINT_W-1:0]    peak_bin;
-    logic [POWER_W-1:0]    peak;
-    logic [POWER_W-1:0]    left;
-    logic [POWER_W-1:0]    right;
-    logic                  left_in_range;
-    logic                  right_in_range;
-    logic [SUM_W-1:0]      range_sum;
-    logic [COUNT_W-1:0]    range_count;
+    logic [CHANNEL_W-1:0]               channel;
+    logic [EPOCH_W-1:0]                 epoch;
+    logic [FRAME_W-1:0]                 end_frame;
+    logic [STAMP_W-1:0]                 end_stamp;
+    logic [15:0]                        threshold;
+    logic [FFT_LOG2_W-1:0]              log2_points;
+    logic [EXP_W-1:0]                   exponent;
+    logic [POINT_W-1:0]                 peak_bin;
+    logic [POWER_W-1:0]                 peak;
+    logic [POWER_W-1:0]                 left;
+    logic [POWER_W-1:0]                 right;
+    logic                               left_in_range;
+    logic                               right_in_range;
+    logic [SUM_W-1:0]                   range_sum;
+    logic [COUNT_W-1:0]                 range_count;
+    logic [LANES-1:0]                   lane_weighted;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   } fft_summary_t;
 
 endpackage

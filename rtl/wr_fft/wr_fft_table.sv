@@ -82,14 +82,18 @@ module wr_fft_table
   fft_payload_t read_payload;
 
   always_comb begin
-    write_payload.epoch        = req.epoch;
-    write_payload.log2_points  = req.log2_points;
-    write_payload.end_word     = req.end_word;
-    write_payload.scale_first  = req.scale_first;
-    write_payload.scale_second = req.scale_second;
-    write_payload.end_stamp    = req.end_stamp;
-    write_payload.search_range = req.search_range;
-    write_payload.threshold    = req.threshold;
+    write_payload.epoch              = req.epoch;
+    write_payload.log2_points        = req.log2_points;
+    write_payload.end_word           = req.end_word;
+    write_payload.scale_first        = req.scale_first;
+    write_payload.scale_second       = req.scale_second;
+    write_payload.end_stamp          = req.end_stamp;
+    write_payload.search_range       = req.search_range;
+    write_payload.threshold          = req.threshold;
+    write_payload.combined           = req.combined;
+    write_payload.lane1_present      = req.lane1_present;
+    write_payload.lane1_scale_first  = req.lane1_scale_first;
+    write_payload.lane1_scale_second = req.lane1_scale_second;
   end
 
   // Port A only writes
