@@ -35,6 +35,10 @@ struct Request {
   uint64_t end_stamp = 0;
   int search_range = 768;
   int threshold = 0;
+  bool combined = false;
+  bool lane1_present = false;
+  int lane1_scale_first = 0;
+  int lane1_scale_second = 0;
   uint64_t posted = 0;
   int frame_gap = 0;  // frames skipped before this window in a recorded run
 };
@@ -49,14 +53,19 @@ struct Result {
   int exponent = 0;
   int window_frame = 0;
   uint64_t window_stamp = 0;
+  int lane_weighted = 0;
+  int lane_shift[2] = {0, 0};
   uint64_t cycle = 0;
 };
 
 struct Bins {
   int channel = 0;
   int exponent = 0;
+  int exponent_lane1 = 0;
   std::vector<int> re;
   std::vector<int> im;
+  std::vector<int> re_lane1;
+  std::vector<int> im_lane1;
 };
 
 // Quantize as the ring does: q = round(x / 2^(scale + 3)), limited to +/-7
@@ -93,6 +102,7 @@ class Harness {
   Harness(VerilatedContext* context, const char* name, uint64_t watchdog)
       : context_(context), dut_(new Vtb_fft(context)), bench_(context, name, watchdog) {
     for (auto& ring : rings_) ring.assign(kRingWords, 0);
+    for (auto& ring : lane1_rings_) ring.assign(kRingWords, 0);
     idle_inputs();
   }
 
@@ -111,6 +121,11 @@ class Harness {
     dut_->clear_valid = 0;
     dut_->rd_valid = 0;
     dut_->rd_data = 0;
+    dut_->rd_data_lane1 = 0;
+    dut_->req_combined = 0;
+    dut_->req_lane1_present = 0;
+    dut_->req_lane1_scale_first = 0;
+    dut_->req_lane1_scale_second = 0;
     dut_->det_ready = 1;
   }
 
@@ -121,8 +136,9 @@ class Harness {
     dut_->rst_n = 1;
   }
 
-  // Store a window so that it ends at the given ring word
-  void store(int channel, int end_word, const Window& window) {
+  // Store a window so that it ends at the given ring word, lane 1's in its own ring
+  void store(int channel, int end_word, const Window& window, int lane = 0) {
+    std::vector<uint32_t>& ring = lane == 0 ? rings_[channel] : lane1_rings_[channel];
     const int words = window.points() / 4;
     for (int j = 0; j < words; ++j) {
       const int word = ((end_word - words + 1 + j) % kRingWords + kRingWords) % kRingWords;
@@ -132,7 +148,7 @@ class Harness {
         const uint32_t byte = ((window.qq[k] & 0xF) << 4) | (window.qi[k] & 0xF);
         value |= byte << (8 * lane);
       }
-      rings_[channel][word] = value;
+      ring[word] = value;
     }
   }
 
@@ -148,6 +164,7 @@ class Harness {
     reads_[0] = -1;
     dut_->rd_valid = answer >= 0;
     dut_->rd_data = answer >= 0 ? rings_[answer >> 10][answer & 1023] : 0;
+    dut_->rd_data_lane1 = answer >= 0 ? lane1_rings_[answer >> 10][answer & 1023] : 0;
 
     dut_->req_valid = 0;
     if (!in_reset && !pending_.empty()) {
@@ -163,6 +180,10 @@ class Harness {
       dut_->req_end_stamp = request.end_stamp;
       dut_->req_search_range = request.search_range;
       dut_->req_threshold = request.threshold;
+      dut_->req_combined = request.combined;
+      dut_->req_lane1_present = request.lane1_present;
+      dut_->req_lane1_scale_first = request.lane1_scale_first;
+      dut_->req_lane1_scale_second = request.lane1_scale_second;
     }
     dut_->clear_valid = 0;
     if (!in_reset && !clears_.empty()) {
@@ -221,6 +242,9 @@ class Harness {
     result.exponent = dut_->det_exponent;
     result.window_frame = dut_->det_window_frame;
     result.window_stamp = dut_->det_window_stamp;
+    result.lane_weighted = dut_->det_lane_weighted;
+    result.lane_shift[0] = dut_->det_lane_shift & 0x1F;
+    result.lane_shift[1] = (dut_->det_lane_shift >> 5) & 0x1F;
     result.cycle = bench_.cycles() + 1;
     results_.push_back(result);
   }
@@ -231,16 +255,20 @@ class Harness {
       bins_.emplace_back();
       bins_.back().channel = dut_->bin_channel;
       bins_.back().exponent = dut_->bin_exponent;
+      bins_.back().exponent_lane1 = dut_->bin_exponent_lane1;
     }
     if (bins_.empty()) return;
     bins_.back().re.push_back(static_cast<int16_t>(dut_->bin_re));
     bins_.back().im.push_back(static_cast<int16_t>(dut_->bin_im));
+    bins_.back().re_lane1.push_back(static_cast<int16_t>(dut_->bin_re_lane1));
+    bins_.back().im_lane1.push_back(static_cast<int16_t>(dut_->bin_im_lane1));
   }
 
   VerilatedContext* context_;
   std::unique_ptr<Vtb_fft> dut_;
   tb::Bench bench_;
   std::vector<uint32_t> rings_[kChannels];
+  std::vector<uint32_t> lane1_rings_[kChannels];
   std::deque<Request> pending_;
   std::deque<int> clears_;
   std::vector<Request> accepted_;
@@ -636,6 +664,286 @@ int test_interp(Harness& harness) {
   return harness.bench().finish();
 }
 
+// Files for the NumPy check of combined windows: both lanes' samples and bins
+class CombinedRecord {
+ public:
+  CombinedRecord() {
+    windows_ = std::fopen("fft_combined_windows.txt", "w");
+    outputs_ = std::fopen("fft_combined_outputs.txt", "w");
+  }
+  ~CombinedRecord() {
+    if (windows_) std::fclose(windows_);
+    if (outputs_) std::fclose(outputs_);
+  }
+  bool ok() const { return windows_ && outputs_; }
+
+  void window(int id, const Request& request, const Window& lane0, const Window& lane1,
+              const char* kind) {
+    std::fprintf(windows_, "W %d %d %d %d %d %d %d %d %d %d %d %d %s\n", id, request.channel,
+                 lane0.log2_points, lane0.scale_first, lane0.scale_second, lane1.scale_first,
+                 lane1.scale_second, request.search_range, request.threshold, request.end_frame,
+                 request.combined ? 1 : 0, request.lane1_present ? 1 : 0, kind);
+    for (int k = 0; k < lane0.points(); ++k) {
+      std::fprintf(windows_, "%d %d %d %d\n", lane0.qi[k], lane0.qq[k], lane1.qi[k],
+                   lane1.qq[k]);
+    }
+  }
+
+  void output(int id, const Result& result, const Bins& bins) {
+    std::fprintf(outputs_, "R %d %d %d %u %u %u %d %d %d %d %d %d %zu\n", id, result.channel,
+                 result.hit ? 1 : 0, result.nco_word, result.peak, result.floor_level,
+                 result.exponent, result.lane_weighted, result.lane_shift[0],
+                 result.lane_shift[1], bins.exponent, bins.exponent_lane1, bins.re.size());
+    for (size_t k = 0; k < bins.re.size(); ++k) {
+      std::fprintf(outputs_, "%d %d %d %d\n", bins.re[k], bins.im[k], bins.re_lane1[k],
+                   bins.im_lane1[k]);
+    }
+  }
+
+ private:
+  FILE* windows_ = nullptr;
+  FILE* outputs_ = nullptr;
+};
+
+struct CombinedJob {
+  Request request;
+  Window lane0;
+  Window lane1;
+  std::string kind;
+};
+
+// Window of a tone plus noise, both in tap units, at the given scales
+Window tone_window(wr::Rng& rng, int log2_points, int scale_first, int scale_second,
+                   double amplitude, double bins, double noise) {
+  Window window;
+  window.log2_points = log2_points;
+  window.scale_first = scale_first;
+  window.scale_second = scale_second;
+  std::vector<double> i, q;
+  make_signal(rng, window.points(), amplitude, bins, noise, i, q);
+  window.quantize_from(i, q);
+  return window;
+}
+
+// Run combined windows one at a time, each far enough from the last that no kept hit carries
+bool run_combined(Harness& harness, CombinedRecord& record, std::vector<CombinedJob>& jobs) {
+  int id = 0;
+  for (auto& job : jobs) {
+    Request& request = job.request;
+    request.log2_points = job.lane0.log2_points;
+    request.end_frame = (id * 4096) & 0xFFFF;
+    request.scale_first = job.lane0.scale_first;
+    request.scale_second = job.lane0.scale_second;
+    request.lane1_scale_first = job.lane1.scale_first;
+    request.lane1_scale_second = job.lane1.scale_second;
+    harness.store(request.channel, request.end_word, job.lane0, 0);
+    harness.store(request.channel, request.end_word, job.lane1, 1);
+    record.window(id, request, job.lane0, job.lane1, job.kind.c_str());
+    const size_t before = harness.results().size();
+    harness.post(request);
+    if (!harness.run_until_results(before + 1, 100000)) {
+      harness.bench().error("window %d (%s) produced no result", id, job.kind.c_str());
+      return false;
+    }
+    const Result& result = harness.results().back();
+    if (harness.bins().size() != harness.results().size()) {
+      harness.bench().error("window %d: %zu bin blocks for %zu results", id,
+                            harness.bins().size(), harness.results().size());
+      return false;
+    }
+    harness.bench().expect(result.window_frame, request.end_frame, "result window frame");
+    record.output(id, result, harness.bins().back());
+    harness.bench().progress("window %2d %-14s %4d points: hit %d, lanes weighted %d%d, shifts "
+                             "%d/%d, peak %u, floor %u", id, job.kind.c_str(),
+                             1 << request.log2_points, result.hit ? 1 : 0,
+                             (result.lane_weighted >> 1) & 1, result.lane_weighted & 1,
+                             result.lane_shift[0], result.lane_shift[1], result.peak,
+                             result.floor_level);
+    ++id;
+  }
+  return true;
+}
+
+CombinedJob combined_job(wr::Rng& rng, int channel, const Window& lane0, const Window& lane1,
+                         const char* kind, bool present = true) {
+  CombinedJob job;
+  job.request.channel = channel;
+  job.request.end_word = static_cast<int>(rng.range(0, kRingWords - 1));
+  job.request.search_range = 768;
+  job.request.threshold = 4096;
+  job.request.combined = true;
+  job.request.lane1_present = present;
+  job.lane0 = lane0;
+  job.lane1 = lane1;
+  job.kind = kind;
+  return job;
+}
+
+// Both lanes at full scale: tones and noise at their own levels and scales
+int test_combined(Harness& harness) {
+  CombinedRecord record;
+  if (!record.ok()) {
+    harness.bench().error("cannot write the record files");
+    return harness.bench().finish();
+  }
+  wr::Rng rng(harness.bench().seed() + 53);
+  std::vector<CombinedJob> jobs;
+  for (int index = 0; index < 24; ++index) {
+    const int log2_points = index < 16 ? 11 : static_cast<int>(rng.range(7, 10));
+    const int points = 1 << log2_points;
+    const double bins = rng.uniform(-points / 2.0, points / 2.0);
+    Window lanes[2];
+    for (int lane = 0; lane < 2; ++lane) {
+      const int scale = static_cast<int>(rng.range(0, 6));
+      const int step = static_cast<int>(rng.range(-1, 1));
+      const int scale_second = std::max(0, std::min(7, scale + step));
+      const double unit = std::ldexp(1.0, std::min(scale, scale_second) + kShiftBase);
+      const double noise = rng.uniform(1.5, 3.0) * unit;
+      const double snr_db = rng.uniform(-5.0, 25.0);
+      const double amplitude = noise * std::sqrt(2.0 * std::pow(10.0, snr_db / 10.0) / points);
+      lanes[lane] = tone_window(rng, log2_points, scale, scale_second, amplitude, bins, noise);
+    }
+    CombinedJob job = combined_job(rng, index % kChannels, lanes[0], lanes[1], "tones");
+    job.request.search_range = static_cast<int>(rng.range(0, 1023));
+    job.request.threshold = static_cast<int>(rng.range(1000, 9000));
+    jobs.push_back(job);
+  }
+
+  // Full-scale values and corners on both lanes
+  for (int index = 0; index < 4; ++index) {
+    Window lanes[2];
+    for (int lane = 0; lane < 2; ++lane) {
+      Window& window = lanes[lane];
+      window.scale_first = window.scale_second = 2 + lane;
+      window.qi.resize(2048);
+      window.qq.resize(2048);
+      for (int k = 0; k < 2048; ++k) {
+        if (index < 2) {
+          window.qi[k] = static_cast<int>(rng.range(-7, 7));
+          window.qq[k] = static_cast<int>(rng.range(-7, 7));
+        } else {
+          window.qi[k] = (lane == 0) ? 7 : -7;
+          window.qq[k] = (index == 2) ? -7 : 7;
+        }
+      }
+    }
+    jobs.push_back(combined_job(rng, 20 + index, lanes[0], lanes[1], "full-scale"));
+  }
+  harness.bench().progress("running %zu combined windows with both lanes at their own levels, "
+                           "scales, ranges and thresholds", jobs.size());
+  run_combined(harness, record, jobs);
+  harness.bench().progress("recorded %zu windows for the NumPy check", harness.results().size());
+  return harness.bench().finish();
+}
+
+// Lane 1 absent, lanes of zeros, and a window of one antenna with lane 1's fields set
+int test_absent(Harness& harness) {
+  CombinedRecord record;
+  if (!record.ok()) {
+    harness.bench().error("cannot write the record files");
+    return harness.bench().finish();
+  }
+  tb::Bench& bench = harness.bench();
+  wr::Rng rng(bench.seed() + 61);
+  const double unit = std::ldexp(1.0, 2 + kShiftBase);
+  Window zeros;
+  zeros.scale_first = zeros.scale_second = 2;
+  zeros.qi.assign(2048, 0);
+  zeros.qq.assign(2048, 0);
+  std::vector<CombinedJob> jobs;
+  for (int index = 0; index < 4; ++index) {
+    const double bins = rng.uniform(-600.0, 600.0);
+    const Window live = tone_window(rng, 11, 2, 2, 0.4 * unit, bins, 2.0 * unit);
+    const Window other = tone_window(rng, 11, 4, 4, 6.0 * 4 * unit, -bins, 0.5 * unit);
+    jobs.push_back(combined_job(rng, index, live, other, "lane1-absent", false));
+    jobs.push_back(combined_job(rng, 4 + index, live, zeros, "lane1-zero"));
+    jobs.push_back(combined_job(rng, 8 + index, zeros, live, "lane0-zero"));
+  }
+  jobs.push_back(combined_job(rng, 12, zeros, zeros, "both-zero"));
+  jobs.push_back(combined_job(rng, 13, zeros, zeros, "absent-zero", false));
+  bench.progress("running %zu combined windows with an absent lane or a lane of zeros",
+                 jobs.size());
+  if (!run_combined(harness, record, jobs)) return bench.finish();
+
+  // A window of one antenna ignores every lane 1 field
+  bench.progress("single-antenna windows with lane 1's fields set and without");
+  for (int index = 0; index < 4; ++index) {
+    const double bins = rng.uniform(-600.0, 600.0);
+    const Window live = tone_window(rng, 11, 2, 3, 0.5 * unit, bins, 2.0 * unit);
+    const Window other = tone_window(rng, 11, 5, 5, 6.0 * 32 * unit, bins + 3.0, 0.5 * unit);
+    Result results[2];
+    for (int variant = 0; variant < 2; ++variant) {
+      Request request;
+      request.channel = 16 + index;
+      request.log2_points = 11;
+      request.end_word = 100 + index;
+      request.scale_first = live.scale_first;
+      request.scale_second = live.scale_second;
+      request.end_frame = (40000 + index * 4096) & 0xFFFF;
+      request.search_range = 768;
+      request.threshold = 6144;
+      if (variant == 1) {
+        request.lane1_present = true;
+        request.lane1_scale_first = 5;
+        request.lane1_scale_second = 5;
+      }
+      harness.store(request.channel, request.end_word, live, 0);
+      harness.store(request.channel, request.end_word, variant == 1 ? other : zeros, 1);
+      const size_t before = harness.results().size();
+      harness.post(request);
+      if (!harness.run_until_results(before + 1, 100000)) {
+        bench.error("single-antenna window %d produced no result", index);
+        return bench.finish();
+      }
+      results[variant] = harness.results().back();
+    }
+    const bool same = results[0].hit == results[1].hit &&
+                      results[0].nco_word == results[1].nco_word &&
+                      results[0].peak == results[1].peak &&
+                      results[0].floor_level == results[1].floor_level &&
+                      results[0].exponent == results[1].exponent;
+    if (!same) bench.error("single-antenna window %d changed with lane 1's fields set", index);
+    bench.expect(results[1].lane_weighted, 1, "lanes weighted in a single-antenna window");
+    bench.expect(results[1].lane_shift[0] + results[1].lane_shift[1], 0,
+                 "lane shifts in a single-antenna window");
+    bench.progress("single-antenna window %d: hit %d, peak %u, floor %u, exponent %d, the same "
+                   "with lane 1's fields set: %s", index, results[1].hit ? 1 : 0, results[1].peak,
+                   results[1].floor_level, results[1].exponent, same ? "yes" : "no");
+  }
+  return bench.finish();
+}
+
+// A dead lane far above the live one: each lane's own floor keeps the live tone detected
+int test_dead(Harness& harness) {
+  CombinedRecord record;
+  if (!record.ok()) {
+    harness.bench().error("cannot write the record files");
+    return harness.bench().finish();
+  }
+  wr::Rng rng(harness.bench().seed() + 67);
+  std::vector<CombinedJob> jobs;
+  for (int index = 0; index < 12; ++index) {
+    // Live lane at scale 1 with a tone 20 dB over its floor in a bin, dead lane 20 to 32 dB higher
+    const int dead_scale = 4 + index % 3;
+    const double live_unit = std::ldexp(1.0, 1 + kShiftBase);
+    const double dead_unit = std::ldexp(1.0, dead_scale + kShiftBase);
+    const double live_noise = 2.0 * live_unit;
+    const double amplitude = live_noise * std::sqrt(2.0 * std::pow(10.0, 2.0) / 2048.0);
+    const double bins = static_cast<double>(rng.range(-700, 700)) + rng.uniform();
+    const Window live = tone_window(rng, 11, 1, 1, amplitude, bins, live_noise);
+    const Window dead = tone_window(rng, 11, dead_scale, dead_scale, 0.0, 0.0, 2.5 * dead_unit);
+    CombinedJob job = index < 6 ? combined_job(rng, index, live, dead, "dead-lane1")
+                                : combined_job(rng, index, dead, live, "dead-lane0");
+    job.request.threshold = 4096;
+    jobs.push_back(job);
+  }
+  harness.bench().progress("running %zu combined windows with a noise-only lane 20 to 32 dB above "
+                           "the live one, threshold 16.0", jobs.size());
+  run_combined(harness, record, jobs);
+  harness.bench().progress("recorded %zu windows for the NumPy check", harness.results().size());
+  return harness.bench().finish();
+}
+
 // Scheduling: deadline with every channel at 2,048 points, EDF order, replacement, clear, reset
 int test_sched(Harness& harness) {
   tb::Bench& bench = harness.bench();
@@ -793,6 +1101,68 @@ int test_sched(Harness& harness) {
   return bench.finish();
 }
 
+// Deadline with every channel combined, both lanes present, windows ending together
+int test_sched_combined(Harness& harness) {
+  tb::Bench& bench = harness.bench();
+  wr::Rng rng(bench.seed() + 43);
+  const double unit = std::ldexp(1.0, 2 + kShiftBase);
+  bench.progress("deadline: 32 combined channels, 2,048 points, windows ending together");
+  const uint64_t burst_start = harness.cycles();
+  for (int channel = 0; channel < kChannels; ++channel) {
+    Request request;
+    request.channel = channel;
+    request.epoch = 7;
+    request.log2_points = 11;
+    request.end_word = static_cast<int>(rng.range(0, kRingWords - 1));
+    request.scale_first = request.scale_second = 2;
+    request.lane1_scale_first = request.lane1_scale_second = 3;
+    request.end_frame = 1000;
+    request.end_stamp = 0x1000000000ULL + 1000;
+    request.search_range = 768;
+    request.threshold = 4096;
+    request.combined = true;
+    request.lane1_present = true;
+    harness.store(channel, request.end_word, tone_window(rng, 11, 2, 2, 0.0, 0.0, 2.0 * unit), 0);
+    harness.store(channel, request.end_word,
+                  tone_window(rng, 11, 3, 3, 0.0, 0.0, 4.0 * unit), 1);
+    harness.post(request);
+    harness.run(kSlotCycles);
+  }
+  if (!harness.run_until_results(kChannels, 2 * kDeadlineCycles)) {
+    bench.error("deadline: %zu of 32 results", harness.results().size());
+    return bench.finish();
+  }
+  uint64_t worst = 0;
+  for (const Result& result : harness.results()) {
+    const Request* request = harness.accepted_for(result.channel, result.window_frame);
+    if (!request) {
+      bench.error("deadline: result for channel %d frame %d matches no request", result.channel,
+                  result.window_frame);
+      continue;
+    }
+    const uint64_t latency = result.cycle - request->posted;
+    worst = std::max(worst, latency);
+    if (latency > kDeadlineCycles) {
+      bench.error("deadline: channel %d result %llu cycles after its window, limit %llu",
+                  result.channel, (unsigned long long)latency,
+                  (unsigned long long)kDeadlineCycles);
+    }
+    bench.expect(result.lane_weighted, 3, "lanes weighted in a combined window");
+  }
+  const uint64_t burst_cycles = harness.results().back().cycle - burst_start;
+  bench.progress("deadline: last result %llu cycles (%.3f ms) after the first window end, "
+                 "worst latency %llu cycles (%.3f ms) against 640,000 (8 ms)",
+                 (unsigned long long)burst_cycles, burst_cycles / 80000.0,
+                 (unsigned long long)worst, worst / 80000.0);
+  bench.progress("deadline: %.0f cycles per combined 2,048-point window",
+                 static_cast<double>(harness.results().back().cycle -
+                                     harness.results().front().cycle) / (kChannels - 1));
+  for (int k = 0; k < kChannels; ++k) {
+    bench.expect(harness.results()[k].channel, k, "equal-deadline order");
+  }
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -808,6 +1178,10 @@ int main(int argc, char** argv) {
   if (test == "detect") return test_detect(harness);
   if (test == "interp") return test_interp(harness);
   if (test == "sched") return test_sched(harness);
+  if (test == "combined") return test_combined(harness);
+  if (test == "absent") return test_absent(harness);
+  if (test == "dead") return test_dead(harness);
+  if (test == "sched_combined") return test_sched_combined(harness);
   harness.bench().error("unknown test '%s'", test.c_str());
   return harness.bench().finish();
 }

@@ -27,3 +27,32 @@ fft_sched_F       := dv/fft/tb_fft.f
 fft_sched_CPP     := dv/fft/fft_test.cpp
 fft_sched_ARGS    := +seed=1 +test=sched
 fft_sched_TIMEOUT := 300
+
+TESTS += fft_combined fft_combined_absent fft_combined_dead fft_sched_combined
+
+fft_combined_TOP     := tb_fft
+fft_combined_F       := dv/fft/tb_fft.f
+fft_combined_CPP     := dv/fft/fft_test.cpp
+fft_combined_ARGS    := +seed=1 +test=combined
+fft_combined_POST    := python3 dv/fft/check_combined.py combined $(RUN_DIR)
+fft_combined_TIMEOUT := 300
+
+fft_combined_absent_TOP     := tb_fft
+fft_combined_absent_F       := dv/fft/tb_fft.f
+fft_combined_absent_CPP     := dv/fft/fft_test.cpp
+fft_combined_absent_ARGS    := +seed=1 +test=absent
+fft_combined_absent_POST    := python3 dv/fft/check_combined.py absent $(RUN_DIR)
+fft_combined_absent_TIMEOUT := 300
+
+fft_combined_dead_TOP     := tb_fft
+fft_combined_dead_F       := dv/fft/tb_fft.f
+fft_combined_dead_CPP     := dv/fft/fft_test.cpp
+fft_combined_dead_ARGS    := +seed=1 +test=dead
+fft_combined_dead_POST    := python3 dv/fft/check_combined.py dead $(RUN_DIR)
+fft_combined_dead_TIMEOUT := 300
+
+fft_sched_combined_TOP     := tb_fft
+fft_sched_combined_F       := dv/fft/tb_fft.f
+fft_sched_combined_CPP     := dv/fft/fft_test.cpp
+fft_sched_combined_ARGS    := +seed=1 +test=sched_combined
+fft_sched_combined_TIMEOUT := 300
