@@ -66,12 +66,12 @@ module wr_fft_engine
   assign first_half_words = LOAD_W'((12'd1 << points_log2) >> 3);
 
   // Lane 1 works only for a combined window whose samples all had antenna B
-  assign combined = current.payload.combined;
-  assign lane_enable = {combined && current.payload.lane1_present, 1'b1};
+  assign combined = current.combine.combined;
+  assign lane_enable = {combined && current.combine.lane1_present, 1'b1};
   assign scale_first[0] = current.payload.scale_first;
   assign scale_second[0] = current.payload.scale_second;
-  assign scale_first[1] = current.payload.lane1_scale_first;
-  assign scale_second[1] = current.payload.lane1_scale_second;
+  assign scale_first[1] = current.combine.lane1_scale_first;
+  assign scale_second[1] = current.combine.lane1_scale_second;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

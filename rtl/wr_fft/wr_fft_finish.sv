@@ -26,15 +26,19 @@ module wr_fft_finish
 
   // A hit kept for the next window of its channel, passed on once at most
   typedef struct packed {
-    logic                               passed;
-    logic [FRAME_W-1:0]                 end_frame;
-    logic [NCO_W-1:0]                   nco_word;
-    logic [PEAK_W-1:0]                  peak;
-    logic [PEAK_W-1:0]                  floor_level;
-    logic [EXP_W-1:0]                   exponent;
+    logic               passed;
+    logic [FRAME_W-1:0] end_frame;
+    logic [NCO_W-1:0]   nco_word;
+    logic [PEAK_W-1:0]  peak;
+    logic [PEAK_W-1:0]  floor_level;
+    logic [EXP_W-1:0]   exponent;
+  } kept_hit_t;
+
+  // Lane fields of a kept hit, in a memory of their own to keep both in flops
+  typedef struct packed {
     logic [LANES-1:0]                   lane_weighted;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
-  } kept_hit_t;
+  } kept_lanes_t;
 
   typedef enum logic [2:0] {
     FS_IDLE,
@@ -212,31 +216,34 @@ module wr_fft_finish
   assign spread = (spread_left[1] << 1) > (spread_right[1] << 1) + spread_right[1];
 
   // Kept hits, one per channel
-  logic      [NUM_CHANNELS-1:0] kept_valid;
-  kept_hit_t                    kept_read;
-  kept_hit_t                    kept_write;
-  logic                         kept_store;
-  logic      [     FRAME_W-1:0] kept_distance;
-  logic                         kept_here;
-  logic                         restarted;
-  logic                         keep_now;
-  logic                         pass_now;
-  logic                         own_stronger;
-  logic                         result_ready;
+  logic        [NUM_CHANNELS-1:0] kept_valid;
+  kept_hit_t                      kept_read;
+  kept_hit_t                      kept_write;
+  logic                           kept_store;
+  logic        [     FRAME_W-1:0] kept_distance;
+  logic                           kept_here;
+  logic                           restarted;
+  logic                           keep_now;
+  logic                           pass_now;
+  logic                           own_stronger;
+  logic                           result_ready;
 
   // Port A only writes
   /* verilator lint_off UNUSEDSIGNAL */
-  kept_hit_t                    unused_kept_a;
+  kept_hit_t                      unused_kept_a;
+  kept_lanes_t                    unused_kept_lanes_a;
   /* verilator lint_on UNUSEDSIGNAL */
+  kept_lanes_t                    kept_lanes_read;
+  kept_lanes_t                    kept_lanes_write;
 
-  assign kept_write.passed        = kept_here;
-  assign kept_write.end_frame     = held.end_frame;
-  assign kept_write.nco_word      = own_nco_word;
-  assign kept_write.peak          = held.peak;
-  assign kept_write.floor_level   = own_floor_level;
-  assign kept_write.exponent      = held.exponent;
-  assign kept_write.lane_weighted = held.lane_weighted;
-  assign kept_write.lane_shift    = held.lane_shift;
+  assign kept_write.passed              = kept_here;
+  assign kept_write.end_frame           = held.end_frame;
+  assign kept_write.nco_word            = own_nco_word;
+  assign kept_write.peak                = held.peak;
+  assign kept_write.floor_level         = own_floor_level;
+  assign kept_write.exponent            = held.exponent;
+  assign kept_lanes_write.lane_weighted = held.lane_weighted;
+  assign kept_lanes_write.lane_shift    = held.lane_shift;
 
   wr_ram_2p #(
       .WIDTH($bits(kept_hit_t)),
@@ -255,6 +262,25 @@ module wr_fft_finish
       .b_wdata('0),
       .b_wmask('0),
       .b_rdata(kept_read)
+  );
+
+  wr_ram_2p #(
+      .WIDTH($bits(kept_lanes_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_kept_lanes (
+      .clk    (clk),
+      .a_en   (kept_store),
+      .a_we   (1'b1),
+      .a_addr (held.channel),
+      .a_wdata(kept_lanes_write),
+      .a_wmask('1),
+      .a_rdata(unused_kept_lanes_a),
+      .b_en   (state == FS_FLOOR),
+      .b_we   (1'b0),
+      .b_addr (held.channel),
+      .b_wdata('0),
+      .b_wmask('0),
+      .b_rdata(kept_lanes_read)
   );
 
   // Take a kept hit only from the next window of the same search, or the one after a missed one
@@ -392,8 +418,8 @@ module wr_fft_finish
                 detections.result.peak          <= kept_read.peak;
                 detections.result.floor_level   <= kept_read.floor_level;
                 detections.result.exponent      <= kept_read.exponent;
-                detections.result.lane_weighted <= kept_read.lane_weighted;
-                detections.result.lane_shift    <= kept_read.lane_shift;
+                detections.result.lane_weighted <= kept_lanes_read.lane_weighted;
+                detections.result.lane_shift    <= kept_lanes_read.lane_shift;
               end
             end
             detections.result.window_frame <= held.end_frame;

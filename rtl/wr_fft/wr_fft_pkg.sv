@@ -41,16 +41,21 @@ package wr_fft_pkg;
     logic [STAMP_W-1:0]     end_stamp;
     logic [9:0]             search_range;
     logic [15:0]            threshold;
-    logic                   combined;
-    logic                   lane1_present;
-    logic [SCALE_W-1:0]     lane1_scale_first;
-    logic [SCALE_W-1:0]     lane1_scale_second;
   } fft_payload_t;
+
+  // Combining fields, kept in a memory of their own
+  typedef struct packed {
+    logic               combined;
+    logic               lane1_present;
+    logic [SCALE_W-1:0] lane1_scale_first;
+    logic [SCALE_W-1:0] lane1_scale_second;
+  } fft_combine_t;
 
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
     logic [FRAME_W-1:0]   end_frame;
     fft_payload_t         payload;
+    fft_combine_t         combine;
   } fft_job_t;
 
   // Post-pass result, engine to finish

@@ -80,6 +80,8 @@ module wr_fft_table
   // Request fields that the engine needs, one word per channel
   fft_payload_t write_payload;
   fft_payload_t read_payload;
+  fft_combine_t write_combine;
+  fft_combine_t read_combine;
 
   always_comb begin
     write_payload.epoch              = req.epoch;
@@ -90,10 +92,10 @@ module wr_fft_table
     write_payload.end_stamp          = req.end_stamp;
     write_payload.search_range       = req.search_range;
     write_payload.threshold          = req.threshold;
-    write_payload.combined           = req.combined;
-    write_payload.lane1_present      = req.lane1_present;
-    write_payload.lane1_scale_first  = req.lane1_scale_first;
-    write_payload.lane1_scale_second = req.lane1_scale_second;
+    write_combine.combined           = req.combined;
+    write_combine.lane1_present      = req.lane1_present;
+    write_combine.lane1_scale_first  = req.lane1_scale_first;
+    write_combine.lane1_scale_second = req.lane1_scale_second;
   end
 
   // Port A only writes
@@ -120,6 +122,30 @@ module wr_fft_table
       .b_rdata(read_payload)
   );
 
+  // A separate memory keeps both within the size that stays in flops
+  /* verilator lint_off UNUSEDSIGNAL */
+  fft_combine_t unused_combine_a_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wr_ram_2p #(
+      .WIDTH($bits(fft_combine_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_combine (
+      .clk    (clk),
+      .a_en   (accept),
+      .a_we   (1'b1),
+      .a_addr (req.channel),
+      .a_wdata(write_combine),
+      .a_wmask('1),
+      .a_rdata(unused_combine_a_rdata),
+      .b_en   (start),
+      .b_we   (1'b0),
+      .b_addr (selected_channel),
+      .b_wdata('0),
+      .b_wmask('0),
+      .b_rdata(read_combine)
+  );
+
   // Hand the payload over one cycle after the start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,6 +166,7 @@ module wr_fft_table
     job.channel   = launch_channel;
     job.end_frame = launch_deadline - FRAME_W'(HIT_APPLY_FRAMES);
     job.payload   = read_payload;
+    job.combine   = read_combine;
   end
 
   // Earliest deadline first, ties to the lower channel, one register per tree level
