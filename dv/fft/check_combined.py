@@ -170,6 +170,56 @@ def frequency_of(output, log2_points):
     return nco / 2.0 ** (28 - log2_points)
 
 
+def expected_results(windows, models):
+    """Apply the kept-hit rule per channel in window order.
+
+    A hit whose peak is spread is sent as no hit and kept. The channel's next window, if it ends at
+    most N frames later, is sent as a hit with the fields of the stronger of the two, unless it is
+    itself a stronger spread hit and the kept hit has not been passed on; it is then kept instead.
+    A decision within 2% of a limit leaves the window, and the one that may take its kept hit,
+    uncertain.
+    """
+    expected = {}
+    kept = {}
+    cases = dict(kept=0, passed=0, taken=0)
+    for ident, window in sorted(windows.items()):
+        model = models[ident]
+        if model is None:
+            continue
+        channel = window["channel"]
+        hit = model["ratio"] > 1.0
+        spread = model["spread"] > 1.0
+        near_threshold = abs(model["ratio"] - 1.0) < LIMIT_NEAR
+        near_spread = abs(model["spread"] - 1.0) < LIMIT_NEAR
+        previous = kept.pop(channel, None)
+        distance = (window["frame"] - previous["frame"]) % (1 << 16) if previous else 0
+        entry = dict(hit=hit and not spread, source=ident, sure=True, source_sure=True)
+        if previous is not None and 0 < distance <= 1 << window["log2"]:
+            level, kept_level = model["peak"], models[previous["ident"]]["peak"]
+            own = hit and level >= kept_level
+            passes = own and spread and not previous["passed"]
+            entry["hit"] = not passes
+            entry["source"] = ident if own else previous["ident"]
+            entry["sure"] = previous["sure"] and not near_threshold and \
+                abs(level - kept_level) > 0.02 * max(level, kept_level) and \
+                not (own and near_spread and not previous["passed"])
+            entry["source_sure"] = entry["sure"]
+            if entry["sure"]:
+                cases["passed" if passes else "taken"] += 1
+            if passes or not entry["sure"]:
+                kept[channel] = dict(ident=ident, frame=window["frame"], passed=True,
+                                     sure=entry["sure"] and passes)
+        else:
+            entry["sure"] = not near_threshold and not (hit and near_spread)
+            if hit and spread and entry["sure"]:
+                cases["kept"] += 1
+            if (hit or near_threshold) and (spread or near_spread):
+                kept[channel] = dict(ident=ident, frame=window["frame"], passed=False,
+                                     sure=entry["sure"])
+        expected[ident] = entry
+    return expected, cases
+
+
 class Checker:
     def __init__(self):
         self.failures = 0
@@ -183,14 +233,15 @@ class Checker:
         print(f"FAIL: {message}")
         self.failures += 1
 
-    def check(self, ident, window, output):
+    def check(self, ident, window, output, entry, model, ideal):
+        """Compare a result with the window whose fields it carries, the model's source."""
         self.counts["windows"] += 1
         points = 1 << window["log2"]
-        if output["bins"].shape[0] != points:
-            self.fail(f"window {ident}: {output['bins'].shape[0]} bins, expected {points}")
-            return None, None
-        model = exact_model(window, output)
         tag = f"window {ident} ({window['kind']})"
+        if not entry["source_sure"]:
+            self.counts["hit_skipped"] += 1
+            print(f"{tag}: hit {output['hit']}, not compared (near a limit in the kept window)")
+            return
 
         # Weights, shifts and the exponent field
         if output["weighted"] != model["weighted"]:
@@ -215,17 +266,14 @@ class Checker:
             if abs(floor_error) > 3.0 + model["floor"] * 2.0 ** -19:
                 self.fail(f"{tag}: floor {output['floor']}, model {model['floor']:.2f}")
 
-        # Hit, unless the model sits within 2% of the threshold or the spread limit
-        expected_hit = model["ratio"] > 1.0 and model["spread"] <= 1.0
-        near = abs(model["ratio"] - 1.0) < LIMIT_NEAR or \
-            (model["ratio"] > 1.0 and abs(model["spread"] - 1.0) < LIMIT_NEAR)
-        if near:
+        # Hit, after the kept-hit rule, unless it sits within 2% of a limit
+        if not entry["sure"]:
             self.counts["hit_skipped"] += 1
         else:
             self.counts["hits"] += 1
-            if bool(output["hit"]) != expected_hit:
-                self.fail(f"{tag}: hit {output['hit']}, model {int(expected_hit)} (ratio "
-                          f"{model['ratio']:.3f}, spread {model['spread']:.3f})")
+        if entry["sure"] and bool(output["hit"]) != entry["hit"]:
+            self.fail(f"{tag}: hit {output['hit']}, model {int(entry['hit'])} (ratio "
+                      f"{model['ratio']:.3f}, spread {model['spread']:.3f})")
 
         # Interpolation on the square root of P
         frequency = frequency_of(output, window["log2"])
@@ -240,7 +288,6 @@ class Checker:
                           f"{model['frequency']:.4f}")
 
         # Against NumPy's spectra of the quantized samples
-        ideal = ideal_model(window)
         if model["peak"] > 0 and ideal["runner_up"] < 0.98 * ideal["peak"]:
             self.counts["ideal"] += 1
             error = frequency - ideal["frequency"]
@@ -259,19 +306,21 @@ class Checker:
                 self.fail(f"{tag}: lane 1 floor {step} powers of two over lane 0's, NumPy "
                           f"{ideal['level_step']:.3f}")
 
-        # Each weighted lane's spectrum against NumPy
+        source = "" if entry["source"] == ident else f", fields of window {entry['source']}"
+        print(f"{tag}: {points} points, hit {output['hit']} (ratio {model['ratio']:8.3f}, spread "
+              f"{model['spread']:.3f}), lanes {output['weighted']:02b}, shifts "
+              f"{output['shifts'][0]}/{output['shifts'][1]}, peak {output['peak']} (model "
+              f"{model['peak']:.1f}), floor {output['floor']} (model {model['floor']:.1f}), "
+              f"frequency {frequency:9.3f} (model {model['frequency']:9.3f}){source}")
+
+    def spectra(self, window, output, model):
+        """Each weighted lane's spectrum against NumPy."""
+        points = 1 << window["log2"]
         for lane in range(2):
             if model["weighted"] >> lane & 1:
                 value = measured_sqnr(window, output, lane)
                 if value is not None:
                     self.sqnr[lane].setdefault(points, []).append(value)
-
-        print(f"{tag}: {points} points, hit {output['hit']} (ratio {model['ratio']:8.3f}, spread "
-              f"{model['spread']:.3f}), lanes {output['weighted']:02b}, shifts "
-              f"{output['shifts'][0]}/{output['shifts'][1]}, peak {output['peak']} (model "
-              f"{model['peak']:.1f}), floor {output['floor']} (model {model['floor']:.1f}), "
-              f"frequency {frequency:9.3f} (model {model['frequency']:9.3f})")
-        return model, ideal
 
     def summary(self):
         counts, worst = self.counts, self.worst
@@ -308,18 +357,35 @@ def main():
         return 1
     print(f"checking {len(windows)} combined windows ({options.mode})")
     checker = Checker()
+    models, ideals = {}, {}
+    for ident, window in sorted(windows.items()):
+        output = outputs.get(ident)
+        models[ident] = None
+        if output is None:
+            checker.fail(f"window {ident} has no output")
+        elif output["bins"].shape[0] != 1 << window["log2"]:
+            checker.fail(f"window {ident}: {output['bins'].shape[0]} bins, expected "
+                         f"{1 << window['log2']}")
+        else:
+            models[ident] = exact_model(window, output)
+            ideals[ident] = ideal_model(window)
+    expected, cases = expected_results(windows, models)
+
     kinds = {}
     raw_hits = 0
     crossed = 0
     withheld = 0
     for ident, window in sorted(windows.items()):
-        output = outputs.get(ident)
-        if output is None:
-            checker.fail(f"window {ident} has no output")
+        if models[ident] is None:
             continue
-        model, ideal = checker.check(ident, window, output)
+        output = outputs[ident]
+        entry = expected[ident]
+        model, ideal = models[entry["source"]], ideals[entry["source"]]
+        checker.check(ident, window, output, entry, model, ideal)
+        checker.spectra(window, output, models[ident])
         kinds.setdefault(window["kind"], []).append(output)
-        if ideal is not None and window["kind"].startswith("dead"):
+        model, ideal = models[ident], ideals[ident]
+        if window["kind"].startswith("dead"):
             raw_hits += ideal["raw"]["ratio"] > 1.0
             crossed += model["ratio"] > 1.0
             withheld += model["ratio"] > 1.0 and not output["hit"]
@@ -327,6 +393,8 @@ def main():
                   f"normalised: {ideal['peak'] / ideal['floor']:.2f}, threshold "
                   f"{window['threshold'] / 256:.1f}")
     checker.summary()
+    print(f"kept-hit cases: kept {cases['kept']}, passed on {cases['passed']}, taken "
+          f"{cases['taken']}")
 
     # Cases that each mode must contain
     if options.mode == "combined":
@@ -334,6 +402,8 @@ def main():
             checker.fail("no window with both lanes weighted")
         if 2048 not in checker.sqnr[1]:
             checker.fail("no 2,048-point window with lane 1 weighted")
+        if cases["kept"] == 0 or cases["taken"] == 0:
+            checker.fail("the windows did not keep a hit and report it with a later window")
     elif options.mode == "absent":
         expected = {"lane1-absent": 1, "lane1-zero": 1, "lane0-zero": 2, "both-zero": 0,
                     "absent-zero": 0}

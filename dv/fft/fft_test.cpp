@@ -725,13 +725,16 @@ Window tone_window(wr::Rng& rng, int log2_points, int scale_first, int scale_sec
   return window;
 }
 
-// Run combined windows one at a time, each far enough from the last that no kept hit carries
+// Run combined windows one at a time, 4,096 frames apart so that no kept hit carries over
+// unless a window gives its own gap
 bool run_combined(Harness& harness, CombinedRecord& record, std::vector<CombinedJob>& jobs) {
   int id = 0;
+  int frame = 0;
   for (auto& job : jobs) {
     Request& request = job.request;
     request.log2_points = job.lane0.log2_points;
-    request.end_frame = (id * 4096) & 0xFFFF;
+    frame += request.frame_gap ? request.frame_gap : 4096;
+    request.end_frame = frame & 0xFFFF;
     request.scale_first = job.lane0.scale_first;
     request.scale_second = job.lane0.scale_second;
     request.lane1_scale_first = job.lane1.scale_first;
@@ -808,6 +811,35 @@ int test_combined(Harness& harness) {
     job.request.threshold = static_cast<int>(rng.range(1000, 9000));
     jobs.push_back(job);
   }
+
+  // Kept hits: a strong tone in the last 6 % of a window, then the channel's next window 1,024
+  // frames later, full of the tone (reported with its own fields) or of noise alone (reported
+  // with the kept window's), lane 1 at another level in each window
+  auto partial = [&](int channel, double fill, double amplitude, double bins, int lane1_scale,
+                     int gap, const char* kind) {
+    Window lanes[2];
+    for (int lane = 0; lane < 2; ++lane) {
+      const int scale = lane == 0 ? 2 : lane1_scale;
+      const double noise = 2.0 * std::ldexp(1.0, scale + kShiftBase);
+      std::vector<double> i, q, tone_i, tone_q;
+      make_signal(rng, 2048, 0.0, 0.0, noise, i, q);
+      make_signal(rng, 2048, amplitude * noise, bins, 0.0, tone_i, tone_q);
+      for (int k = 2048 - static_cast<int>(fill * 2048); k < 2048; ++k) {
+        i[k] += tone_i[k];
+        q[k] += tone_q[k];
+      }
+      lanes[lane].scale_first = lanes[lane].scale_second = scale;
+      lanes[lane].quantize_from(i, q);
+    }
+    CombinedJob job = combined_job(rng, channel, lanes[0], lanes[1], kind);
+    job.request.threshold = 6144;
+    job.request.frame_gap = gap;
+    jobs.push_back(job);
+  };
+  partial(30, 0.06, 3.0, 100.05, 1, 0, "kept");
+  partial(30, 1.0, 3.0, 100.05, 4, 1024, "kept-next");
+  partial(31, 0.06, 3.0, -250.2, 1, 0, "kept");
+  partial(31, 0.0, 3.0, -250.2, 4, 1024, "kept-next");
 
   // Full-scale values and corners on both lanes
   for (int index = 0; index < 4; ++index) {
