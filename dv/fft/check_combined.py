@@ -114,6 +114,7 @@ def exact_model(window, output):
     shifts = [min(31, levels[lane] - lowest) if weighted[lane] else 0 for lane in range(2)]
     combined = np.minimum(sum(terms), PEAK_LIMIT) if terms else np.zeros(points)
     model = detection(combined, in_range, window["threshold"])
+    model["saturated"] = int(np.sum(combined >= PEAK_LIMIT))
     model.update(weighted=int(weighted[0]) | int(weighted[1]) << 1, shifts=shifts,
                  levels=levels, log2=window["log2"])
     return model
@@ -402,6 +403,11 @@ def main():
             checker.fail("no window with both lanes weighted")
         if 2048 not in checker.sqnr[1]:
             checker.fail("no 2,048-point window with lane 1 weighted")
+        saturated = [models[ident]["saturated"] for ident, window in windows.items()
+                     if window["kind"] == "saturated" and models[ident] is not None]
+        print(f"saturated windows: {len(saturated)}, bins of P at full scale {saturated}")
+        if not saturated or min(saturated) == 0:
+            checker.fail("a window meant to saturate P did not")
         if cases["kept"] == 0 or cases["taken"] == 0:
             checker.fail("the windows did not keep a hit and report it with a later window")
     elif options.mode == "absent":

@@ -841,6 +841,26 @@ int test_combined(Harness& harness) {
   partial(31, 0.06, 3.0, -250.2, 1, 0, "kept");
   partial(31, 0.0, 3.0, -250.2, 4, 1024, "kept-next");
 
+  // Only bin 0 in range and a full-scale tone beside it, so that the neighbours' P saturates
+  for (int index = 0; index < 2; ++index) {
+    Window lanes[2];
+    for (int lane = 0; lane < 2; ++lane) {
+      Window& window = lanes[lane];
+      window.scale_first = window.scale_second = 2;
+      window.qi.resize(2048);
+      window.qq.resize(2048);
+      for (int k = 0; k < 2048; ++k) {
+        const double angle = kTwoPi * (index == 0 ? 1.0 : -1.0) * k / 2048.0 + lane;
+        window.qi[k] = static_cast<int>(std::lround(6.0 * std::cos(angle)));
+        window.qq[k] = static_cast<int>(std::lround(6.0 * std::sin(angle)));
+      }
+      for (int k = 0; k < 8; ++k) window.qi[256 * k] += 1;
+    }
+    CombinedJob job = combined_job(rng, 28 + index, lanes[0], lanes[1], "saturated");
+    job.request.search_range = 0;
+    jobs.push_back(job);
+  }
+
   // Full-scale values and corners on both lanes
   for (int index = 0; index < 4; ++index) {
     Window lanes[2];
