@@ -60,8 +60,8 @@ The figures are measured by the unit tests named in the last column.
      - ``ddc_budget``
    * - ``wr_fft``
      - 32 windows of 2,048 points, each result within 8 ms of its window's end
-     - 13,912 cycles per job, worst result 5.55 ms after its window's end
-     - ``fft_sched``
+     - 13,912 cycles per job, worst result 5.55 ms after its window's end; with every channel combined 16,114 cycles per job, worst 6.43 ms
+     - ``fft_sched``, ``fft_sched_combined``
    * - ``wr_tsrch``, ``wr_trk``
      - One tap sample per slot, context update within 1,088 cycles
      - One tap sample per cycle, context written back after 6 and 11 cycles
@@ -138,8 +138,18 @@ Smaller arrays stay in flops.
      - Dual-port
      - SRAM macros
    * - ``wr_fft``
+     - Lane 1 work banks 0 and 1
+     - 1,024 x 32 each
+     - Dual-port
+     - SRAM macros
+   * - ``wr_fft``
      - Request fields
      - 32 x 126
+     - Dual-port
+     - Flops
+   * - ``wr_fft``
+     - Combining fields
+     - 32 x 8
      - Dual-port
      - Flops
    * - ``wr_tsrch``
