@@ -73,20 +73,17 @@ module wr_fft_weight
   logic          [   LEVEL_LOG2_W-1:0] lowest_level;
   logic                                divide_start;
   logic                                divide_done;
+  // The quotient C x 2^56 / D lies in [2^24, 2^36] because C is 1 to 2,048 and D has its top
+  // bit set, so its upper bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [    NUMERATOR_W-1:0] quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     QUOTIENT_W-1:0] mantissa;
   logic          [QUOTIENT_LEAD_W-1:0] mantissa_lead;
 
-  // The quotient C x 2^56 / D lies in [2^24, 2^36] because C is 1 to 2,048 and D has its top
-  // bit set, so its upper bits stay zero
   assign mantissa      = quotient[QUOTIENT_W-1:0];
   assign mantissa_lead = quotient_lead(mantissa);
   assign divide_start  = (state == WS_START) && weighted[lane];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUMERATOR_W-1:0] unused_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_quotient = quotient;
 
   wr_fft_divider #(
       .NUMERATOR_W  (NUMERATOR_W),
