@@ -1,4 +1,4 @@
-// Timing search testbench top: wr_tsrch behind flat ports
+// Timing search testbench top: wr_tsrch behind flat ports, antenna A
 
 module tb_tsrch
   import wr_pkg::*;
@@ -42,7 +42,7 @@ module tb_tsrch
   wr_tap_if taps ();
   wr_event_if tsrch_events ();
 
-  // Build the slot token
+  // Build the slot token of a channel in the A setting
   always_comb begin
     taps.valid                  = tap_valid;
     taps.token                  = '0;
@@ -60,6 +60,7 @@ module tb_tsrch
     taps.token.cfg.lock_windows = tap_lock_windows;
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
+    taps.token.lane_weighted    = 2'b01;
     taps.stamp                  = tap_stamp;
     taps.gain                   = tap_gain;
     taps.search_valid           = 1'b0;
@@ -68,6 +69,12 @@ module tb_tsrch
     taps.track_valid            = tap_track_valid;
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
+    taps.lane1_valid            = 1'b0;
+    taps.lane1_gain             = '0;
+    taps.lane1_search_i         = '0;
+    taps.lane1_search_q         = '0;
+    taps.lane1_track_i          = '0;
+    taps.lane1_track_q          = '0;
   end
 
   wr_tsrch u_tsrch (
@@ -82,7 +89,15 @@ module tb_tsrch
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_lane = ^{
-    taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q
+    taps.token,
+    taps.stamp,
+    taps.gain,
+    taps.search_valid,
+    taps.search_i,
+    taps.search_q,
+    taps.lane1_gain,
+    taps.lane1_search_i,
+    taps.lane1_search_q
   };
 
   // Flatten the outputs

@@ -5,3 +5,27 @@ tsrch_unit_F       := dv/tsrch/tb_tsrch.f
 tsrch_unit_CPP     := dv/tsrch/tsrch_unit.cpp
 tsrch_unit_ARGS    := +seed=1
 tsrch_unit_TIMEOUT := 300
+
+# Both lanes, bit-exact against the two-lane model
+# $(1): case, $(2): seed
+define tsrch_lanes_test
+TESTS += tsrch_lanes_$(1)
+tsrch_lanes_$(1)_TOP     := tb_tsrch_lanes
+tsrch_lanes_$(1)_BUILD   := tb_tsrch_lanes
+tsrch_lanes_$(1)_F       := dv/tsrch/tb_tsrch_lanes.f
+tsrch_lanes_$(1)_CPP     := dv/tsrch/tsrch_lanes.cpp
+tsrch_lanes_$(1)_ARGS    := +seed=$(2) +test=$(1)
+tsrch_lanes_$(1)_TIMEOUT := 120
+endef
+
+# Two full-scale lanes, totals of up to 8 blocks
+$(eval $(call tsrch_lanes_test,full,1))
+
+# Lane weights and shifts of 0 to 31, with a reset in mid-traffic
+$(eval $(call tsrch_lanes_test,shift,2))
+
+# Lane 1 absent in single slots, short gaps and long losses
+$(eval $(call tsrch_lanes_test,drop,3))
+
+# A dead lane 13 dB above the live one, against the live lane alone
+$(eval $(call tsrch_lanes_test,dead,4))

@@ -26,7 +26,8 @@ module wr_tsrch
   localparam int unsigned MOVING_W = TAP_W + 4;
   localparam int unsigned SQUARE_W = 2 * TAP_W;
   localparam int unsigned ENERGY_SHIFT = 6;
-  localparam int unsigned ENERGY_W = 26;
+  localparam int unsigned LANE_ENERGY_W = 26;
+  localparam int unsigned ENERGY_W = LANE_ENERGY_W + 1;
   localparam int unsigned PARTIAL_W = ENERGY_W + 2;
   localparam int unsigned TOTAL_W = PARTIAL_W + 3;
   localparam int unsigned SUM_W = TOTAL_W + 4;
@@ -52,8 +53,21 @@ module wr_tsrch
     logic [TOTAL_W-1:0]      total;
   } offset_ctx_t;
 
+  // Lane 1 context, kept apart so that only combined channels touch it
+  typedef struct packed {
+    logic signed [MOVING_W-1:0] moving_i;
+    logic signed [MOVING_W-1:0] moving_q;
+  } lane1_channel_ctx_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] history_i;
+    logic signed [TAP_W-1:0] history_q;
+  } lane1_offset_ctx_t;
+
   localparam int unsigned CHANNEL_CTX_W = $bits(channel_ctx_t);
   localparam int unsigned OFFSET_CTX_W = $bits(offset_ctx_t);
+  localparam int unsigned LANE1_CHANNEL_CTX_W = $bits(lane1_channel_ctx_t);
+  localparam int unsigned LANE1_OFFSET_CTX_W = $bits(lane1_offset_ctx_t);
 
   // Queued event
   typedef struct packed {
@@ -64,6 +78,13 @@ module wr_tsrch
     logic [OFFSET_W-1:0]  offset;
   } event_entry_t;
 
+  // Lane weights of the sample: which energies count and their shifts
+  typedef struct packed {
+    logic                               lane1_used;
+    logic [LANES-1:0]                   take;
+    logic [LANES-1:0][LANE_SHIFT_W-1:0] shift;
+  } weight_t;
+
   // Pipeline tag, carried from the tap to the write stage
   typedef struct packed {
     logic [CHANNEL_W-1:0]    channel;
@@ -72,7 +93,14 @@ module wr_tsrch
     logic [COUNT_W-1:0]      count;
     logic signed [TAP_W-1:0] sample_i;
     logic signed [TAP_W-1:0] sample_q;
+    weight_t                 weight;
   } tag_t;
+
+  // Lane 1 sample and moving sum, carried only for channels that use the lane
+  typedef struct packed {
+    logic signed [TAP_W-1:0] sample_i;
+    logic signed [TAP_W-1:0] sample_q;
+  } lane1_sample_t;
 
   // Position of the sample in the block sums
   typedef struct packed {
@@ -83,122 +111,149 @@ module wr_tsrch
   } place_t;
 
   // Per-channel search flags and sample counts
-  logic         [ NUM_CHANNELS-1:0] searching;
-  logic         [ NUM_CHANNELS-1:0] fresh;
-  logic         [      COUNT_W-1:0] sample_count      [NUM_CHANNELS];
+  logic               [       NUM_CHANNELS-1:0] searching;
+  logic               [       NUM_CHANNELS-1:0] fresh;
+  logic               [            COUNT_W-1:0] sample_count         [NUM_CHANNELS];
 
   // Input decode
-  logic                             tap_first_timing;
-  logic                             tap_searching;
-  logic                             tap_fresh;
-  logic                             tap_accept;
-  logic         [      COUNT_W-1:0] tap_count;
-  logic         [      COUNT_W-1:0] tap_relative;
-  logic         [       SLOT_W-1:0] tap_oldest_slot;
-  logic         [              3:0] tap_blocks_in_sum;
-  place_t                           tap_place;
+  logic                                         tap_first_timing;
+  logic                                         tap_searching;
+  logic                                         tap_fresh;
+  logic                                         tap_accept;
+  logic               [            COUNT_W-1:0] tap_count;
+  logic               [            COUNT_W-1:0] tap_relative;
+  logic               [             SLOT_W-1:0] tap_oldest_slot;
+  logic               [                    3:0] tap_blocks_in_sum;
+  place_t                                       tap_place;
+  weight_t                                      tap_weight;
+  lane1_sample_t                                tap_lane1;
 
   // Stage registers
-  logic                             s1_valid;
-  logic                             s1_fresh;
-  logic         [              3:0] s1_blocks_in_sum;
-  tag_t                             s1_tag;
-  place_t                           s1_place;
+  logic                                         s1_valid;
+  logic                                         s1_fresh;
+  logic               [                    3:0] s1_blocks_in_sum;
+  tag_t                                         s1_tag;
+  place_t                                       s1_place;
 
-  logic                             s2_valid;
-  tag_t                             s2_tag;
-  place_t                           s2_place;
-  channel_ctx_t                     s2_channel;
-  offset_ctx_t                      s2_offset;
-  logic         [    PARTIAL_W-1:0] s2_oldest;
+  logic                                         s2_valid;
+  tag_t                                         s2_tag;
+  place_t                                       s2_place;
+  channel_ctx_t                                 s2_channel;
+  offset_ctx_t                                  s2_offset;
+  logic               [          PARTIAL_W-1:0] s2_oldest;
 
-  logic                             s3_valid;
-  tag_t                             s3_tag;
-  place_t                           s3_place;
-  channel_ctx_t                     s3_channel;
-  logic         [    PARTIAL_W-1:0] s3_partial;
-  logic         [      TOTAL_W-1:0] s3_total;
-  logic         [    PARTIAL_W-1:0] s3_oldest;
-  logic signed  [        TAP_W-1:0] s3_reduced_i;
-  logic signed  [        TAP_W-1:0] s3_reduced_q;
+  logic                                         s3_valid;
+  tag_t                                         s3_tag;
+  place_t                                       s3_place;
+  channel_ctx_t                                 s3_channel;
+  logic               [          PARTIAL_W-1:0] s3_partial;
+  logic               [            TOTAL_W-1:0] s3_total;
+  logic               [          PARTIAL_W-1:0] s3_oldest;
+  logic signed        [              TAP_W-1:0] s3_reduced_i;
+  logic signed        [              TAP_W-1:0] s3_reduced_q;
 
-  logic                             s4_valid;
-  tag_t                             s4_tag;
-  place_t                           s4_place;
-  channel_ctx_t                     s4_channel;
-  logic         [    PARTIAL_W-1:0] s4_partial;
-  logic         [      TOTAL_W-1:0] s4_total;
-  logic         [    PARTIAL_W-1:0] s4_oldest;
+  logic                                         s4_valid;
+  tag_t                                         s4_tag;
+  place_t                                       s4_place;
+  channel_ctx_t                                 s4_channel;
+  logic               [          PARTIAL_W-1:0] s4_partial;
+  logic               [            TOTAL_W-1:0] s4_total;
+  logic               [          PARTIAL_W-1:0] s4_oldest;
 
-  logic                             s5_valid;
-  tag_t                             s5_tag;
-  place_t                           s5_place;
-  channel_ctx_t                     s5_channel;
-  logic         [    PARTIAL_W-1:0] s5_partial_read;
-  logic         [      TOTAL_W-1:0] s5_total_read;
-  logic         [    PARTIAL_W-1:0] s5_oldest;
+  logic                                         s5_valid;
+  tag_t                                         s5_tag;
+  place_t                                       s5_place;
+  channel_ctx_t                                 s5_channel;
+  logic               [          PARTIAL_W-1:0] s5_partial_read;
+  logic               [            TOTAL_W-1:0] s5_total_read;
+  logic               [          PARTIAL_W-1:0] s5_oldest;
 
-  logic                             s6_valid;
-  logic         [    CHANNEL_W-1:0] s6_channel_id;
-  logic         [      EPOCH_W-1:0] s6_epoch;
-  logic         [      FRAME_W-1:0] s6_frame;
-  logic         [      COUNT_W-1:0] s6_count;
-  channel_ctx_t                     s6_channel;
-  offset_ctx_t                      s6_offset;
-  logic         [     OFFSET_W-1:0] s6_offset_index;
-  logic                             s6_completes;
-  logic                             s6_testable;
-  logic         [       SLOT_W-1:0] s6_slot;
+  // Lane 1 stages
+  lane1_sample_t                                s1_lane1;
+  lane1_sample_t                                s2_lane1;
+  lane1_channel_ctx_t                           s2_lane1_channel;
+  lane1_offset_ctx_t                            s2_lane1_offset;
+  lane1_channel_ctx_t                           s3_lane1_channel;
+  lane1_offset_ctx_t                            s3_lane1_offset;
+  logic signed        [              TAP_W-1:0] s3_lane1_reduced_i;
+  logic signed        [              TAP_W-1:0] s3_lane1_reduced_q;
+
+  logic                                         s6_valid;
+  logic               [          CHANNEL_W-1:0] s6_channel_id;
+  logic               [            EPOCH_W-1:0] s6_epoch;
+  logic               [            FRAME_W-1:0] s6_frame;
+  logic               [            COUNT_W-1:0] s6_count;
+  channel_ctx_t                                 s6_channel;
+  offset_ctx_t                                  s6_offset;
+  logic               [           OFFSET_W-1:0] s6_offset_index;
+  logic                                         s6_completes;
+  logic                                         s6_testable;
+  logic               [             SLOT_W-1:0] s6_slot;
 
   // RAM reads
-  channel_ctx_t                     channel_read;
-  offset_ctx_t                      offset_read;
-  logic         [    PARTIAL_W-1:0] ring_read;
+  channel_ctx_t                                 channel_read;
+  offset_ctx_t                                  offset_read;
+  logic               [          PARTIAL_W-1:0] ring_read;
+  lane1_channel_ctx_t                           lane1_channel_read;
+  lane1_offset_ctx_t                            lane1_offset_read;
 
   // Moving sum
-  logic signed  [        TAP_W-1:0] s2_old_i;
-  logic signed  [        TAP_W-1:0] s2_old_q;
-  logic signed  [     MOVING_W-1:0] s2_moving_i;
-  logic signed  [     MOVING_W-1:0] s2_moving_q;
+  logic signed        [              TAP_W-1:0] s2_old_i;
+  logic signed        [              TAP_W-1:0] s2_old_q;
+  logic signed        [           MOVING_W-1:0] s2_moving_i;
+  logic signed        [           MOVING_W-1:0] s2_moving_q;
+  logic signed        [              TAP_W-1:0] s2_lane1_old_i;
+  logic signed        [              TAP_W-1:0] s2_lane1_old_q;
+  logic signed        [           MOVING_W-1:0] s2_lane1_moving_i;
+  logic signed        [           MOVING_W-1:0] s2_lane1_moving_q;
 
   // Energy
-  logic signed  [     SQUARE_W-1:0] square_i;
-  logic signed  [     SQUARE_W-1:0] square_q;
-  logic         [       SQUARE_W:0] power;
-  logic         [     ENERGY_W-1:0] energy;
-  logic         [    PARTIAL_W-1:0] s5_partial;
-  logic         [      TOTAL_W-1:0] s5_total;
-  logic         [      TOTAL_W-1:0] s5_best;
-  logic         [     OFFSET_W-1:0] s5_best_offset;
-  logic         [        SUM_W-1:0] s5_energy_sum;
-  logic                             s5_testable;
+  logic signed        [           SQUARE_W-1:0] square_i;
+  logic signed        [           SQUARE_W-1:0] square_q;
+  logic signed        [           SQUARE_W-1:0] lane1_square_i;
+  logic signed        [           SQUARE_W-1:0] lane1_square_q;
+  logic               [             SQUARE_W:0] power;
+  logic               [             SQUARE_W:0] lane1_power;
+  logic               [      LANE_ENERGY_W-1:0] lane0_energy;
+  logic               [      LANE_ENERGY_W-1:0] lane1_energy;
+  logic               [      LANE_ENERGY_W-1:0] lane0_weighted;
+  logic               [      LANE_ENERGY_W-1:0] lane1_weighted;
+  logic               [           ENERGY_W-1:0] energy;
+  logic               [          PARTIAL_W-1:0] s5_partial;
+  logic               [            TOTAL_W-1:0] s5_total;
+  logic               [            TOTAL_W-1:0] s5_best;
+  logic               [           OFFSET_W-1:0] s5_best_offset;
+  logic               [              SUM_W-1:0] s5_energy_sum;
+  logic                                         s5_testable;
 
   // Test and write-back
-  logic         [       TEST_W-1:0] test_best;
-  logic         [       TEST_W-1:0] test_base;
-  logic         [       TEST_W-1:0] test_sum;
-  logic                             timing_pass;
-  logic                             no_timing;
-  logic                             search_done;
-  event_entry_t                     event_entry;
-  event_entry_t                     event_head;
-  logic                             event_push;
+  logic               [             TEST_W-1:0] test_best;
+  logic               [             TEST_W-1:0] test_base;
+  logic               [             TEST_W-1:0] test_sum;
+  logic                                         timing_pass;
+  logic                                         no_timing;
+  logic                                         search_done;
+  event_entry_t                                 event_entry;
+  event_entry_t                                 event_head;
+  logic                                         event_push;
   // verilator lint_off UNUSEDSIGNAL
   // The queue cannot fill, which the checker asserts, so its ready and count are not read here.
-  logic                             event_ready;
-  logic         [EVENT_COUNT_W-1:0] event_count;
+  logic                                         event_ready;
+  logic               [      EVENT_COUNT_W-1:0] event_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // RAM ports
-  logic         [OFFSET_ADDR_W-1:0] offset_read_addr;
-  logic         [OFFSET_ADDR_W-1:0] offset_write_addr;
-  logic         [ BLOCK_ADDR_W-1:0] ring_read_addr;
-  logic         [ BLOCK_ADDR_W-1:0] ring_write_addr;
+  logic               [      OFFSET_ADDR_W-1:0] offset_read_addr;
+  logic               [      OFFSET_ADDR_W-1:0] offset_write_addr;
+  logic               [       BLOCK_ADDR_W-1:0] ring_read_addr;
+  logic               [       BLOCK_ADDR_W-1:0] ring_write_addr;
   // verilator lint_off UNUSEDSIGNAL
   // The write ports of the context RAMs never read.
-  logic         [CHANNEL_CTX_W-1:0] channel_unused;
-  logic         [ OFFSET_CTX_W-1:0] offset_unused;
-  logic         [    PARTIAL_W-1:0] ring_unused;
+  logic               [      CHANNEL_CTX_W-1:0] channel_unused;
+  logic               [       OFFSET_CTX_W-1:0] offset_unused;
+  logic               [          PARTIAL_W-1:0] ring_unused;
+  logic               [LANE1_CHANNEL_CTX_W-1:0] lane1_channel_unused;
+  logic               [ LANE1_OFFSET_CTX_W-1:0] lane1_offset_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   // Decode the tap
@@ -221,6 +276,16 @@ module wr_tsrch
   assign tap_place.block = tap_relative[COUNT_W-1:POSITION_W];
   assign offset_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0]};
   assign ring_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0], tap_oldest_slot};
+
+  // Weigh the lanes; lane 1 counts only in slots whose B samples are present
+  assign tap_weight.lane1_used = taps.token.lane_weighted[1];
+  assign tap_weight.take[0] = taps.token.lane_weighted[0];
+  assign tap_weight.take[1] = taps.token.lane_weighted[1] && taps.lane1_valid;
+  assign tap_weight.shift = taps.token.lane_shift;
+
+  // Take an absent lane 1 sample as zero, so no stale tap enters its moving sum
+  assign tap_lane1.sample_i = taps.lane1_valid ? taps.lane1_track_i : '0;
+  assign tap_lane1.sample_q = taps.lane1_valid ? taps.lane1_track_q : '0;
 
   // Track the search flags of each channel
   always_ff @(posedge clk) begin
@@ -270,6 +335,10 @@ module wr_tsrch
       s1_tag.count     <= tap_count;
       s1_tag.sample_i  <= taps.track_i;
       s1_tag.sample_q  <= taps.track_q;
+      s1_tag.weight    <= tap_weight;
+    end
+    if (tap_accept && tap_weight.lane1_used) begin
+      s1_lane1 <= tap_lane1;
     end
   end
 
@@ -330,6 +399,45 @@ module wr_tsrch
       .b_rdata(ring_unused)
   );
 
+  // Lane 1 words are read with the others and written back from stage 3
+  wr_ram_2p #(
+      .WIDTH(LANE1_CHANNEL_CTX_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_lane1_channel_ram (
+      .clk    (clk),
+      .a_en   (tap_accept && tap_weight.lane1_used),
+      .a_we   (1'b0),
+      .a_addr (taps.token.channel),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata(lane1_channel_read),
+      .b_en   (s3_valid && s3_tag.weight.lane1_used),
+      .b_we   (1'b1),
+      .b_addr (s3_tag.channel),
+      .b_wdata(s3_lane1_channel),
+      .b_wmask('1),
+      .b_rdata(lane1_channel_unused)
+  );
+
+  wr_ram_2p #(
+      .WIDTH(LANE1_OFFSET_CTX_W),
+      .DEPTH(NUM_CHANNELS * TAP_SAMPLES_PER_SYMBOL)
+  ) u_lane1_offset_ram (
+      .clk    (clk),
+      .a_en   (tap_accept && tap_weight.lane1_used),
+      .a_we   (1'b0),
+      .a_addr (offset_read_addr),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata(lane1_offset_read),
+      .b_en   (s3_valid && s3_tag.weight.lane1_used),
+      .b_we   (1'b1),
+      .b_addr ({s3_tag.channel, s3_tag.count[OFFSET_W-1:0]}),
+      .b_wdata(s3_lane1_offset),
+      .b_wmask('1),
+      .b_rdata(lane1_offset_unused)
+  );
+
   // Stage 2: register the context as it leaves the RAMs, zero for a fresh search
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,13 +455,24 @@ module wr_tsrch
       s2_offset  <= offset_read;
       s2_oldest  <= (s1_place.block >= BLOCK_W'(s1_blocks_in_sum)) ? ring_read : '0;
     end
+    if (s1_valid && s1_tag.weight.lane1_used) begin
+      s2_lane1         <= s1_lane1;
+      s2_lane1_channel <= s1_fresh ? '0 : lane1_channel_read;
+      s2_lane1_offset  <= lane1_offset_read;
+    end
   end
 
   // Stage 3: slide the 16-sample sum, whose history is empty for the first 16 samples
-  assign s2_old_i    = s2_place.settled ? s2_offset.history_i : '0;
-  assign s2_old_q    = s2_place.settled ? s2_offset.history_q : '0;
+  assign s2_old_i = s2_place.settled ? s2_offset.history_i : '0;
+  assign s2_old_q = s2_place.settled ? s2_offset.history_q : '0;
   assign s2_moving_i = s2_channel.moving_i + MOVING_W'(s2_tag.sample_i) - MOVING_W'(s2_old_i);
   assign s2_moving_q = s2_channel.moving_q + MOVING_W'(s2_tag.sample_q) - MOVING_W'(s2_old_q);
+  assign s2_lane1_old_i = s2_place.settled ? s2_lane1_offset.history_i : '0;
+  assign s2_lane1_old_q = s2_place.settled ? s2_lane1_offset.history_q : '0;
+  assign s2_lane1_moving_i = s2_lane1_channel.moving_i + MOVING_W'(s2_lane1.sample_i) -
+      MOVING_W'(s2_lane1_old_i);
+  assign s2_lane1_moving_q = s2_lane1_channel.moving_q + MOVING_W'(s2_lane1.sample_q) -
+      MOVING_W'(s2_lane1_old_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,6 +495,14 @@ module wr_tsrch
       s3_reduced_i        <= s2_moving_i[MOVING_W-1:4];
       s3_reduced_q        <= s2_moving_q[MOVING_W-1:4];
     end
+    if (s2_valid && s2_tag.weight.lane1_used) begin
+      s3_lane1_channel.moving_i <= s2_lane1_moving_i;
+      s3_lane1_channel.moving_q <= s2_lane1_moving_q;
+      s3_lane1_offset.history_i <= s2_lane1.sample_i;
+      s3_lane1_offset.history_q <= s2_lane1.sample_q;
+      s3_lane1_reduced_i        <= s2_lane1_moving_i[MOVING_W-1:4];
+      s3_lane1_reduced_q        <= s2_lane1_moving_q[MOVING_W-1:4];
+    end
   end
 
   // Stages 4 and 5: square the reduced sums
@@ -397,6 +524,26 @@ module wr_tsrch
       .a      (s3_reduced_q),
       .b      (s3_reduced_q),
       .product(square_q)
+  );
+
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_lane1_square_i (
+      .clk    (clk),
+      .a      (s3_lane1_reduced_i),
+      .b      (s3_lane1_reduced_i),
+      .product(lane1_square_i)
+  );
+
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_lane1_square_q (
+      .clk    (clk),
+      .a      (s3_lane1_reduced_q),
+      .b      (s3_lane1_reduced_q),
+      .product(lane1_square_q)
   );
 
   always_ff @(posedge clk) begin
@@ -430,7 +577,14 @@ module wr_tsrch
 
   // Stage 6: add the energy to its offset, slide the block sum, keep the running best
   assign power = {1'b0, square_i} + {1'b0, square_q};
-  assign energy = ENERGY_W'(power >> ENERGY_SHIFT);
+  assign lane1_power = {1'b0, lane1_square_i} + {1'b0, lane1_square_q};
+  assign lane0_energy = LANE_ENERGY_W'(power >> ENERGY_SHIFT);
+  assign lane1_energy = LANE_ENERGY_W'(lane1_power >> ENERGY_SHIFT);
+
+  // Scale each lane by its floor relative to the lower one
+  assign lane0_weighted = s5_tag.weight.take[0] ? lane0_energy >> s5_tag.weight.shift[0] : '0;
+  assign lane1_weighted = s5_tag.weight.take[1] ? lane1_energy >> s5_tag.weight.shift[1] : '0;
+  assign energy = ENERGY_W'(lane0_weighted) + ENERGY_W'(lane1_weighted);
   assign s5_testable = s5_place.completes && (s5_tag.count[OFFSET_W-1:0] == '1) &&
       (s5_place.block >= BLOCK_W'(MIN_BLOCKS - 1));
 

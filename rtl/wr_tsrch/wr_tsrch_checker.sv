@@ -7,6 +7,9 @@ module wr_tsrch_checker
     input logic                      rst_n,
     input logic                      tap_accept,
     input logic   [   CHANNEL_W-1:0] tap_channel,
+    input logic   [             1:0] tap_antenna,
+    input logic                      tap_lane1_weighted,
+    input logic                      tap_lane1_valid,
     input logic                      s1_valid,
     input logic   [   CHANNEL_W-1:0] s1_channel,
     input logic                      s2_valid,
@@ -17,6 +20,8 @@ module wr_tsrch_checker
     input logic   [   CHANNEL_W-1:0] s4_channel,
     input logic                      s5_valid,
     input logic   [   CHANNEL_W-1:0] s5_channel,
+    input logic                      s5_completes,
+    input logic   [       LANES-1:0] s5_take,
     input logic                      s6_valid,
     input logic   [   CHANNEL_W-1:0] s6_channel,
     input logic                      search_done,
@@ -58,6 +63,12 @@ module wr_tsrch_checker
       events_valid |-> events_word.code inside {EV_TIMING_DONE, EV_NO_TIMING})
   else $error("%m: unexpected event code %0d", events_word.code);
 
+  // Weight lane 1 only in a combined channel
+  a_lane1_combined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_accept && tap_lane1_weighted |-> tap_antenna == ANTENNA_COMBINED)
+  else $error("%m: channel %0d weights lane 1 in antenna setting %0d", tap_channel, tap_antenna);
+
   wr_handshake_checker #(
       .WIDTH($bits(event_t))
   ) u_events_handshake (
@@ -67,5 +78,13 @@ module wr_tsrch_checker
       .ready(events_ready),
       .data (events_word)
   );
+
+  // Cover points
+  c_block_both_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) s5_valid && s5_completes && (s5_take == 2'b11));
+
+  c_lane1_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tap_accept && tap_lane1_weighted && !tap_lane1_valid);
 
 endmodule
