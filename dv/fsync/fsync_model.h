@@ -57,6 +57,7 @@ struct Symbol {
   uint64_t stamp = 0;
   uint32_t loop_word = 0;
   uint16_t esn0 = 0;
+  uint8_t b_share = 0;
 };
 
 class Model {
@@ -137,7 +138,7 @@ class Model {
       if (lane.coded_length != 0 && count >= lane.coded_length) {
         event.code = kEvFrameComplete;
         event.data = symbol.loop_word;
-        event.aux = symbol.esn0;
+        event.aux = symbol.esn0 | uint32_t(symbol.b_share) << 16;
         events.push_back(event);
         jobs.push_back({symbol.channel, symbol.epoch, true, lane.coded_length / 2, symbol.frame});
         owner_[static_cast<size_t>(symbol.channel)] = true;

@@ -28,6 +28,7 @@ module tb_fsync
     input logic [    NCO_W-1:0] symbol_loop_word,
     input logic [   ESN0_W-1:0] symbol_esn0,
     input logic                 symbol_locked,
+    input logic [  SHARE_W-1:0] symbol_b_share,
 
     // Jobs
     output logic                 job_valid,
@@ -87,6 +88,12 @@ module tb_fsync
     taps.track_valid         = 1'b0;
     taps.track_i             = '0;
     taps.track_q             = '0;
+    taps.lane1_valid         = 1'b0;
+    taps.lane1_gain          = GAIN_RESET;
+    taps.lane1_search_i      = '0;
+    taps.lane1_search_q      = '0;
+    taps.lane1_track_i       = '0;
+    taps.lane1_track_q       = '0;
   end
 
   // Symbols
@@ -100,6 +107,7 @@ module tb_fsync
     symbols.symbol.loop_word  = symbol_loop_word;
     symbols.symbol.esn0       = symbol_esn0;
     symbols.symbol.locked     = symbol_locked;
+    symbols.symbol.b_share    = symbol_b_share;
   end
 
   // Jobs and soft buffer
@@ -139,7 +147,9 @@ module tb_fsync
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_lane = ^{
     taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q,
-    taps.track_valid, taps.track_i, taps.track_q, symbols.symbol.locked
+    taps.track_valid, taps.track_i, taps.track_q, taps.lane1_valid, taps.lane1_gain,
+    taps.lane1_search_i, taps.lane1_search_q, taps.lane1_track_i, taps.lane1_track_q,
+    symbols.symbol.locked
   };
 
   wr_fsync u_fsync (

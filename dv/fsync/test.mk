@@ -31,3 +31,11 @@ fsync_frame_cells_F       := dv/fsync/tb_fsync_cells.f
 fsync_frame_cells_CPP     := dv/fsync/test_fsync.cpp
 fsync_frame_cells_ARGS    := +seed=4 +test=frame
 fsync_frame_cells_TIMEOUT := 300
+
+# B's share of the frame's last coded symbol in the frame event
+TESTS += fsync_share
+fsync_share_TOP     := tb_fsync
+fsync_share_F       := dv/fsync/tb_fsync.f
+fsync_share_CPP     := dv/fsync/test_fsync.cpp
+fsync_share_ARGS    := +seed=5 +test=share
+fsync_share_TIMEOUT := 300

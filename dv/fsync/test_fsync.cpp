@@ -98,6 +98,7 @@ class FsyncBench {
   double noise_read_chance = 0.1;
   double abort_chance = 0.0;
   double hold_release_chance = 0.0;
+  bool share_values = false;
   int max_payload = 32;
   int active_channels = kChannels;
   int bursts_per_channel = 2;
@@ -112,6 +113,7 @@ class FsyncBench {
     top_->rst_n = 0;
     top_->tap_valid = 0;
     top_->symbol_valid = 0;
+    top_->symbol_b_share = 0;
     top_->rd_en = 0;
     top_->release_valid = 0;
     for (int i = 0; i < cycles; ++i) {
@@ -326,6 +328,7 @@ class FsyncBench {
         symbol.stamp = lane.stamp;
         symbol.loop_word = static_cast<uint32_t>(rng_.next());
         symbol.esn0 = static_cast<uint16_t>(rng_.next());
+        symbol.b_share = share_values ? static_cast<uint8_t>(rng_.next()) : 0;
         model_.symbol(symbol, chain_delay_[static_cast<size_t>(lane.burst.rate)]);
         top_->symbol_valid = 1;
         top_->symbol_channel = static_cast<uint8_t>(channel);
@@ -335,12 +338,15 @@ class FsyncBench {
         top_->symbol_stamp = symbol.stamp;
         top_->symbol_loop_word = symbol.loop_word;
         top_->symbol_esn0 = symbol.esn0;
+        top_->symbol_b_share = symbol.b_share;
         top_->symbol_locked = 1;
       }
       clock();
       top_->tap_valid = 0;
       top_->release_valid = 0;
       top_->symbol_valid = 0;
+      // Change the idle symbol bus, so that a share taken from the wrong cycle shows
+      if (share_values) top_->symbol_b_share = static_cast<uint8_t>(rng_.next());
     }
   }
 
@@ -556,6 +562,19 @@ int main(int argc, char** argv) {
     fsync.run(2000);
     fsync.report();
     if (fsync.counts.frames == 0) bench.error("no frame completed after reset");
+  } else if (test == "share") {
+    // B's share of each frame's last coded symbol in EV_FRAME_COMPLETE, a new share every symbol
+    fsync.share_values = true;
+    fsync.kinds = {SyncKind::kClean};
+    fsync.max_payload = 16;
+    fsync.bursts_per_channel = 2;
+    fsync.event_ready_chance = 0.5;
+    fsync.job_ready_chance = 0.5;
+    fsync.abort_chance = 0.1;
+    bench.progress("share: 32 channels, 2 bursts each, a random B share on every symbol");
+    fsync.run(2000);
+    fsync.report();
+    if (fsync.counts.frames < 32) bench.error("fewer than 32 frames completed");
   } else {
     bench.error("unknown test %s", test.c_str());
   }

@@ -77,6 +77,7 @@ module wr_fsync
     logic [STAMP_W-1:0]   stamp;
     logic [NCO_W-1:0]     loop_word;
     logic [ESN0_W-1:0]    esn0;
+    logic [SHARE_W-1:0]   b_share;
   } lane_symbol_t;
 
   // Queued event, packed narrower than event_t
@@ -155,6 +156,7 @@ module wr_fsync
   logic          [              FRAME_W-1:0] corr_frame;
   logic          [                NCO_W-1:0] corr_loop_word;
   logic          [               ESN0_W-1:0] corr_esn0;
+  logic          [              SHARE_W-1:0] corr_b_share;
 
   // Decision stage
   logic                                      decide_sync;
@@ -239,6 +241,7 @@ module wr_fsync
     symbol_q.stamp            <= symbols.symbol.stamp;
     symbol_q.loop_word        <= symbols.symbol.loop_word;
     symbol_q.esn0             <= symbols.symbol.esn0;
+    symbol_q.b_share          <= symbols.symbol.b_share;
   end
 
   // Bypass the decision stage for back-to-back symbols of one channel
@@ -273,6 +276,7 @@ module wr_fsync
     corr_frame <= symbol_q.frame;
     corr_loop_word <= symbol_q.loop_word;
     corr_esn0 <= symbol_q.esn0;
+    corr_b_share <= symbol_q.b_share;
   end
 
   // Decide sync, store and completion
@@ -361,7 +365,7 @@ module wr_fsync
       event_built.code = EV_NO_SYNC;
     end else begin
       event_built.code  = EV_FRAME_COMPLETE;
-      event_built.value = EVENT_DATA_W'({corr_esn0, corr_loop_word});
+      event_built.value = EVENT_DATA_W'({corr_b_share, corr_esn0, corr_loop_word});
     end
   end
 
@@ -404,7 +408,7 @@ module wr_fsync
     events.event_word.frame   = event_out.frame;
     if (event_out.code == EV_FRAME_COMPLETE) begin
       events.event_word.data = EVENT_DATA_W'(event_out.value[NCO_W-1:0]);
-      events.event_word.aux  = EVENT_AUX_W'(event_out.value[NCO_W+:ESN0_W]);
+      events.event_word.aux  = EVENT_AUX_W'(event_out.value[NCO_W+:ESN0_W+SHARE_W]);
     end else if (event_out.code == EV_SYNC) begin
       events.event_word.data   = event_out.value;
       events.event_word.aux[0] = event_out.inverted;
