@@ -183,8 +183,11 @@ class LanesTest {
         bench_.progress("dead lane %.0f dB above the live one: %llu bursts, %llu boundaries equal "
                         "to the live lane's alone, %llu with both lanes unweighted",
                         kDeadGainDb, ull(trios_), ull(trios_equal_), ull(trios_unweighted_equal_));
-        bench_.progress("shifts of the dead lane from the floors: %llu at 3, %llu at 4, %llu at 5",
-                        ull(dead_shift_[3]), ull(dead_shift_[4]), ull(dead_shift_[5]));
+        for (size_t shift = 0; shift < dead_shift_.size(); ++shift) {
+          if (dead_shift_[shift] > 0) {
+            bench_.progress("dead lane shifted by %zu in %llu bursts", shift, ull(dead_shift_[shift]));
+          }
+        }
         covered = covered && trios_ >= 40;
         break;
     }
