@@ -135,7 +135,7 @@ Jobs and events
 A job is posted only when the write of its last symbol leaves the write queue, so ``wr_vit`` can never read a word before it is complete.
 The header job goes out with the 128th coded symbol and the frame job with the last one.
 A job's ``frame`` is the ``frame`` of that symbol.
-``EV_FRAME_COMPLETE`` carries ``loop_word`` and ``esn0`` of the last symbol.
+``EV_FRAME_COMPLETE`` carries ``loop_word``, ``esn0`` and ``b_share`` of the last symbol, with ``b_share`` in ``aux[23:16]``.
 
 The event queue holds 32 events.
 ``wr_ctx`` applies a lane event before the channel's next token, and a channel brings at most one symbol per slot, so no more than one event per channel can be waiting.
@@ -159,3 +159,5 @@ The testbench feeds all channels slot by slot, plays ``wr_ctx`` and ``wr_vit`` a
      - Reset with frames and jobs in flight, a token and a read in the first cycle after reset.
    * - ``fsync_frame_cells``
      - ``fsync_frame`` on the kit's SRAM macro models.
+   * - ``fsync_share``
+     - Frames on 32 channels with a new ``b_share`` on every symbol and on the idle symbol bus, so that only the share of the frame's last coded symbol matches in ``EV_FRAME_COMPLETE``.

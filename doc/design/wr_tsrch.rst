@@ -8,6 +8,10 @@ Over the unmodulated carrier every offset collects the same energy, so the contr
 The unit is one pipeline shared by the 32 channels.
 It accepts a tap pulse in every cycle, and each pulse does one read-modify-write of its channel's context.
 
+A combined channel brings antenna B on lane 1 of the tap bus.
+The unit integrates both lanes at the 16 offsets and adds their energies, each scaled by its noise floor from the search hit, so a dead antenna with a higher gain cannot bury the live one.
+A channel in the A or B setting arrives with ``lane_weighted`` = 01 and both shifts 0, and gives exactly the results of the single-antenna design.
+
 Operation
 ---------
 
@@ -19,6 +23,16 @@ After it reports an event, the search ignores the channel until the next ``first
 For every sample the unit forms the 16-sample moving sum y(n) = y(n-1) + x(n) - x(n-16), with x(n - 16) taken as zero for n < 16.
 From n = 16 on, the energy of y(n) is added to the partial sum of offset n mod 16.
 Samples 16 + 64b to 79 + 64b form block b, so each block gives every offset the energy of four symbols.
+
+With two lanes each lane has its own moving sum, and the energy of the sample is
+
+  E(n) = (E_0(n) >> ``lane_shift[0]``) + (E_1(n) >> ``lane_shift[1]``)
+
+where E_i is the energy of lane i's moving sum, formed as for one lane.
+Lane 0 counts while bit 0 of ``lane_weighted`` is set.
+Lane 1 counts in a sample whose slot has ``lane1_valid`` set, while bit 1 of ``lane_weighted`` is set.
+Lane 1's moving sum runs only for a channel whose bit 1 is set, and takes its sample as zero in a slot with ``lane1_valid`` clear.
+After a gap in B, its moving sum therefore holds fewer than 16 samples of B until 16 samples have arrived again.
 
 When an offset receives its fourth energy of block b (samples 64 + 64b to 79 + 64b), its block sum is stored and its sliding total is updated.
 The total holds the last B = 2 x (``timing_block`` + 1) block sums, that is 8, 16, 24 or 32 symbols, or all of them while fewer have been formed.
@@ -103,16 +117,19 @@ Numeric formats
      - 20-bit two's complement, exact
    * - Reduced sum
      - y >> 4 (arithmetic, rounding down), 16 bits
-   * - Energy
+   * - Energy of a lane
      - (yi^2 + yq^2) >> 6 of the reduced sums, 26 bits unsigned
+   * - Energy of the sample
+     - Sum of the shifted lane energies, 27 bits unsigned
    * - Block sum
-     - 28 bits unsigned, exact
+     - 29 bits unsigned, exact
    * - Total
-     - 31 bits unsigned, exact
+     - 32 bits unsigned, exact
    * - Sum of the 16 totals
-     - 35 bits unsigned, exact
+     - 36 bits unsigned, exact
 
 No quantity can overflow.
+Two lanes at full scale (both tap rails at -32,768) with 8 blocks in the total reach exactly 2^26, 2^28, 2^31 and 2^35, the largest values of the four sums.
 Because the test is a ratio, the result does not depend on the signal level, as long as the tap's noise or signal is a few tens of steps or more, where the energy quantisation is small.
 
 Pipeline and cycle budget
@@ -128,7 +145,7 @@ Pipeline and cycle budget
    * - 1
      - Register the three words; a fresh search takes zeros for the channel word.
    * - 2
-     - Slide the moving sum and reduce it.
+     - Slide the moving sums and reduce them. Write lane 1's words back.
    * - 3, 4
      - Square the reduced I and Q (two-stage multipliers).
    * - 5
@@ -137,6 +154,7 @@ Pipeline and cycle budget
      - Test, queue an event, write the three words and the count back.
 
 The channel's context is written back 6 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
+Lane 1's moving sums and history are final in cycle 2 and are written back then, so they need no stage registers beyond it.
 The checker asserts that no tap arrives while its channel's update is in flight.
 
 Memories
@@ -150,15 +168,23 @@ Memories
      - Type
      - Contents
    * - Channel words
-     - 32 x 110
+     - 32 x 112
      - ``wr_ram_2p``, read and write port (flops)
-     - Moving sum, running best and its offset, running sum.
+     - Lane 0's moving sum, running best and its offset, running sum.
+   * - Lane 1 channel words
+     - 32 x 40
+     - ``wr_ram_2p``, read and write port (flops)
+     - Lane 1's moving sum.
    * - Offset words
-     - 512 x 91
+     - 512 x 93
      - ``wr_ram_2p``, read and write port
-     - Per channel and offset: the sample 16 back, the block sum in progress, the total.
+     - Per channel and offset: lane 0's sample 16 back, the block sum in progress, the total.
+   * - Lane 1 offset words
+     - 512 x 32
+     - ``wr_ram_2p``, read and write port
+     - Per channel and offset: lane 1's sample 16 back.
    * - Block sums
-     - 4,096 x 28
+     - 4,096 x 29
      - ``wr_ram_2p``, read and write port
      - Per channel and offset: the last 8 block sums.
    * - Sample counts
@@ -169,6 +195,10 @@ Memories
      - 32 x 42
      - ``wr_fifo``
      - Events waiting for ``wr_ctx``.
+
+Lane 1's words sit in memories of their own, which are enabled only for a tap whose ``lane_weighted`` has bit 1 set.
+A single-antenna channel never touches them, and lane 1's pipeline registers hold still while such channels pass.
+Kept apart, the lane 1 offset words fill exactly one 512 x 32 macro, and both channel memories stay below the flop limit of 4,096 bits.
 
 The memories are never cleared.
 A search starts from its first sample, and every word it reads was written by the same search, except the history of the first 16 samples, the block sums of block 0 and the totals before their first block, which the pipeline replaces by zeros.
@@ -188,3 +218,27 @@ Verification
 Every event must match a C++ model of this page bit for bit.
 At Es/N0 of 12 dB or more the reported boundary must also be within one sample of the generator's.
 ``lane_r1`` measures the table above with the tracker in the loop.
+Its testbench drives antenna A alone, with ``lane_weighted`` = 01.
+
+The ``tsrch_lanes`` tests drive both lanes from one harness (``dv/tsrch/tsrch_lanes.cpp``) with 34-cycle and back-to-back slots and event backpressure.
+Every event must match the two-lane model in ``dv/tsrch/tsrch_model.h`` bit for bit.
+Each ends with the cases it reached and fails if one was missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``tsrch_lanes_full``
+     - Both lanes at full scale: constant, alternating, and constant until the totals of 8 blocks are full before alternating, so a wrapped block sum, total or sum changes the result. The run must reach energies of 2^26, block sums of 2^28, totals of 2^31 and sums of 2^35.
+   * - ``tsrch_lanes_shift``
+     - Antennas A, B and combined, ``lane_weighted`` of 01, 10 and 11, shifts from the lanes' floors and every shift from 0 to 31, lanes with their own gain, phase and Es/N0, and a reset in mid-traffic.
+   * - ``tsrch_lanes_drop``
+     - ``lane1_valid`` clear in single slots, gaps of up to 8 slots and losses of up to 200, with other values driven on lane 1 meanwhile.
+   * - ``tsrch_lanes_dead``
+     - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two floors. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
+
+The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel weights lane 1.
+
+In ``make run-tsrch_lanes_dead`` (seed 4) the weighted pair reported the live lane's boundary in 82 of 82 bursts, and the pair with shifts of 0 in 72.
+The dead lane's shift from the floors was 2, 3 or 4 (3 in 77 of the 92 bursts started), less than the 13 dB alone would give, because the live lane's floor includes its burst.
