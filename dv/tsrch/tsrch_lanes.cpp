@@ -99,6 +99,8 @@ class LanesTest {
 
   int run() {
     const int rounds = int(lane::plusarg(context_, "rounds", 6000));
+    live_low_db_ = double(lane::plusarg(context_, "live_low_db", 12));
+    live_high_db_ = double(lane::plusarg(context_, "live_high_db", 16));
     for (int c = 0; c < kChannels; ++c) {
       channels_[size_t(c)].wait_slots = random_.range(1, 40);
     }
@@ -180,9 +182,10 @@ class LanesTest {
         covered = covered && dropped_ > 1000 && outages_ > 100 && weighted_[3] > 0;
         break;
       case Mode::kDead:
-        bench_.progress("dead lane %.0f dB above the live one: %llu bursts, %llu boundaries equal "
-                        "to the live lane's alone, %llu with both lanes unweighted",
-                        kDeadGainDb, ull(trios_), ull(trios_equal_), ull(trios_unweighted_equal_));
+        bench_.progress("dead lane %.0f dB above the live one at %.0f to %.0f dB: %llu bursts, %llu "
+                        "boundaries equal to the live lane's alone, %llu with both lanes unweighted",
+                        kDeadGainDb, live_low_db_, live_high_db_, ull(trios_), ull(trios_equal_),
+                        ull(trios_unweighted_equal_));
         for (size_t shift = 0; shift < dead_shift_.size(); ++shift) {
           if (dead_shift_[shift] > 0) {
             bench_.progress("dead lane shifted by %zu in %llu bursts", shift, ull(dead_shift_[shift]));
@@ -420,7 +423,7 @@ class LanesTest {
 
   // Start the three channels of a trio on the same streams
   void start_trio(int trio) {
-    const double live_esn0 = random_.uniform(12.0, 16.0);
+    const double live_esn0 = random_.uniform(live_low_db_, live_high_db_);
     const double live_rms = std::exp(random_.uniform(std::log(40.0), std::log(1400.0)));
     const double dead_rms = live_rms * std::pow(10.0, kDeadGainDb / 20.0);
     const int dead = random_.range(0, 1);
@@ -664,6 +667,8 @@ class LanesTest {
   uint64_t dropped_ = 0;
   uint64_t combined_samples_ = 0;
   uint64_t outages_ = 0;
+  double live_low_db_ = 12.0;
+  double live_high_db_ = 16.0;
   uint64_t late_ = 0;
   uint64_t trios_ = 0;
   uint64_t trios_equal_ = 0;
