@@ -141,13 +141,13 @@ Pipeline and cycle budget
    * - Cycle after the tap
      - Work
    * - 0
-     - Decode the token. Look up the channel's sample count (flops) and read the channel word, the offset word and the oldest block sum.
+     - Decode the token. Look up the channel's sample count (flops) and read the channel word, the offset word and the oldest block sum, and lane 1's two words for a channel that weights lane 1.
    * - 1
-     - Register the three words; a fresh search takes zeros for the channel word.
+     - Register the words; a fresh search takes zeros for the channel words.
    * - 2
      - Slide the moving sums and reduce them. Write lane 1's words back.
    * - 3, 4
-     - Square the reduced I and Q (two-stage multipliers).
+     - Square each lane's reduced I and Q (two-stage multipliers).
    * - 5
      - Add the energy, slide the total, update the running best and sum.
    * - 6
@@ -197,7 +197,7 @@ Memories
      - Events waiting for ``wr_ctx``.
 
 Lane 1's words sit in memories of their own, which are enabled only for a tap whose ``lane_weighted`` has bit 1 set.
-A single-antenna channel never touches them, and lane 1's pipeline registers hold still while such channels pass.
+A channel that does not weight lane 1 never touches them, and lane 1's pipeline registers hold still while such channels pass.
 Kept apart, the lane 1 offset words fill exactly one 512 x 32 macro, and both channel memories stay below the flop limit of 4,096 bits.
 
 The memories are never cleared.
@@ -234,7 +234,7 @@ Each ends with the cases it reached and fails if one was missed.
    * - ``tsrch_lanes_shift``
      - Antennas A, B and combined, ``lane_weighted`` of 01, 10 and 11, shifts from the lanes' floors and every shift from 0 to 31, lanes with their own gain, phase and Es/N0, and a reset in mid-traffic.
    * - ``tsrch_lanes_drop``
-     - ``lane1_valid`` clear in single slots, gaps of up to 8 slots and losses of up to 200, with other values driven on lane 1 meanwhile.
+     - ``lane1_valid`` clear in single slots, gaps of 2 to 8 slots and losses of 16 to 201 slots, with other values driven on lane 1 meanwhile.
    * - ``tsrch_lanes_dead``
      - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two floors. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
 
@@ -242,3 +242,6 @@ The checker counts a block sum formed with both lanes (``c_block_both_lanes``) a
 
 In ``make run-tsrch_lanes_dead`` (seed 4) the weighted pair reported the live lane's boundary in 82 of 82 bursts, and the pair with shifts of 0 in 72.
 The dead lane's shift from the floors was 2, 3 or 4 (3 in 77 of the 92 bursts started), less than the 13 dB alone would give, because the live lane's floor includes its burst.
+At lower Es/N0 the dead lane's shifted noise shows.
+With the live lane at 6 to 12 dB (``tsrch_lanes_dead_ARGS="+seed=4 +test=dead +live_low_db=6 +live_high_db=12 +rounds=12000"``) the weighted pair kept the live lane's boundary in 127 of 130 bursts and was one sample off in the other 3, against 42 of 130 with shifts of 0.
+At 3 to 6 dB the figures were 112 and 5 of 126, and the live lane alone missed the true boundary by more than a sample in some bursts, so such runs fail the test and stay out of CI.
