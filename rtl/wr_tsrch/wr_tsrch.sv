@@ -53,7 +53,7 @@ module wr_tsrch
     logic [TOTAL_W-1:0]      total;
   } offset_ctx_t;
 
-  // Lane 1 context, kept apart so that only combined channels touch it
+  // Lane 1 context, kept apart so that only channels that weight lane 1 touch it
   typedef struct packed {
     logic signed [MOVING_W-1:0] moving_i;
     logic signed [MOVING_W-1:0] moving_q;
@@ -96,7 +96,7 @@ module wr_tsrch
     weight_t                 weight;
   } tag_t;
 
-  // Lane 1 sample and moving sum, carried only for channels that use the lane
+  // Lane 1 sample, carried only for channels that weight the lane
   typedef struct packed {
     logic signed [TAP_W-1:0] sample_i;
     logic signed [TAP_W-1:0] sample_q;
@@ -277,7 +277,7 @@ module wr_tsrch
   assign offset_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0]};
   assign ring_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0], tap_oldest_slot};
 
-  // Weigh the lanes; lane 1 counts only in slots whose B samples are present
+  // Weigh the lanes, lane 1 only in slots with B present
   assign tap_weight.lane1_used = taps.token.lane_weighted[1];
   assign tap_weight.take[0] = taps.token.lane_weighted[0];
   assign tap_weight.take[1] = taps.token.lane_weighted[1] && taps.lane1_valid;
@@ -315,7 +315,7 @@ module wr_tsrch
     end
   end
 
-  // Stage 1: register the tap and read all three context words
+  // Stage 1: register the tap and read the context words
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -462,7 +462,7 @@ module wr_tsrch
     end
   end
 
-  // Stage 3: slide the 16-sample sum, whose history is empty for the first 16 samples
+  // Stage 3: slide the 16-sample sums, whose history is empty for the first 16 samples
   assign s2_old_i = s2_place.settled ? s2_offset.history_i : '0;
   assign s2_old_q = s2_place.settled ? s2_offset.history_q : '0;
   assign s2_moving_i = s2_channel.moving_i + MOVING_W'(s2_tag.sample_i) - MOVING_W'(s2_old_i);
