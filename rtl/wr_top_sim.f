@@ -5,6 +5,8 @@
 // Unit checkers
 wr_ingress/wr_ingress_checker.sv
 wr_ingress/wr_ingress_bind.sv
+wr_ingress/wr_ingress_b_checker.sv
+wr_ingress/wr_ingress_b_bind.sv
 wr_chan/wr_chan_checker.sv
 wr_chan/wr_chan_bind.sv
 wr_ddc/wr_ddc_checker.sv

@@ -28,18 +28,20 @@ module tb_ingress
   wr_sample_if samples ();
   global_cfg_t global_cfg;
 
-  assign samples_valid          = samples.valid;
-  assign samples_i              = samples.i;
-  assign samples_q              = samples.q;
-  assign samples_frame_end      = samples.frame_end;
-  assign samples_stamp          = samples.stamp;
-  assign samples_gain           = samples.gain;
-  assign samples.ready          = samples_ready;
+  assign samples_valid            = samples.valid;
+  assign samples_i                = samples.i;
+  assign samples_q                = samples.q;
+  assign samples_frame_end        = samples.frame_end;
+  assign samples_stamp            = samples.stamp;
+  assign samples_gain             = samples.gain;
+  assign samples.ready            = samples_ready;
 
-  assign global_cfg.gain_target = gain_target;
-  assign global_cfg.agc_freeze  = agc_freeze;
-  assign global_cfg.power_log2  = power_log2;
-  assign global_cfg.dc_shift    = dc_shift;
+  assign global_cfg.gain_target   = gain_target;
+  assign global_cfg.agc_freeze    = agc_freeze;
+  assign global_cfg.power_log2    = power_log2;
+  assign global_cfg.dc_shift      = dc_shift;
+  assign global_cfg.b_enable      = 1'b0;
+  assign global_cfg.b_loss_frames = '0;
 
   wr_ingress u_ingress (
       .clk           (clk),

@@ -26,3 +26,11 @@ ingress_agc_settle_CPP     := dv/ingress/test_ingress.cpp
 ingress_agc_settle_ARGS    := +seed=3 +mode=agc_settle
 ingress_agc_settle_POST    := python3 dv/ingress/check_ingress.py $(RUN_DIR) --settle
 ingress_agc_settle_TIMEOUT := 900
+
+# Antenna B's front end: ready out of reset, reset values and no drop count while B_ENABLE is clear
+TESTS += ingress_b_enable
+ingress_b_enable_TOP     := tb_ingress_b
+ingress_b_enable_F       := dv/ingress/tb_ingress_b.f
+ingress_b_enable_CPP     := dv/ingress/test_ingress_b.cpp
+ingress_b_enable_ARGS    := +seed=4
+ingress_b_enable_TIMEOUT := 120

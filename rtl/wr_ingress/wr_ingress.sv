@@ -12,7 +12,10 @@ module wr_ingress
     input  logic               [ AXIS_W-1:0] s_axis_tdata,
     // verilator lint_on UNUSEDSIGNAL
            wr_sample_if.source               samples,
+    // verilator lint_off UNUSEDSIGNAL
+    // B_ENABLE and B_LOSS_FRAMES act outside the ingress
     input  global_cfg_t                      global_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic               [STAMP_W-1:0] timebase,
     output logic                             overflow_event,
     output logic               [       31:0] power_level,
