@@ -5,7 +5,10 @@ The model mixes each channel to 0 Hz and filters it with the prototype at
 the frame's last sample N: y[k] = sum_l h[l] x[N - l] exp(-j 2 pi f_k (N - l) / fs),
 with f_k = (k + 1/2) x 32 kHz (k - 32 for k >= 16) and x = 0 before reset.
 
-Usage: check_chan.py mask|dc|flow RUN_DIR
+Antenna B's outputs are checked the same way against the values that the
+harness's pairing model gives B for each of A's samples.
+
+Usage: check_chan.py mask|dc|flow|same|pair RUN_DIR
 """
 
 import os
@@ -48,10 +51,10 @@ class Checker:
             self.failures += 1
 
 
-def load(run_dir):
-    """Return {segment: input samples} and {segment: (frames, stamps, outputs)}."""
-    inputs = np.loadtxt(os.path.join(run_dir, "input.txt"), dtype=np.int64, ndmin=2)
-    rows = np.loadtxt(os.path.join(run_dir, "frames.txt"), dtype=np.int64, ndmin=2)
+def load(run_dir, lane=""):
+    """Return {segment: input samples} and {segment: (frames, stamps, outputs)} of a lane."""
+    inputs = np.loadtxt(os.path.join(run_dir, f"input{lane}.txt"), dtype=np.int64, ndmin=2)
+    rows = np.loadtxt(os.path.join(run_dir, f"frames{lane}.txt"), dtype=np.int64, ndmin=2)
     streams = {}
     for segment in np.unique(inputs[:, 0]):
         part = inputs[inputs[:, 0] == segment]
@@ -219,7 +222,7 @@ def check_dc(check, run_dir, outputs):
 
 
 def main():
-    if len(sys.argv) != 3 or sys.argv[1] not in ("mask", "dc", "flow"):
+    if len(sys.argv) != 3 or sys.argv[1] not in ("mask", "dc", "flow", "same", "pair"):
         sys.exit(__doc__)
     mode, run_dir = sys.argv[1], sys.argv[2]
     print(f"check_chan {mode} in {run_dir}")
@@ -227,11 +230,16 @@ def main():
     streams, outputs = load(run_dir)
     check = Checker()
     compare_model(check, streams, outputs, taps)
+    # Antenna B against the model of the values paired with A's samples
+    print("antenna B:")
+    streams_b, outputs_b = load(run_dir, "_b")
+    check.expect(sorted(outputs_b) == sorted(outputs), "B's frames in every segment")
+    compare_model(check, streams_b, outputs_b, taps)
     if mode == "mask":
         check_mask(check, run_dir, outputs)
     elif mode == "dc":
         check_dc(check, run_dir, outputs)
-    else:
+    elif mode == "flow":
         expected = {0: None, 1: None, 2: 30}
         check.expect(sorted(outputs) == [0, 1, 2], "three segments between resets")
         for segment, frames in expected.items():

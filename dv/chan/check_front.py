@@ -4,7 +4,7 @@
 The AGC is frozen at its reset gain in this test, so the ingress model is exact
 whatever the spacing of the samples.
 
-Usage: check_front.py RUN_DIR
+Usage: check_front.py RUN_DIR [SEGMENTS]
 """
 
 import os
@@ -27,9 +27,10 @@ GAIN_TARGET = 1024
 
 
 def main():
-    if len(sys.argv) != 2:
+    if len(sys.argv) not in (2, 3):
         sys.exit(__doc__)
     run_dir = sys.argv[1]
+    segments = int(sys.argv[2]) if len(sys.argv) == 3 else 2
     print(f"check_front in {run_dir}")
     streams, outputs = check_chan.load(run_dir)
     taps = check_chan.wr_chan_tables.design_prototype().astype(float)
@@ -43,7 +44,7 @@ def main():
         peak = np.max(np.abs(np.concatenate([gained.real, gained.imag])))
         print(f"segment {segment}: {len(raw)} samples, largest gained rail {peak:.0f}")
     check_chan.compare_model(check, streams, outputs, taps)
-    check.expect(sorted(outputs) == [0, 1], "two segments around the reset")
+    check.expect(sorted(outputs) == list(range(segments)), f"{segments} segments between resets")
     if check.failures:
         print(f"FAIL check_front: {check.failures} failed")
         sys.exit(1)

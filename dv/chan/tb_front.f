@@ -3,6 +3,8 @@
 -F ../../rtl/wr_ingress/wr_ingress.f
 ../../rtl/wr_ingress/wr_ingress_checker.sv
 ../../rtl/wr_ingress/wr_ingress_bind.sv
+../../rtl/wr_ingress/wr_ingress_b_checker.sv
+../../rtl/wr_ingress/wr_ingress_b_bind.sv
 -F ../../rtl/wr_chan/wr_chan.f
 ../../rtl/wr_chan/wr_chan_checker.sv
 ../../rtl/wr_chan/wr_chan_bind.sv

@@ -28,11 +28,38 @@ chan_flow_ARGS    := +seed=3 +mode=flow
 chan_flow_POST    := python3 dv/chan/check_chan.py flow $(RUN_DIR)
 chan_flow_TIMEOUT := 600
 
+# Both antennas with the same samples give the same outputs
+TESTS += chan_same
+chan_same_TOP     := tb_chan
+chan_same_F       := dv/chan/tb_chan.f
+chan_same_CPP     := dv/chan/test_chan.cpp
+chan_same_ARGS    := +seed=5 +mode=same
+chan_same_POST    := python3 dv/chan/check_chan.py same $(RUN_DIR)
+chan_same_TIMEOUT := 300
+
+# Pairing of B by count: late within and beyond the wait, too far ahead, lost and found, disabled
+TESTS += chan_pair
+chan_pair_TOP     := tb_chan
+chan_pair_F       := dv/chan/tb_chan.f
+chan_pair_CPP     := dv/chan/test_chan.cpp
+chan_pair_ARGS    := +seed=6 +mode=pair
+chan_pair_POST    := python3 dv/chan/check_chan.py pair $(RUN_DIR)
+chan_pair_TIMEOUT := 600
+
 # Ingress into the channelizer at 1.024 MS/s with jitter and bursts: no overflow, and a reset
 TESTS += chan_intake
 chan_intake_TOP     := tb_front
 chan_intake_F       := dv/chan/tb_front.f
 chan_intake_CPP     := dv/chan/test_front.cpp
-chan_intake_ARGS    := +seed=4
+chan_intake_ARGS    := +seed=4 +mode=intake
 chan_intake_POST    := python3 dv/chan/check_front.py $(RUN_DIR)
 chan_intake_TIMEOUT := 600
+
+# c1: both antennas at the worst intake, a frame ending 585 cycles late and the next on time
+TESTS += chan_jitter
+chan_jitter_TOP     := tb_front
+chan_jitter_F       := dv/chan/tb_front.f
+chan_jitter_CPP     := dv/chan/test_front.cpp
+chan_jitter_ARGS    := +seed=7 +mode=jitter
+chan_jitter_POST    := python3 dv/chan/check_front.py $(RUN_DIR) 1
+chan_jitter_TIMEOUT := 600

@@ -59,6 +59,10 @@ module wr_chan_fft
   logic        [   SLOT_W-1:0] slot;
   logic        [ BRANCH_W-1:0] out_index;
 
+  logic signed [   WORK_W-1:0] branch_i      [BRANCHES];
+  logic signed [   WORK_W-1:0] branch_q      [BRANCHES];
+  logic signed [   WORK_W-1:0] accum_i;
+  logic signed [   WORK_W-1:0] accum_q;
   logic signed [   WORK_W-1:0] work_i        [BRANCHES];
   logic signed [   WORK_W-1:0] work_q        [BRANCHES];
 
@@ -171,14 +175,8 @@ module wr_chan_fft
     twiddle_index = PHASE_W'(position) << (stage + 1'b1);
   end
 
-  // Share one read port between the branch sums, the upper word and the outputs
-  always_comb begin
-    case (state)
-      FFT_IDLE: port_addr = mac_branch;
-      FFT_OUTPUT: port_addr = out_index;
-      default: port_addr = upper_addr;
-    endcase
-  end
+  // Share one read port between the upper word and the outputs
+  assign port_addr = (state == FFT_OUTPUT) ? out_index : upper_addr;
 
   assign port_i = work_i[port_addr];
   assign port_q = work_q[port_addr];
@@ -270,16 +268,27 @@ module wr_chan_fft
     rotated_q <= WORK_W'(turned_q >>> (COEFF_W - 1));
   end
 
-  // Sum products into the branches, then write butterflies back in place
+  // Sum products into the branches
+  assign accum_i = mac_first ? WORK_W'(mac_i) : branch_i[mac_branch] + WORK_W'(mac_i);
+  assign accum_q = mac_first ? WORK_W'(mac_q) : branch_q[mac_branch] + WORK_W'(mac_q);
+
   always_ff @(posedge clk) begin
     if (mac_valid) begin
-      if (mac_first) begin
-        work_i[mac_branch] <= WORK_W'(mac_i);
-        work_q[mac_branch] <= WORK_W'(mac_q);
-      end else begin
-        work_i[mac_branch] <= port_i + WORK_W'(mac_i);
-        work_q[mac_branch] <= port_q + WORK_W'(mac_q);
+      branch_i[mac_branch] <= accum_i;
+      branch_q[mac_branch] <= accum_q;
+    end
+  end
+
+  // Copy the sums with the last product to the transform words, which frees the branch sums for
+  // the next pass while this one is transformed, then write butterflies back in place
+  always_ff @(posedge clk) begin
+    if (mac_valid && mac_last) begin
+      for (int unsigned b = 0; b < BRANCHES; b++) begin
+        work_i[b] <= branch_i[b];
+        work_q[b] <= branch_q[b];
       end
+      work_i[mac_branch] <= accum_i;
+      work_q[mac_branch] <= accum_q;
     end else if (bf_valid[5]) begin
       work_i[bf_upper[5]] <= sum_i[5];
       work_q[bf_upper[5]] <= sum_q[5];

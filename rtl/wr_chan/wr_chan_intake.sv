@@ -6,7 +6,8 @@ module wr_chan_intake
 #(
     parameter int unsigned HISTORY_DEPTH = 384,
     parameter int unsigned HISTORY_ADDR_W = 9,
-    parameter int unsigned BRANCH_W = 5
+    parameter int unsigned BRANCH_W = 5,
+    parameter int unsigned TAG_W = STAMP_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +18,9 @@ module wr_chan_intake
     input  logic signed [SAMPLE_W-1:0] in_i,
     input  logic signed [SAMPLE_W-1:0] in_q,
     input  logic                       in_frame_end,
-    input  logic        [ STAMP_W-1:0] in_stamp,
+    input  logic        [   TAG_W-1:0] in_tag,
     input  logic        [  GAIN_W-1:0] in_gain,
+    input  logic                       end_allowed,
 
     // Progress of the filter pass
     input logic                      pass_start,
@@ -35,7 +37,7 @@ module wr_chan_intake
     output logic [HISTORY_ADDR_W-1:0] frame_start_addr,
     output logic [      BRANCH_W-1:0] frame_branch,
     output logic [HISTORY_ADDR_W-1:0] frame_unwritten,
-    output logic [       STAMP_W-1:0] frame_stamp,
+    output logic [         TAG_W-1:0] frame_tag,
     output logic [        GAIN_W-1:0] frame_gain
 );
 
@@ -56,7 +58,7 @@ module wr_chan_intake
   logic signed [      SAMPLE_W-1:0] hold_i;
   logic signed [      SAMPLE_W-1:0] hold_q;
   logic                             hold_frame_end;
-  logic        [       STAMP_W-1:0] hold_stamp;
+  logic        [         TAG_W-1:0] hold_tag;
   logic        [        GAIN_W-1:0] hold_gain;
   logic signed [       COEFF_W-1:0] cos_value;
   logic signed [       COEFF_W-1:0] sin_value;
@@ -81,8 +83,8 @@ module wr_chan_intake
   logic        [        FILL_W-1:0] fill;
   logic        [        FILL_W-1:0] next_fill;
 
-  // Take one sample at a time
-  assign in_ready = rst_n && !busy;
+  // Take one sample at a time, and a frame's last sample only when allowed
+  assign in_ready = rst_n && !busy && (end_allowed || !in_frame_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,7 +107,7 @@ module wr_chan_intake
       hold_i         <= in_i;
       hold_q         <= in_q;
       hold_frame_end <= in_frame_end;
-      hold_stamp     <= in_stamp;
+      hold_tag       <= in_tag;
       hold_gain      <= in_gain;
       cos_value      <= rotation_cos(sample_index);
       sin_value      <= rotation_sin(sample_index);
@@ -215,7 +217,7 @@ module wr_chan_intake
       frame_start_addr <= next_addr;
       frame_branch     <= sample_index[BRANCH_W-1:0];
       frame_unwritten  <= HISTORY_ADDR_W'(FILL_W'(HISTORY_DEPTH) - next_fill);
-      frame_stamp      <= hold_stamp;
+      frame_tag        <= hold_tag;
       frame_gain       <= hold_gain;
     end
   end
