@@ -99,3 +99,13 @@ bind wr_top wr_handshake_checker #(
     .ready(s_axis_tready),
     .data (s_axis_tdata)
 );
+
+bind wr_top wr_handshake_checker #(
+    .WIDTH(wr_pkg::AXIS_W)
+) u_axis_b_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(s_axis_b_tvalid),
+    .ready(s_axis_b_tready),
+    .data (s_axis_b_tdata)
+);
