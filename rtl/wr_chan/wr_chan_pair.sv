@@ -120,7 +120,10 @@ module wr_chan_pair
   assign arrive        = in_valid && in_ready && b_enable;
   assign arrive_index  = b_paired ? b_next : a_next;
   assign arrive_lead   = b_paired ? lead : '0;
-  assign arrive_behind = count_t'(arrive_index - write_after);
+  // Compare with the index before this cycle's hand-over, which keeps the slot writes off the
+  // hand-over path: a sample for that index cannot be handed on as B's own in this cycle, and one
+  // taken as zero in this cycle is cut by the wait
+  assign arrive_behind = count_t'(arrive_index - write_index);
   assign cut           = deadline && (count_t'(arrive_index - end_index) <= 0);
   assign arrive_keep   = arrive && (arrive_lead <= LEAD_LIMIT) && (arrive_behind >= 0) && !cut;
 
