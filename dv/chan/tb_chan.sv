@@ -35,7 +35,8 @@ module tb_chan
     output logic signed [CHAN_SAMPLE_W-1:0] rd_q_b,
     output logic                            b_slip,
     output logic                            b_lost,
-    output logic                            b_paired
+    output logic                            b_paired,
+    output logic                            frame_written
 );
 
   wr_sample_if samples ();
@@ -81,6 +82,9 @@ module tb_chan
   assign rd_q                     = frames.rd_q;
   assign rd_i_b                   = frames.rd_i_b;
   assign rd_q_b                   = frames.rd_q_b;
+
+  // Both lanes of a frame are in the output buffer, for the margin report
+  assign frame_written            = u_chan.out_last && u_chan.fft_lane;
 
   wr_chan u_chan (
       .clk       (clk),

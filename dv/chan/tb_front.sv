@@ -43,7 +43,8 @@ module tb_front
     output logic signed [CHAN_SAMPLE_W-1:0] rd_q_b,
     output logic                            b_slip,
     output logic                            b_lost,
-    output logic                            b_paired
+    output logic                            b_paired,
+    output logic                            frame_written
 );
 
   wr_sample_if samples ();
@@ -104,6 +105,9 @@ module tb_front
       .power_level   (power_level_b),
       .gain_level    (gain_level_b)
   );
+
+  // Both lanes of a frame are in the output buffer, for the margin report
+  assign frame_written = u_chan.out_last && u_chan.fft_lane;
 
   wr_chan u_chan (
       .clk       (clk),

@@ -63,3 +63,13 @@ chan_jitter_CPP     := dv/chan/test_front.cpp
 chan_jitter_ARGS    := +seed=7 +mode=jitter
 chan_jitter_POST    := python3 dv/chan/check_front.py $(RUN_DIR) 1
 chan_jitter_TIMEOUT := 600
+
+# B's bursts on the frames where A is on time: B's frame end up to 624 cycles after A's, so the
+# frames whose end comes after the wait slip, and only those
+TESTS += chan_jitter_cross
+chan_jitter_cross_TOP     := tb_front
+chan_jitter_cross_F       := dv/chan/tb_front.f
+chan_jitter_cross_CPP     := dv/chan/test_front.cpp
+chan_jitter_cross_ARGS    := +seed=8 +mode=jitter +cross=1
+chan_jitter_cross_POST    := python3 dv/chan/check_front.py $(RUN_DIR) 1
+chan_jitter_cross_TIMEOUT := 600

@@ -290,6 +290,7 @@ class ChanTest {
     frames_done_ = 0;
     frame_end_cycles_.clear();
     frame_end_stamps_.clear();
+    written_cycles_.clear();
     reader_active_ = false;
   }
 
@@ -345,9 +346,10 @@ class ChanTest {
   void report_latency() const {
     if (latency_count_ > 0) {
       bench_->progress("frame delay %llu to %llu cycles from the cycle that took the frame's "
-                       "last sample (fixed delay %llu)",
+                       "last sample (fixed delay %llu), at least %llu cycles after both lanes "
+                       "were written",
                        (unsigned long long)latency_min_, (unsigned long long)latency_max_,
-                       (unsigned long long)kFrameDelay);
+                       (unsigned long long)kFrameDelay, (unsigned long long)margin_);
     }
   }
 
@@ -474,6 +476,7 @@ class ChanTest {
       if (dut_->b_paired && !b_paired_before_) ++starts_seen_;
       b_paired_before_ = dut_->b_paired;
     }
+    if (dut_->rst_n && dut_->frame_written) written_cycles_.push_back(now);
     if (dut_->rst_n && dut_->done) {
       check_done();
     }
@@ -552,6 +555,9 @@ class ChanTest {
                       (unsigned long long)kFrameDelay);
       }
     }
+    if (expected < written_cycles_.size()) {
+      margin_ = std::min(margin_, bench_->cycles() - written_cycles_[expected]);
+    }
     const bool present = model_.present(static_cast<int64_t>(expected));
     if (dut_->b_present != present) {
       bench_->error("frame %llu b_present %u, expected %u", (unsigned long long)expected,
@@ -604,6 +610,8 @@ class ChanTest {
   uint64_t frames_done_ = 0;
   std::vector<uint64_t> frame_end_cycles_;
   std::vector<uint64_t> frame_end_stamps_;
+  std::vector<uint64_t> written_cycles_;
+  uint64_t margin_ = ~0ull;
 
   bool reader_active_ = false;
   unsigned reader_bank_ = 0;

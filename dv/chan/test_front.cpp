@@ -23,6 +23,8 @@ constexpr int kBurstEvery = 37 * kFrameSamples;
 constexpr uint64_t kFrameBudget = 1250;
 constexpr uint64_t kFrameDelay = 1600;
 constexpr int kHistoryFrames = 24;
+constexpr uint64_t kIngressLatency = 7;
+constexpr uint64_t kWaitCycles = 600;
 constexpr int kResetCycles = 16;
 constexpr int kSampleWidth = 18;
 
@@ -139,6 +141,8 @@ class FrontTest {
     frames_done_ = 0;
     frame_end_cycles_.clear();
     chan_end_cycles_.clear();
+    written_cycles_.clear();
+    b_end_cycles_.clear();
     equal_frames_ = 0;
     frame_end_stamps_.clear();
     reader_active_ = false;
@@ -170,14 +174,17 @@ class FrontTest {
 
   void report() const {
     bench_->progress("frame delay %llu to %llu cycles from the last sample on the stream, "
+                     "pulse at least %llu cycles after both lanes were written, "
                      "queue peaks %u and %u of 8, %u overflow pulses, %llu B slips, "
                      "%llu frames with B equal to A",
                      (unsigned long long)latency_min_, (unsigned long long)latency_max_,
+                     (unsigned long long)margin_,
                      queue_peak_, queue_peak_b_, overflows_, (unsigned long long)slips_,
                      (unsigned long long)equal_frames_);
   }
 
   uint64_t slips() const { return slips_; }
+  uint64_t late_frames() const { return late_frames_; }
   uint64_t equal_frames() const { return equal_frames_; }
 
   uint64_t accepted() const { return accepted_; }
@@ -225,8 +232,12 @@ class FrontTest {
       bench_->error("s_axis_tready %u and s_axis_b_tready %u with rst_n %u", dut_->s_axis_tready,
                     dut_->s_axis_b_tready, dut_->rst_n);
     }
-    if (dut_->rst_n && offer_b) ++accepted_b_;
+    if (dut_->rst_n && offer_b) {
+      if (accepted_b_ % kFrameSamples == kFrameSamples - 1) b_end_cycles_.push_back(now);
+      ++accepted_b_;
+    }
     if (dut_->rst_n && dut_->frame_end_taken) chan_end_cycles_.push_back(now);
+    if (dut_->rst_n && dut_->frame_written) written_cycles_.push_back(now);
     const bool taken = dut_->rst_n && dut_->s_axis_tvalid && dut_->s_axis_tready;
     if (taken) {
       const uint64_t index = accepted_;
@@ -290,6 +301,9 @@ class FrontTest {
                       (unsigned long long)dut_->stamp,
                       (unsigned long long)frame_end_stamps_[expected]);
       }
+      if (expected < written_cycles_.size()) {
+        margin_ = std::min(margin_, bench_->cycles() - written_cycles_[expected]);
+      }
       // Counted from the cycle in which the last sample entered the channelizer
       const uint64_t latency = bench_->cycles() - chan_end_cycles_[expected];
       const uint64_t total = bench_->cycles() - frame_end_cycles_[expected];
@@ -302,8 +316,21 @@ class FrontTest {
                       (unsigned long long)kFrameDelay);
       }
     }
-    if (dut_->b_enable && frames_done_ > 0 && !dut_->b_present) {
-      bench_->error("frame %llu without B", (unsigned long long)expected);
+    // B is present unless its frame end reached the channelizer after the wait, counted from
+    // A's frame end there; B's samples arrive in order, so the frame end is the last of them
+    if (dut_->b_enable && frames_done_ > 0 && expected < chan_end_cycles_.size()) {
+      const bool late = expected >= b_end_cycles_.size() ||
+                        b_end_cycles_[expected] + kIngressLatency >
+                            chan_end_cycles_[expected] + kWaitCycles;
+      if (late) ++late_frames_;
+      if (dut_->b_present == late) {
+        bench_->error("frame %llu b_present %u, but B's frame end came %lld cycles after A's",
+                      (unsigned long long)expected, dut_->b_present,
+                      expected < b_end_cycles_.size()
+                          ? (long long)(b_end_cycles_[expected] + kIngressLatency) -
+                                (long long)chan_end_cycles_[expected]
+                          : -1ll);
+      }
     }
     ++frames_done_;
     reader_active_ = true;
@@ -336,6 +363,10 @@ class FrontTest {
   int row_[2 * kChannels] = {};
   int row_b_[2 * kChannels] = {};
   std::vector<uint64_t> chan_end_cycles_;
+  std::vector<uint64_t> written_cycles_;
+  std::vector<uint64_t> b_end_cycles_;
+  uint64_t late_frames_ = 0;
+  uint64_t margin_ = ~0ull;
   std::vector<uint32_t> data_;
   std::vector<uint64_t> due_b_;
   uint64_t accepted_b_ = 0;
@@ -357,7 +388,8 @@ int main(int argc, char** argv) {
   auto dut = std::make_unique<Vtb_front>(context.get());
   const char* match = context->commandArgsPlusMatch("mode=");
   const std::string mode = (match && *match) ? std::string(match).substr(6) : "intake";
-  const std::string name = "chan_" + mode;
+  const bool cross = tb::plusarg(context.get(), "cross", 0) != 0;
+  const std::string name = "chan_" + mode + (cross ? "_cross" : "");
   tb::Bench bench(context.get(), name.c_str(), 1500000);
   wr::Rng rng(bench.seed());
   FrontTest test(context.get(), dut.get(), &bench, &rng);
@@ -382,7 +414,6 @@ int main(int argc, char** argv) {
   } else if (mode == "jitter") {
     // Both antennas with the same samples, each with its own jitter, and every other frame ending
     // with a burst of eight; +cross=1 puts B's bursts on the other frames
-    const int cross = static_cast<int>(tb::plusarg(context.get(), "cross", 0));
     const uint64_t frames = 240;
     test.set_b_enable(true);
     test.set_compare(!cross);
@@ -394,6 +425,13 @@ int main(int argc, char** argv) {
                    (unsigned long long)frames, kJitter, kBurstLength, cross ? "the other" : "the same");
     test.send(frames * kFrameSamples, true);
     test.drain();
+    bench.progress("%llu frames with B's frame end more than %llu cycles after A's, %llu slips",
+                   (unsigned long long)test.late_frames(), (unsigned long long)kWaitCycles,
+                   (unsigned long long)test.slips());
+    if (test.slips() != test.late_frames()) {
+      bench.error("%llu slips for %llu late frames", (unsigned long long)test.slips(),
+                  (unsigned long long)test.late_frames());
+    }
     if (!cross && test.slips() != 0) {
       bench.error("%llu slips with B's bursts on A's frames", (unsigned long long)test.slips());
     }
