@@ -51,8 +51,8 @@ The figures are measured by the unit tests named in the last column.
      - Measured
      - Test
    * - ``wr_chan``
-     - One frame (384 MACs, 32-point FFT) per 1,250 cycles
-     - 533 to 537 cycles from the frame's last sample to its outputs
+     - One frame of both antennas (2 x 384 MACs, two 32-point FFTs) per 1,250 cycles, announced exactly 1,600 cycles after its last sample
+     - Every frame announced at 1,600 cycles, at least 248 cycles after both antennas' outputs were written
      - ``chan_flow``
    * - ``wr_ddc``
      - 32 slots of at most 34 cycles within 1,100 cycles
@@ -83,6 +83,7 @@ Clock gates and reset
 ---------------------
 
 ``wr_ddc``, ``wr_fft`` and ``wr_vit`` each run from their own clock gate, enabled while the engine has a job queued or in flight and always while reset is asserted.
+Antenna B's ingress in ``wr_ingress_b`` runs from a gate that is open while B_ENABLE is set, while reset is asserted and for 16 cycles after B_ENABLE clears.
 No gate is driven by a channel's enable, so a channel that is switched off never freezes an engine.
 Reset clears every control register.
 Context memories are not cleared by reset, because a unit reinitialises a channel's context on the channel's first slot in a new state.
@@ -103,14 +104,19 @@ Smaller arrays stay in flops.
      - Port type
      - Implementation
    * - ``wr_chan``
-     - Sample history
+     - Sample history, one for each antenna
      - 384 x 32
      - Single-port
      - SRAM macro
    * - ``wr_chan``
      - Output buffer
-     - 64 x 36
+     - 128 x 72
      - Dual-port
+     - SRAM macros
+   * - ``wr_chan``
+     - Antenna B's skew buffer
+     - 64 x 39
+     - Registers
      - Flops
    * - ``wr_ddc``
      - Delay lines

@@ -145,6 +145,20 @@ A ``wr_fifo`` of eight entries of 104 bits (I, Q, ``frame_end``, the stamp and t
 A sample that reaches the queue while it holds eight entries is dropped, even if an entry leaves in the same cycle, and ``overflow_event`` is high for one cycle, seven cycles after that sample's transfer.
 ``wr_regs`` keeps the sticky flag, the count and the interrupt.
 
+Antenna B
+---------
+
+``wr_ingress_b`` holds a second ``wr_ingress`` for antenna B, clocked through its own ``wr_clkgate``.
+The instance runs with the same CTRL and GAIN_TARGET settings as antenna A, and its timebase input is tied to zero, because A's samples carry the stamps.
+Its ``frame_end`` and ``stamp`` therefore carry nothing, and ``wr_chan`` ignores them.
+
+The instance's reset is ``rst_n`` and B_ENABLE together, so it is held in reset while B_ENABLE is clear.
+The gate is open while ``rst_n`` is low, while B_ENABLE is set, and for 16 cycles after B_ENABLE clears, so that every register of the instance reaches its reset value before the clock stops.
+POWER_B, GAIN_B and the queue then hold their reset values (0, step 48 and empty) until B_ENABLE is set again, when the instance starts from that state.
+
+The wrapper's ``s_axis_tready`` is ``rst_n``, whatever B_ENABLE is.
+While B_ENABLE is clear the transfers are taken and dropped, and no drop is counted, because the instance sees no valid sample and its ``overflow_event`` is held at its reset value.
+
 Storage
 -------
 
@@ -173,6 +187,9 @@ Assertions
 * ``power_level`` changes only at a block end, and ``gain_level`` only after a block end, up by one step or down by 1 to 16, and not while frozen.
 * ``gain_level`` falls by more than one step only after a block above the fast band.
 
+``wr_ingress_b_checker``, bound by ``wr_ingress_b_bind.sv``, checks that the wrapper's ``s_axis_tready`` equals ``rst_n``, that the instance is in reset while B_ENABLE is clear and clocked while either reset is asserted, and that once its clock stops no sample or drop comes out and POWER_B and GAIN_B read their reset values.
+The bound ``wr_ingress_checker`` also runs on the instance, on its gated clock.
+
 Tests
 -----
 
@@ -187,3 +204,5 @@ Tests
      - A burst of 14 into a queue held off (8 kept, 6 dropped), bursts against random backpressure, and resets in mid-traffic and inside a frame, each followed by a transfer in the first cycle out of reset. A queue model predicts every drop and every output.
    * - ``ingress_agc_settle``
      - 18 trials from reset at target 2,048 with blocks of 1,024 samples, 16 of noise and 2 of a tone. In each, the input puts the power 0.39 dB below or above the target at the reset gain step, and an interferer 9 dB stronger or a fade 9 dB weaker for 12 blocks walks the gain away and back. After a fade the attack brings the gain back in one block, and can land one step past the reset step, so the walk back ends at the first block at or past it. After every block the gain must match the AGC rule applied to the power read. After the walk back, the median of five blocks must come inside +/-0.37 dB and stay there for 24 more blocks with the gain held, within 96 blocks for noise, and a tone must step the gain within 16 blocks. Three further trials raise a steady input by 24 dB after the gain has settled (a tone at target 32, whose output does not saturate, and a tone and noise at target 2,048, which saturate it). Every block must follow the AGC rule, and POWER must be back within +/-1 dB after at most ceil(N / 8) blocks for an excess of N dB, and one more block for the trials that saturate.
+   * - ``ingress_b_enable``
+     - ``wr_ingress_b`` out of reset with B_ENABLE clear and a transfer offered in every cycle, then enabled with 16-sample power blocks, its queue held full, and B_ENABLE cleared and set again. ``s_axis_tready`` equals ``rst_n`` in every cycle. While B_ENABLE is clear no sample comes out, no drop is counted, POWER_B and GAIN_B read 0 and 48, and the gated clock gives at most the 16 edges of the reset hold. While it is set samples come out, POWER_B and GAIN_B move and drops at the full queue are counted, and after it is set again GAIN_B starts at 48.
