@@ -11,7 +11,7 @@ namespace wr {
 
 uint64_t StreamSource::due(uint64_t index) const {
   const auto nominal = static_cast<int64_t>(std::floor(static_cast<double>(index) * kCyclesPerSample));
-  const int64_t cycle = static_cast<int64_t>(origin_) + nominal + jitter_now_;
+  const int64_t cycle = static_cast<int64_t>(origin_) + nominal + jitter_now_ + shift_;
   return cycle < 0 ? 0 : static_cast<uint64_t>(cycle);
 }
 
@@ -19,8 +19,8 @@ void StreamSource::drive(uint64_t cycle, bool in_reset, uint8_t& tvalid, uint32_
   tvalid = 0;
   if (!started_) return;
 
-  // Let the air time run on through a reset
-  if (in_reset && drop_in_reset_) {
+  // Let the air time run on through a reset or a muted link
+  if ((in_reset && drop_in_reset_) || muted_) {
     if (pending_) {
       pending_ = false;
       ++index_;
@@ -36,7 +36,8 @@ void StreamSource::drive(uint64_t cycle, bool in_reset, uint8_t& tvalid, uint32_
     return;
   }
 
-  if (!pending_ && (force_ || cycle >= due(index_))) {
+  const bool spaced = accepted_ == 0 || cycle >= last_accept_ + min_gap_;
+  if (!pending_ && (force_ || (cycle >= due(index_) && spaced))) {
     data_ = pack(generator_.next());
     pending_ = true;
     force_ = false;
@@ -45,8 +46,8 @@ void StreamSource::drive(uint64_t cycle, bool in_reset, uint8_t& tvalid, uint32_
   tdata = data_;
 }
 
-void StreamSource::observe(uint64_t cycle, bool tvalid, bool tready) {
-  if (!(pending_ && tvalid && tready)) return;
+bool StreamSource::observe(uint64_t cycle, bool tvalid, bool tready) {
+  if (!(pending_ && tvalid && tready)) return false;
   if (accept_cycles_.size() <= index_) accept_cycles_.resize(index_ + 1, 0);
   accept_cycles_[index_] = cycle;
   last_accept_ = cycle;
@@ -54,6 +55,7 @@ void StreamSource::observe(uint64_t cycle, bool tvalid, bool tready) {
   ++accepted_;
   pending_ = false;
   jitter_now_ = rng_.range(-jitter_, jitter_);
+  return true;
 }
 
 // APB requester

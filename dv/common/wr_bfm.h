@@ -39,11 +39,23 @@ class StreamSource {
   // Drive for the coming edge
   void drive(uint64_t cycle, bool in_reset, uint8_t& tvalid, uint32_t& tdata);
 
-  // See the handshake at the edge
-  void observe(uint64_t cycle, bool tvalid, bool tready);
+  // See the handshake at the edge; true when a sample was accepted
+  bool observe(uint64_t cycle, bool tvalid, bool tready);
 
   // Samples missed while the block is in reset are dropped, as a radio would
   void set_drop_in_reset(bool drop) { drop_in_reset_ = drop; }
+
+  // Move every later sample by this many cycles; a negative shift sends them early
+  void set_shift(int64_t cycles) { shift_ = cycles; }
+
+  // Drop every sample that falls due while muted, as a link that is down would
+  void set_muted(bool muted) { muted_ = muted; }
+
+  // Leave at least this many cycles between transfers, also when catching up
+  void set_min_gap(uint64_t cycles) { min_gap_ = cycles; }
+
+  bool muted() const { return muted_; }
+  uint64_t last_index() const { return index_ == 0 ? 0 : index_ - 1; }
 
   uint64_t accepted() const { return accepted_; }
   uint64_t dropped() const { return dropped_; }
@@ -71,6 +83,9 @@ class StreamSource {
   bool pending_ = false;
   bool force_ = false;
   bool drop_in_reset_ = true;
+  bool muted_ = false;
+  int64_t shift_ = 0;
+  uint64_t min_gap_ = 0;
   uint64_t index_ = 0;
   uint32_t data_ = 0;
   uint64_t accepted_ = 0;

@@ -46,8 +46,14 @@ double nco_hz(uint32_t word) {
   return static_cast<double>(static_cast<int32_t>(word)) * kChannelRate / 4294967296.0;
 }
 
-BurstGenerator::BurstGenerator(uint64_t seed, double noise_rms)
-    : noise_rng_(seed ^ 0x6e6f697365ULL), seed_(seed), noise_rms_(noise_rms) {}
+double esn0_b_at(const BurstSpec& burst, double time) {
+  const double length = BurstGenerator::end_time(burst) - burst.start;
+  const double fraction = length > 0.0 ? std::clamp((time - burst.start) / length, 0.0, 1.0) : 0.0;
+  return burst.esn0_b_db + burst.fade_db * fraction;
+}
+
+BurstGenerator::BurstGenerator(uint64_t seed, double noise_rms, int antenna)
+    : noise_rng_(seed ^ 0x6e6f697365ULL), seed_(seed), antenna_(antenna), noise_rms_(noise_rms) {}
 
 double BurstGenerator::amplitude_for(double esn0_db, int rate) const {
   // Es/N0 = A^2 Ts / N0, with N0 = 2 sigma^2 / fs for complex noise of sigma per rail
@@ -58,6 +64,7 @@ double BurstGenerator::amplitude_for(double esn0_db, int rate) const {
 
 void BurstGenerator::add_burst(BurstSpec burst) {
   if (burst.amplitude <= 0.0) burst.amplitude = amplitude_for(burst.esn0_db, burst.rate);
+  if (burst.amplitude_b <= 0.0) burst.amplitude_b = amplitude_for(burst.esn0_b_db, burst.rate);
   bursts_.push_back(burst);
   Active active;
   active.spec = burst;
@@ -92,16 +99,27 @@ void BurstGenerator::add_component(double time, const Active& burst, double& i, 
   if (symbol >= burst.bits.size()) return;
   const double sign = burst.bits[symbol] ? -1.0 : 1.0;
   const double frequency = channel_centre(spec.channel) + spec.carrier_hz;
-  const double angle =
-      kTwoPi * (frequency * elapsed + 0.5 * spec.carrier_drift * elapsed * elapsed) + spec.phase;
-  i += sign * spec.amplitude * std::cos(angle);
-  q += sign * spec.amplitude * std::sin(angle);
+  double angle = kTwoPi * (frequency * elapsed + 0.5 * spec.carrier_drift * elapsed * elapsed);
+  double amplitude = spec.amplitude;
+
+  // Antenna B: own phase, a turning relative phase and a fade in dB over the burst
+  if (antenna_ == 1) {
+    if (!spec.on_b) return;
+    angle += spec.phase_b + kTwoPi * spec.rotation_hz * elapsed;
+    amplitude = spec.amplitude_b * std::pow(10.0, spec.fade_db * elapsed / (burst.end - spec.start) / 20.0);
+  } else {
+    if (!spec.on_a) return;
+    angle += spec.phase;
+  }
+  i += sign * amplitude * std::cos(angle);
+  q += sign * amplitude * std::sin(angle);
 }
 
 void BurstGenerator::add_interference(double time, double& i, double& q) const {
   for (size_t n = 0; n < interferers_.size(); ++n) {
     const InterfererSpec& spec = interferers_[n];
     if (time < spec.start || time >= spec.stop) continue;
+    if (spec.antenna != 2 && spec.antenna != antenna_) continue;
     const double amplitude = amplitude_for(spec.esn0_db, spec.rate);
     double sign = 1.0;
     if (spec.modulated) {

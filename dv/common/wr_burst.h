@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <cmath>
 #include <cstdint>
 #include <vector>
 
@@ -42,7 +43,24 @@ struct BurstSpec {
   double clock_ppm = 0.0;
   double clock_drift = 0.0;  // ppm/s
   double phase = 0.0;  // rad
+
+  // Antenna B sees the same node, carrier and symbol clock with its own level and phase
+  bool on_a = true;
+  bool on_b = false;
+  double esn0_b_db = 20.0;  // at the start of the burst, against B's own noise
+  double amplitude_b = 0.0;  // LSB; taken from esn0_b_db and B's noise when zero
+  double phase_b = 0.0;  // rad, at the start of the burst
+  double rotation_hz = 0.0;  // B's phase turns against A's at this rate
+  double fade_db = 0.0;  // change of B's level from the start to the end of the burst
 };
+
+// B's Es/N0 at an air time inside the burst, fade included
+double esn0_b_at(const BurstSpec& burst, double time);
+
+// Es/N0 of two antennas combined by maximal ratio, as linear ratios added
+inline double combined_esn0_db(double a_db, double b_db) {
+  return 10.0 * std::log10(std::pow(10.0, a_db / 10.0) + std::pow(10.0, b_db / 10.0));
+}
 
 struct InterfererSpec {
   int channel = 0;
@@ -52,6 +70,7 @@ struct InterfererSpec {
   double esn0_db = 40.0;  // level, as for a burst at this rate
   double start = 0.0;
   double stop = 1.0e9;
+  int antenna = 0;  // 0 A, 1 B, 2 both
 };
 
 struct DcStep {
@@ -67,7 +86,7 @@ struct Sample {
 
 class BurstGenerator {
  public:
-  explicit BurstGenerator(uint64_t seed = 1, double noise_rms = 0.0);
+  explicit BurstGenerator(uint64_t seed = 1, double noise_rms = 0.0, int antenna = 0);
 
   void reseed(uint64_t seed) {
     seed_ = seed;
@@ -92,6 +111,7 @@ class BurstGenerator {
   uint64_t sample_index() const { return index_; }
   double time() const { return static_cast<double>(index_) / kSampleRate; }
   uint64_t clipped() const { return clipped_; }
+  int antenna() const { return antenna_; }
   const std::vector<BurstSpec>& bursts() const { return bursts_; }
 
   // Air time at which a symbol boundary of the burst falls (symbol 0 starts at 0)
@@ -120,6 +140,7 @@ class BurstGenerator {
 
   Rng noise_rng_;
   uint64_t seed_ = 1;
+  int antenna_ = 0;
   double noise_rms_ = 0.0;
   std::vector<DcStep> dc_steps_;
   std::vector<BurstSpec> bursts_;

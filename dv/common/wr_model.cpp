@@ -33,7 +33,8 @@ uint32_t ChannelSettings::cfg_word() const {
   return (enable ? WR_CFG_ENABLE : 0u) | (static_cast<uint32_t>(rate) << WR_CFG_RATE_SHIFT) |
          (static_cast<uint32_t>(timing_block) << WR_CFG_TIMING_BLOCK_SHIFT) |
          (static_cast<uint32_t>(tolerance) << WR_CFG_TOLERANCE_SHIFT) |
-         (static_cast<uint32_t>(length_limit) << WR_CFG_LENGTH_LIMIT_SHIFT);
+         (static_cast<uint32_t>(length_limit) << WR_CFG_LENGTH_LIMIT_SHIFT) |
+         (static_cast<uint32_t>(antenna) << kCfgAntennaShift);
 }
 
 uint32_t ChannelSettings::search_word() const {
@@ -45,7 +46,8 @@ uint32_t ChannelSettings::loop_word() const {
   return (static_cast<uint32_t>(loop_kp) << WR_LOOP_KP_SHIFT) |
          (static_cast<uint32_t>(loop_ki) << WR_LOOP_KI_SHIFT) |
          (static_cast<uint32_t>(timing_gain) << WR_LOOP_TIMING_GAIN_SHIFT) |
-         (static_cast<uint32_t>(lock_windows) << WR_LOOP_LOCK_WINDOWS_SHIFT);
+         (static_cast<uint32_t>(lock_windows) << WR_LOOP_LOCK_WINDOWS_SHIFT) |
+         (static_cast<uint32_t>(combine_span) << kLoopCombineSpanShift);
 }
 
 ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint32_t sync,
@@ -63,6 +65,8 @@ ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint3
   settings.loop_ki = static_cast<int>((loop >> WR_LOOP_KI_SHIFT) & 0xF);
   settings.timing_gain = static_cast<int>((loop >> WR_LOOP_TIMING_GAIN_SHIFT) & 0xF);
   settings.lock_windows = static_cast<int>((loop >> WR_LOOP_LOCK_WINDOWS_SHIFT) & 0xF);
+  settings.antenna = static_cast<int>((cfg & kCfgAntennaMask) >> kCfgAntennaShift);
+  settings.combine_span = static_cast<int>((loop & kLoopCombineSpanMask) >> kLoopCombineSpanShift);
   return settings;
 }
 
@@ -71,18 +75,20 @@ ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint3
 std::vector<RegisterSpec> register_map() {
   std::vector<RegisterSpec> map = {
       {WR_ID, "ID", Access::kRo, WR_ID_VALUE, 0xFFFFFFFFu},
-      {WR_CTRL, "CTRL", Access::kRw, WR_CTRL_RESET, 0x00000FF1u},
+      {WR_CTRL, "CTRL", Access::kRw, WR_CTRL_RESET, 0x00001FF1u},
       {WR_GAIN_TARGET, "GAIN_TARGET", Access::kRw, WR_GAIN_TARGET_RESET, 0x0000FFFFu},
       {WR_POWER, "POWER", Access::kRo, 0, 0xFFFFFFFFu},
       {WR_GAIN, "GAIN", Access::kRo, 0x00000030u, 0x0000007Fu},
-      {WR_IRQ_STATUS, "IRQ_STATUS", Access::kW1c, 0, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK},
-      {WR_IRQ_ENABLE, "IRQ_ENABLE", Access::kRw, 0, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK},
+      {WR_IRQ_STATUS, "IRQ_STATUS", Access::kW1c, 0, WR_IRQ_RECORDS_MASK | kIrqEventsMask},
+      {WR_IRQ_ENABLE, "IRQ_ENABLE", Access::kRw, 0, WR_IRQ_RECORDS_MASK | kIrqEventsMask},
       {WR_COMMIT_MASK, "COMMIT_MASK", Access::kRw, 0, 0xFFFFFFFFu},
       {WR_COMMIT, "COMMIT", Access::kWo, 0, 0x00000001u},
       {WR_EPOCH, "EPOCH", Access::kRo, 0, 0x0000FFFFu},
       {WR_MISSED_WINDOWS, "MISSED_WINDOWS", Access::kRo, 0, 0xFFFFFFFFu},
       {WR_OVERFLOWS, "OVERFLOWS", Access::kRo, 0, 0xFFFFFFFFu},
       {WR_LATE_RESULTS, "LATE_RESULTS", Access::kRo, 0, 0xFFFFFFFFu},
+      {kRegPowerB, "POWER_B", Access::kRo, 0, 0xFFFFFFFFu},
+      {kRegGainB, "GAIN_B", Access::kRo, 0x00000030u, 0x0000007Fu},
       {WR_TB_STEP_NS, "TB_STEP_NS", Access::kRw, WR_TB_STEP_NS_RESET, 0x000000FFu},
       {WR_TB_STEP_FRAC, "TB_STEP_FRAC", Access::kRw, WR_TB_STEP_FRAC_RESET, 0xFFFFFFFFu},
       {WR_TB_NOW_LO, "TB_NOW_LO", Access::kLive, 0, 0xFFFFFFFFu},
@@ -92,6 +98,10 @@ std::vector<RegisterSpec> register_map() {
       {WR_TB_CTRL, "TB_CTRL", Access::kRw, 0, 0x00000001u},
       {WR_PPS_CAPTURE_LO, "PPS_CAPTURE_LO", Access::kRo, 0, 0xFFFFFFFFu},
       {WR_PPS_CAPTURE_HI, "PPS_CAPTURE_HI", Access::kRo, 0, 0xFFFFFFFFu},
+      {kRegOverflowsB, "OVERFLOWS_B", Access::kRo, 0, 0xFFFFFFFFu},
+      {kRegBSlips, "B_SLIPS", Access::kRo, 0, 0xFFFFFFFFu},
+      {kRegBLossFrames, "B_LOSS_FRAMES", Access::kRw, kBLossFramesReset, 0x000000FFu},
+      {kRegBStatus, "B_STATUS", Access::kRo, 0, 0x00000003u},
   };
   for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
     const auto base = static_cast<uint16_t>(WR_RING_BASE(ring));
@@ -121,23 +131,23 @@ std::vector<RegisterSpec> register_map() {
     const auto status = static_cast<uint16_t>(WR_CHAN_STATUS(channel));
     const std::string prefix = "CH" + std::to_string(channel) + ".";
     map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_CFG), prefix + "CFG", Access::kRw,
-                   WR_CFG_RESET, 0x00FF073Fu});
+                   WR_CFG_RESET, 0x03FF073Fu});
     map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_SEARCH), prefix + "SEARCH", Access::kRw,
                    WR_SEARCH_RESET, 0xFFFF03FFu});
     map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_SYNC), prefix + "SYNC", Access::kRw,
                    WR_SYNC_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_LOOP), prefix + "LOOP", Access::kRw,
-                   WR_LOOP_RESET, 0x0000FFFFu});
+                   WR_LOOP_RESET, 0x0007FFFFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_STATE), prefix + "STATE", Access::kRo, 0,
                    0xFFFF000Fu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_CFG), prefix + "ACTIVE_CFG",
-                   Access::kRo, WR_CFG_RESET, 0x00FF073Fu});
+                   Access::kRo, WR_CFG_RESET, 0x03FF073Fu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SEARCH), prefix + "ACTIVE_SEARCH",
                    Access::kRo, WR_SEARCH_RESET, 0xFFFF03FFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_SYNC), prefix + "ACTIVE_SYNC",
                    Access::kRo, WR_SYNC_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_LOOP), prefix + "ACTIVE_LOOP",
-                   Access::kRo, WR_LOOP_RESET, 0x0000FFFFu});
+                   Access::kRo, WR_LOOP_RESET, 0x0007FFFFu});
   }
   return map;
 }
@@ -173,11 +183,11 @@ const char* status_name(int status) {
 }
 
 std::string Record::describe() const {
-  return format("ring %d index %u: %s channel %d epoch %u seq %u node %d length %d stamp %" PRIu64
-                " freq %.2f Hz esn0 %.2f dB flags %c%c%c exp %d peak %u floor %u",
-                ring, index, status_name(status()), channel(), epoch(), sequence(), node(), length(),
+  return format("ring %d index %u: %s channel %d antenna %d epoch %u seq %u node %d length %d stamp %" PRIu64
+                " freq %.2f Hz esn0 %.2f dB share %d flags %c%c%c exp %d peak %u floor %u",
+                ring, index, status_name(status()), channel(), antenna(), epoch(), sequence(), node(), length(),
                 stamp(), nco_hz(frequency()),
-                esn0() ? 10.0 * std::log10(esn0() / 256.0) : -99.0, inverted() ? 'I' : '-',
+                esn0() ? 10.0 * std::log10(esn0() / 256.0) : -99.0, b_share(), inverted() ? 'I' : '-',
                 in_progress() ? 'P' : '-', has_payload() ? 'D' : '-', exponent(), peak(),
                 floor_level());
 }
@@ -222,8 +232,22 @@ void Scoreboard::add_burst(const BurstSpec& burst, bool enabled_channel) {
   });
 }
 
-void Scoreboard::commit(int channel, double time, uint16_t epoch, bool abort, bool was_off) {
-  actions_[channel].push_back({time, abort, epoch, stage_, false, was_off});
+void Scoreboard::commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna) {
+  ChannelAction action;
+  action.time = time;
+  action.abort = abort;
+  action.epoch = epoch;
+  action.stage = stage_;
+  action.was_off = was_off;
+  action.antenna = antenna;
+  actions_[channel].push_back(action);
+}
+
+int Scoreboard::antenna_of(int channel, uint16_t epoch) const {
+  int antenna = kAntennaA;
+  for (const ChannelAction& action : actions_[channel])
+    if (action.stage == stage_ && action.epoch == epoch) antenna = action.antenna;
+  return antenna;
 }
 
 void Scoreboard::reset() {
@@ -370,34 +394,109 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
     fail(format("frequency %.2f Hz, expected %.2f Hz at the end of the frame within %.2f Hz", measured, truth,
                 tolerance));
 
-  // Es/N0 within 1.5 dB from 3 to 20 dB
-  if (spec.esn0_db >= 3.0 && spec.esn0_db <= 20.0) {
+  // Es/N0 against the true value of the antennas that the setting uses
+  const int setting = antenna_acts_as(antenna_of(channel, record.epoch()));
+  const LaneB lane_b = setting == kAntennaCombined && lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
+  const double a_db = spec.on_a ? spec.esn0_db : -99.0;
+  const double b_db = spec.on_b ? esn0_b_at(spec, burst.end) : -99.0;
+  std::vector<double> truths;
+  if (setting == kAntennaA) truths = {a_db};
+  if (setting == kAntennaB) truths = {b_db};
+  if (setting == kAntennaCombined) {
+    if (lane_b != LaneB::kPresent) truths.push_back(a_db);
+    if (lane_b != LaneB::kAbsent) truths.push_back(combined_esn0_db(a_db, b_db));
+  }
+  std::string missed;
+  bool passed = false;
+  double best = truths.front();
+  const double reading = esn0_field_db(record.esn0());
+  for (double truth : truths) {
+    const std::string problem = esn0_problem(record, truth);
+    if (problem.empty()) passed = true;
+    if (!problem.empty() && missed.empty()) missed = problem;
+    if (std::fabs(truth - reading) < std::fabs(best - reading)) best = truth;
+  }
+  record_esn0(record, spec.rate, best);
+  if (!passed) fail(missed + (truths.size() > 1 ? " (lane B undecided, both truths tried)" : ""));
+  check_antenna_fields(record, burst, fail);
+}
+
+// Empty when the reading is within tolerance of a true Es/N0: 1.5 dB from 3 to 20 dB,
+// and above 20 dB 1.5 dB of the true value or of the full scale, whichever is lower
+std::string Scoreboard::esn0_problem(const Record& record, double truth_db) const {
+  if (truth_db >= 3.0 && truth_db <= 20.0) {
     const double estimate = record.esn0() ? 10.0 * std::log10(record.esn0() / 256.0) : -99.0;
-    const double difference = estimate - spec.esn0_db;
-    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+    if (std::fabs(estimate - truth_db) > 1.5)
+      return format("Es/N0 %.2f dB, expected %.2f dB within 1.5 dB", estimate, truth_db);
+  }
+  if (truth_db > kEsn0StrongDb) {
+    const double reading = esn0_field_db(record.esn0());
+    if (!esn0_within(truth_db, reading))
+      return format("Es/N0 %.2f dB (0x%04X), expected %.2f dB within %.1f dB", reading, record.esn0(),
+                    esn0_expected_db(truth_db), kEsn0ToleranceDb);
+  }
+  return "";
+}
+
+void Scoreboard::record_esn0(const Record& record, int rate, double truth_db) {
+  if (truth_db >= 3.0 && truth_db <= 20.0) {
+    const double estimate = record.esn0() ? 10.0 * std::log10(record.esn0() / 256.0) : -99.0;
+    const double difference = estimate - truth_db;
+    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[rate]}) {
       ++accuracy->esn0_count;
       accuracy->esn0_sum += difference;
       accuracy->esn0_square += difference * difference;
       accuracy->esn0_worst = std::max(accuracy->esn0_worst, std::fabs(difference));
     }
-    if (std::fabs(estimate - spec.esn0_db) > 1.5)
-      fail(format("Es/N0 %.2f dB, expected %.2f dB within 1.5 dB", estimate, spec.esn0_db));
   }
-
-  // Es/N0 above 20 dB within 1.5 dB of the true value or of the full scale, whichever is lower
-  if (spec.esn0_db > kEsn0StrongDb) {
+  if (truth_db > kEsn0StrongDb) {
     const double reading = esn0_field_db(record.esn0());
-    const double expected = esn0_expected_db(spec.esn0_db);
-    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[spec.rate]}) {
+    const double expected = esn0_expected_db(truth_db);
+    for (Accuracy* accuracy : {&accuracy_, &rate_accuracy_[rate]}) {
       ++accuracy->strong_count;
       if (record.esn0() == 0xFFFF) ++accuracy->strong_saturated;
       accuracy->strong_lowest = std::min(accuracy->strong_lowest, reading);
       accuracy->strong_worst = std::max(accuracy->strong_worst, std::fabs(reading - expected));
     }
-    if (!esn0_within(spec.esn0_db, reading))
-      fail(format("Es/N0 %.2f dB (0x%04X), expected %.2f dB within %.1f dB", reading, record.esn0(), expected,
-                  kEsn0ToleranceDb));
   }
+}
+
+// B share by setting, and the search fields of a combined record in floor units
+void Scoreboard::check_antenna_fields(const Record& record, const ExpectedBurst& burst,
+                                      const std::function<void(const std::string&)>& fail) {
+  const BurstSpec& spec = burst.spec;
+  const int setting = antenna_acts_as(antenna_of(spec.channel, record.epoch()));
+  if (setting == kAntennaA && record.b_share() != 0) fail(format("B share %d in an A record, expected 0", record.b_share()));
+  if (setting == kAntennaB && record.b_share() != 255)
+    fail(format("B share %d in a B record, expected 255", record.b_share()));
+  if (setting != kAntennaCombined) return;
+
+  ++combined_checked_;
+  const LaneB lane_b = lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
+  const double a_db = spec.on_a ? spec.esn0_db : -99.0;
+  const double b_db = spec.on_b ? esn0_b_at(spec, burst.end) : -99.0;
+  if (lane_b == LaneB::kAbsent) ++combined_absent_;
+  if (lane_b == LaneB::kAbsent && record.b_share() != 0)
+    fail(format("B share %d with lane B absent at the end of the frame, expected 0", record.b_share()));
+  if (lane_b == LaneB::kPresent && a_db >= 3.0 && b_db >= 3.0) {
+    const double a = std::pow(10.0, a_db / 10.0);
+    const double b = std::pow(10.0, b_db / 10.0);
+    const double expected = 256.0 * b / (a + b);
+    const double error = record.b_share() - std::min(255.0, expected);
+    ++shares_checked_;
+    share_worst_ = std::max(share_worst_, std::fabs(error));
+    if (std::fabs(error) > 32.0)
+      fail(format("B share %d, expected %.1f within 32 (A %.1f dB, B %.1f dB at the end)", record.b_share(), expected,
+                  a_db, b_db));
+  }
+
+  // Peak and floor of a combined record count 4,096 for each antenna's own floor, so the floor
+  // of the search range is at most that of two weighted antennas
+  if (record.exponent() != 0) fail(format("exponent %d in a combined record, expected 0", record.exponent()));
+  if (record.floor_level() == 0 || record.floor_level() > 2 * 4096 + 2)
+    fail(format("floor %u in a combined record, expected 1 to 8,194 floor units", record.floor_level()));
+  if (record.peak() < record.floor_level())
+    fail(format("peak %u below the floor %u in a combined record", record.peak(), record.floor_level()));
 }
 
 void Scoreboard::observe(const Record& record, double now) {
@@ -408,6 +507,9 @@ void Scoreboard::observe(const Record& record, double now) {
   if (!record.valid()) fail("valid bit clear");
   if (!record.reserved_clear()) fail("reserved bits set");
   if (ring_of(channel) != record.ring) fail(format("record of channel %d in ring %d", channel, record.ring));
+  const int antenna = antenna_of(channel, record.epoch());
+  if (record.antenna() != antenna)
+    fail(format("ANTENNA %d, expected %d, the setting of epoch %u", record.antenna(), antenna, record.epoch()));
   const bool payload_status = record.status() == WR_RS_DECODED || record.status() == WR_RS_CRC_ERROR;
   if (record.has_payload() != payload_status) fail("has-payload flag does not match the status");
 
@@ -575,6 +677,173 @@ void Scoreboard::finish(double now, bool final_stage) {
       error_(format("abort of channel %d at %.6f s got no ABORTED record", channel, action.time));
     }
   }
+}
+
+// Pairing model
+
+void PairingModel::reset() {
+  enabled_ = false;
+  started_ = false;
+  lost_ = false;
+  consecutive_ = 0;
+  consecutive_unsure_ = false;
+  loss_frames_ = static_cast<int>(kBLossFramesReset);
+  slips_certain_ = 0;
+  slips_possible_ = 0;
+  a_count_ = 0;
+  a_cycles_.clear();
+  b_cycles_.clear();
+  b_lead_.clear();
+  frames_.clear();
+  next_frame_ = 0;
+}
+
+void PairingModel::note(uint64_t cycle, double air, const std::string& what) {
+  changes_.push_back({cycle, air, what});
+  last_change_ = cycle;
+}
+
+void PairingModel::set_enable(uint64_t cycle, double air, bool enable) {
+  advance(cycle);
+  if (enable == enabled_) return;
+
+  // Frames still inside their wait may or may not count
+  for (size_t n = next_frame_; n < frames_.size(); ++n) {
+    if (!enabled_ || !started_) continue;
+    if (judge(frames_[n]) != Verdict::kKept) ++slips_possible_;
+    presence_.push_back({frames_[n].air, LaneB::kUnsure});
+  }
+  next_frame_ = frames_.size();
+  enabled_ = enable;
+  started_ = false;
+  lost_ = false;
+  consecutive_ = 0;
+  consecutive_unsure_ = false;
+  enable_cycle_ = cycle;
+  note(cycle, air, enable ? "B_ENABLE set" : "B_ENABLE cleared");
+}
+
+void PairingModel::a_sample(uint64_t cycle, double air) {
+  a_cycles_[a_count_] = cycle;
+  if (a_count_ % kFrameSamples == kFrameSamples - 1) frames_.push_back({a_count_ + 1 - kFrameSamples, cycle, air});
+  ++a_count_;
+  last_a_cycle_ = cycle;
+  advance(cycle);
+}
+
+void PairingModel::b_sample(uint64_t index, uint64_t cycle) {
+  advance(cycle);
+  if (!enabled_) return;
+
+  // A start pairs with the A sample of the same cycle, or with the next one
+  if (!started_) {
+    const uint64_t count = a_count_ > 0 && last_a_cycle_ == cycle ? a_count_ - 1 : a_count_;
+    offset_ = static_cast<int64_t>(count) - static_cast<int64_t>(index);
+    started_ = true;
+    lost_ = false;
+    consecutive_ = 0;
+    consecutive_unsure_ = false;
+    start_count_ = count;
+    start_unsure_ = cycle < enable_cycle_ + 64;
+    ++starts_;
+    note(cycle, 0.0, format("B started with its sample %" PRIu64 " paired with A's sample %" PRIu64 " since reset", index,
+                            count));
+  }
+  const int64_t key = static_cast<int64_t>(index) + offset_;
+  if (key < 0) return;
+  b_cycles_[static_cast<uint64_t>(key)] = cycle;
+  b_lead_[static_cast<uint64_t>(key)] = key - (static_cast<int64_t>(a_count_) - 1);
+}
+
+PairingModel::Verdict PairingModel::judge(const Frame& frame) const {
+  Verdict verdict = Verdict::kKept;
+  auto worse = [&verdict](Verdict next) {
+    if (next == Verdict::kSlip || (next == Verdict::kUnsure && verdict == Verdict::kKept)) verdict = next;
+  };
+  if (start_count_ > frame.first || (start_unsure_ && start_count_ + kFrameSamples > frame.first)) worse(Verdict::kUnsure);
+  for (uint64_t count = std::max(frame.first, start_count_); count < frame.first + kFrameSamples; ++count) {
+    const auto arrival = b_cycles_.find(count);
+    if (arrival == b_cycles_.end()) {
+      worse(Verdict::kSlip);
+      continue;
+    }
+    const int64_t lead = b_lead_.at(count);
+    if (lead > kLeadSamples + 1) worse(Verdict::kSlip);
+    if (lead >= kLeadSamples - 1 && lead <= kLeadSamples + 1) worse(Verdict::kUnsure);
+    if (arrival->second <= frame.end_cycle) continue;
+    const uint64_t late = arrival->second - frame.end_cycle;
+    if (late > kWaitCycles + kUnsureCycles) worse(Verdict::kSlip);
+    else if (late + kUnsureCycles >= kWaitCycles) worse(Verdict::kUnsure);
+  }
+  return verdict;
+}
+
+void PairingModel::decide(const Frame& frame) {
+  const uint64_t cycle = frame.end_cycle + kWaitCycles;
+  if (!enabled_ || !started_ || frame.first + kFrameSamples <= start_count_) {
+    presence_.push_back({frame.air, LaneB::kAbsent});
+    return;
+  }
+  const Verdict verdict = judge(frame);
+  if (verdict == Verdict::kKept) {
+    consecutive_ = 0;
+    consecutive_unsure_ = false;
+    presence_.push_back({frame.air, LaneB::kPresent});
+    return;
+  }
+  ++slips_possible_;
+  if (verdict == Verdict::kSlip) ++slips_certain_;
+  if (verdict == Verdict::kUnsure) consecutive_unsure_ = true;
+  ++consecutive_;
+  presence_.push_back({frame.air, verdict == Verdict::kSlip ? LaneB::kAbsent : LaneB::kUnsure});
+  note(cycle, frame.air,
+       format("%s slip of the frame at A's sample %" PRIu64 " (%d in a row)", verdict == Verdict::kSlip ? "a" : "a possible",
+              frame.first, consecutive_));
+  if (consecutive_ >= loss_frames_) {
+    unsure_loss_ = unsure_loss_ || consecutive_unsure_;
+    started_ = false;
+    lost_ = true;
+    consecutive_ = 0;
+    ++losses_;
+    note(cycle, frame.air, "B declared lost");
+  }
+}
+
+void PairingModel::advance(uint64_t cycle) {
+  while (next_frame_ < frames_.size() &&
+         frames_[next_frame_].end_cycle + kWaitCycles + kUnsureCycles < cycle) {
+    const Frame frame = frames_[next_frame_++];
+    decide(frame);
+    a_cycles_.erase(a_cycles_.begin(), a_cycles_.lower_bound(frame.first));
+    b_cycles_.erase(b_cycles_.begin(), b_cycles_.lower_bound(frame.first));
+    b_lead_.erase(b_lead_.begin(), b_lead_.lower_bound(frame.first));
+  }
+  if (next_frame_ > 4096) {
+    frames_.erase(frames_.begin(), frames_.begin() + static_cast<std::ptrdiff_t>(next_frame_));
+    next_frame_ = 0;
+  }
+}
+
+bool PairingModel::settled(uint64_t cycle) const {
+  return cycle > last_change_ + 4000 && !start_unsure_ && (lost_ || consecutive_ == 0);
+}
+
+LaneB PairingModel::lane_over(double from, double to) const {
+  auto first = std::lower_bound(presence_.begin(), presence_.end(), std::make_pair(from, LaneB::kAbsent),
+                                [](const std::pair<double, LaneB>& a, const std::pair<double, LaneB>& b) {
+                                  return a.first < b.first;
+                                });
+  bool present = false;
+  bool absent = false;
+  bool any = false;
+  for (auto it = first; it != presence_.end() && it->first <= to; ++it) {
+    any = true;
+    if (it->second != LaneB::kAbsent) present = present || it->second == LaneB::kPresent;
+    if (it->second == LaneB::kUnsure) present = absent = true;
+    if (it->second == LaneB::kAbsent) absent = true;
+  }
+  if (!any || (present && absent)) return LaneB::kUnsure;
+  return present ? LaneB::kPresent : LaneB::kAbsent;
 }
 
 }  // namespace wr

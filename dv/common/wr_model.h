@@ -29,6 +29,30 @@ constexpr double kSyncMargin = 0.002;
 
 inline int ring_of(int channel) { return channel / 8; }
 
+// Antenna B registers and fields, as the interface specification gives them
+constexpr uint16_t kRegPowerB = 0x038;
+constexpr uint16_t kRegGainB = 0x03C;
+constexpr uint16_t kRegOverflowsB = 0x064;
+constexpr uint16_t kRegBSlips = 0x068;
+constexpr uint16_t kRegBLossFrames = 0x06C;
+constexpr uint16_t kRegBStatus = 0x070;
+constexpr uint32_t kCtrlBEnable = 1u << 12;
+constexpr uint32_t kIrqBLost = 1u << 16;
+constexpr uint32_t kIrqBOverflow = 1u << 17;
+constexpr uint32_t kIrqEventsMask = 0x3FFF0u;
+constexpr uint32_t kBStatusPaired = 1u << 0;
+constexpr uint32_t kBStatusLost = 1u << 1;
+constexpr uint32_t kBLossFramesReset = 16;
+constexpr int kCfgAntennaShift = 24;
+constexpr uint32_t kCfgAntennaMask = 3u << kCfgAntennaShift;
+constexpr int kLoopCombineSpanShift = 16;
+constexpr uint32_t kLoopCombineSpanMask = 7u << kLoopCombineSpanShift;
+
+enum Antenna { kAntennaA = 0, kAntennaB = 1, kAntennaCombined = 2 };
+
+// Setting 3 acts as A
+inline int antenna_acts_as(int setting) { return setting == kAntennaCombined || setting == kAntennaB ? setting : kAntennaA; }
+
 // Search window length and hop per rate
 inline int window_points(int rate) {
   static const int points[kRates] = {2048, 2048, 1024, 512, 256, 128};
@@ -62,6 +86,8 @@ struct ChannelSettings {
   int loop_ki = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_KI_SHIFT) & 0xF);
   int timing_gain = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_TIMING_GAIN_SHIFT) & 0xF);
   int lock_windows = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_LOCK_WINDOWS_SHIFT) & 0xF);
+  int antenna = kAntennaA;
+  int combine_span = 0;
 
   uint32_t cfg_word() const;
   uint32_t search_word() const;
@@ -126,18 +152,18 @@ struct Record {
   uint16_t sequence() const { return static_cast<uint16_t>(words[0] >> 32); }
   int node() const { return static_cast<int>((words[0] >> 48) & 0xFF); }
   int length() const { return static_cast<int>((words[0] >> 56) & 0xFF); }
+  int antenna() const { return static_cast<int>((words[0] >> 13) & 0x3); }
   uint64_t stamp() const { return words[1]; }
   uint32_t frequency() const { return static_cast<uint32_t>(words[2]); }
   uint16_t esn0() const { return static_cast<uint16_t>(words[2] >> 32); }
+  int b_share() const { return static_cast<int>((words[2] >> 48) & 0xFF); }
   bool inverted() const { return (words[2] & WR_REC_FLAG_INVERTED) != 0; }
   bool in_progress() const { return (words[2] & WR_REC_FLAG_IN_PROGRESS) != 0; }
   bool has_payload() const { return (words[2] & WR_REC_FLAG_HAS_PAYLOAD) != 0; }
   int exponent() const { return static_cast<int>(words[2] >> 59); }
   uint32_t peak() const { return static_cast<uint32_t>(words[3]); }
   uint32_t floor_level() const { return static_cast<uint32_t>(words[3] >> 32); }
-  bool reserved_clear() const {
-    return (words[0] & 0xE00EULL) == 0 && (words[2] & 0x00FF000000000000ULL) == 0;
-  }
+  bool reserved_clear() const { return (words[0] & 0x800EULL) == 0; }
 
   std::string describe() const;
   std::string serialise() const;
@@ -159,6 +185,9 @@ struct ExpectedBurst {
   bool straddles_reset = false;  // its rest may be received after the reset
 };
 
+// Lane B at the end of a burst's frame, as the pairing model sees it
+enum class LaneB { kAbsent, kPresent, kUnsure };
+
 // Host actions on one channel that the expectation depends on
 struct ChannelAction {
   double time = 0.0;
@@ -169,6 +198,7 @@ struct ChannelAction {
   bool was_off = false;
   bool in_progress = false;
   bool recorded = false;
+  int antenna = kAntennaA;
 };
 
 // Error statistics of the decoded records
@@ -204,7 +234,7 @@ class Scoreboard {
   void plan_reset(double time) { resets_.push_back(time); }
 
   // Host actions as they happen
-  void commit(int channel, double time, uint16_t epoch, bool abort, bool was_off);
+  void commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna = kAntennaA);
   void reset();
 
   // Mark bursts whose outcome a disturbance makes uncertain
@@ -212,6 +242,12 @@ class Scoreboard {
 
   // The stamp the block should give a burst, from the accepted sample's cycle
   std::function<double(uint64_t sample)> stamp_of;
+
+  // Whether lane B was present at the end of a burst's frame; absent unless set
+  std::function<LaneB(const ExpectedBurst& burst)> lane_b_of;
+
+  // The ANTENNA setting of the epoch that a record carries
+  int antenna_of(int channel, uint16_t epoch) const;
 
   void observe(const Record& record, double now);
   void finish(double now, bool final_stage);
@@ -225,6 +261,10 @@ class Scoreboard {
   int aborted() const { return aborted_; }
   int spurious() const { return spurious_; }
   int missed() const { return missed_; }
+  int combined_checked() const { return combined_checked_; }
+  int combined_absent() const { return combined_absent_; }
+  int shares_checked() const { return shares_checked_; }
+  double share_worst() const { return share_worst_; }
   int stage() const { return stage_; }
   const Accuracy& accuracy() const { return accuracy_; }
   const Accuracy& accuracy(int rate) const { return rate_accuracy_[rate]; }
@@ -241,6 +281,9 @@ class Scoreboard {
   bool remains_on_air(int channel) const;
   const ChannelAction* abort_before_sync(int channel, const ExpectedBurst& burst) const;
   void check_decoded(const Record& record, ExpectedBurst& burst, bool strict, const ChannelAction* rest);
+  void check_antenna_fields(const Record& record, const ExpectedBurst& burst, const std::function<void(const std::string&)>& fail);
+  std::string esn0_problem(const Record& record, double truth_db) const;
+  void record_esn0(const Record& record, int rate, double truth_db);
 
   Report error_;
   Report note_;
@@ -264,6 +307,98 @@ class Scoreboard {
   int aborted_ = 0;
   int spurious_ = 0;
   int missed_ = 0;
+  int combined_checked_ = 0;
+  int combined_absent_ = 0;
+  int shares_checked_ = 0;
+  double share_worst_ = 0.0;
+};
+
+// Pairing of antenna B's samples with A's by count, with slips, loss and re-pairing.
+// A's frames are taken to start at A's first sample after reset.
+class PairingModel {
+ public:
+  static constexpr int kFrameSamples = 16;
+  static constexpr uint64_t kWaitCycles = 600;
+  static constexpr int64_t kLeadSamples = 32;
+
+  // A sample within this many cycles of the end of the wait, or a start or lead one
+  // sample off, leaves its frame undecided: the front ends' latency is not specified to
+  // the cycle, and a start may pair with the A sample of its cycle or the next
+  static constexpr uint64_t kUnsureCycles = 120;
+
+  struct Change {
+    uint64_t cycle = 0;
+    double air = 0.0;
+    std::string what;
+  };
+
+  void reset();
+  void set_enable(uint64_t cycle, double air, bool enable);
+  void set_loss_frames(int frames) { loss_frames_ = frames == 0 ? 1 : frames; }
+  int loss_frames() const { return loss_frames_; }
+
+  // Samples as accepted at the ports: A with its air time, B with its own stream index
+  void a_sample(uint64_t cycle, double air);
+  void b_sample(uint64_t index, uint64_t cycle);
+
+  // Decide every frame whose wait has ended by this cycle
+  void advance(uint64_t cycle);
+
+  // Slips that surely happened, and those that may have
+  uint64_t slips_certain() const { return slips_certain_; }
+  uint64_t slips_possible() const { return slips_possible_; }
+  uint64_t losses() const { return losses_; }
+  uint64_t starts() const { return starts_; }
+  bool enabled() const { return enabled_; }
+  bool paired() const { return enabled_ && started_; }
+  bool lost() const { return enabled_ && lost_; }
+  bool unsure_loss() const { return unsure_loss_; }
+
+  // Status that has held for a while and cannot be about to change
+  bool settled(uint64_t cycle) const;
+
+  // Lane B in every frame that ended in a span of A's air time: present in all, absent in all, or neither
+  LaneB lane_over(double from, double to) const;
+  const std::vector<Change>& changes() const { return changes_; }
+
+ private:
+  struct Frame {
+    uint64_t first = 0;  // A's count since reset at the frame's first sample
+    uint64_t end_cycle = 0;
+    double air = 0.0;
+  };
+  enum class Verdict { kKept, kSlip, kUnsure };
+
+  Verdict judge(const Frame& frame) const;
+  void decide(const Frame& frame);
+  void note(uint64_t cycle, double air, const std::string& what);
+
+  bool enabled_ = false;
+  bool started_ = false;
+  bool lost_ = false;
+  bool unsure_loss_ = false;
+  uint64_t enable_cycle_ = 0;
+  uint64_t start_count_ = 0;  // A's count that B's first sample paired with
+  bool start_unsure_ = false;
+  int64_t offset_ = 0;  // B's sample n pairs with A's count n + offset
+  int loss_frames_ = static_cast<int>(kBLossFramesReset);
+  int consecutive_ = 0;
+  bool consecutive_unsure_ = false;
+  uint64_t slips_certain_ = 0;
+  uint64_t slips_possible_ = 0;
+  uint64_t losses_ = 0;
+  uint64_t starts_ = 0;
+  uint64_t last_change_ = 0;
+  uint64_t last_cycle_ = 0;
+  uint64_t last_a_cycle_ = 0;
+  uint64_t a_count_ = 0;
+  std::map<uint64_t, uint64_t> a_cycles_;  // A's count since reset to its cycle
+  std::map<uint64_t, uint64_t> b_cycles_;  // A's count that a B sample pairs with, to its cycle
+  std::map<uint64_t, int64_t> b_lead_;  // the same key, to how many samples ahead of its A sample it came
+  std::vector<Frame> frames_;
+  size_t next_frame_ = 0;
+  std::vector<std::pair<double, LaneB>> presence_;  // each decided frame's air time and lane B
+  std::vector<Change> changes_;
 };
 
 }  // namespace wr

@@ -506,7 +506,9 @@ void test_scoreboard() {
       {"frequency 20 Hz off", [](wr::Record& r) { r.words[2] = (r.words[2] & ~0xFFFFFFFFULL) | wr::nco_word(724.0); }},
       {"Es/N0 2 dB high", [](wr::Record& r) { r.words[2] = (r.words[2] & ~(0xFFFFULL << 32)) | (static_cast<uint64_t>(256.0 * std::pow(10.0, 1.4)) << 32); }},
       {"status CRC_ERROR", [](wr::Record& r) { r.words[0] |= static_cast<uint64_t>(WR_RS_CRC_ERROR) << 4; }},
-      {"reserved bit", [](wr::Record& r) { r.words[2] |= 1ULL << 50; }},
+      {"reserved bit", [](wr::Record& r) { r.words[0] |= 1ULL << 15; }},
+      {"B share in an A record", [](wr::Record& r) { r.words[2] |= 1ULL << 50; }},
+      {"ANTENNA combined in an A record", [](wr::Record& r) { r.words[0] |= 2ULL << 13; }},
   };
   for (const Fault& fault : faults) {
     int count = 0;
@@ -625,11 +627,250 @@ void test_strong_esn0() {
   check(std::fabs(wr::esn0_full_scale_db() - 24.08) < 0.005, "full scale 24.08 dB");
 }
 
+// Both antennas of one burst: own level, phase, rotation and fade, and a dead antenna
+void test_two_antennas() {
+  std::printf("two antennas\n");
+  wr::Rng rng(61);
+  wr::BurstSpec burst;
+  burst.channel = 7;
+  burst.rate = 5;
+  burst.start = 0.001;
+  burst.frame = random_frame(rng, 8);
+  burst.amplitude = 400.0;
+  burst.on_b = true;
+  burst.amplitude_b = 200.0;
+  burst.phase = 0.3;
+  burst.phase_b = 2.0;
+  burst.rotation_hz = 2.0;
+  burst.fade_db = -6.0;
+  wr::BurstGenerator a(71, 0.0, 0);
+  wr::BurstGenerator b(72, 0.0, 1);
+  a.add_burst(burst);
+  b.add_burst(burst);
+  wr::InterfererSpec interferer;
+  interferer.channel = 20;
+  interferer.modulated = false;
+  interferer.esn0_db = 90.0;
+  interferer.antenna = 1;
+  a.add_interferer(interferer);
+  b.add_interferer(interferer);
+
+  // Compare the antennas symbol by symbol with the carrier removed
+  const double end = wr::BurstGenerator::end_time(burst);
+  const std::vector<Complex> samples_a = capture(a, end + 0.001);
+  const std::vector<Complex> samples_b = capture(b, end + 0.001);
+  const int symbols = wr::burst_symbols(8);
+  const std::vector<Complex> symbols_a = matched_symbols(samples_a, burst, symbols);
+  const std::vector<Complex> symbols_b = matched_symbols(samples_b, burst, symbols);
+  auto relative = [&](int symbol) { return symbols_b[symbol] / symbols_a[symbol]; };
+  const Complex first = relative(2);
+  const Complex last = relative(symbols - 3);
+  const double elapsed = (symbols - 5) / wr::symbol_rate(burst.rate);
+  const double expected_turn = std::remainder(2.0 * kPi * burst.rotation_hz * elapsed, 2.0 * kPi);
+  std::printf("  B over A at the start %.3f at %.3f rad, at the end %.3f, turned by %.3f rad (expected %.3f)\n",
+              std::abs(first), std::arg(first), std::abs(last), std::remainder(std::arg(last) - std::arg(first), 2.0 * kPi),
+              expected_turn);
+  check(std::fabs(std::abs(first) - 0.5) < 0.03, "B's own level");
+  check(std::fabs(std::remainder(std::arg(first) - (burst.phase_b - burst.phase), 2.0 * kPi)) < 0.05, "B's own phase");
+  check(std::fabs(std::remainder(std::arg(last) - std::arg(first) - expected_turn, 2.0 * kPi)) < 0.05,
+        "relative phase turns at the set rate");
+  check(std::fabs(20.0 * std::log10(std::abs(last) / std::abs(first)) + 6.0) < 0.3, "B fades by 6 dB over the burst");
+
+  // The interferer on B alone, and a dead B with noise only
+  double power_a = 0.0;
+  double power_b = 0.0;
+  for (size_t n = samples_a.size() - 500; n < samples_a.size(); ++n) {
+    power_a += std::norm(samples_a[n]);
+    power_b += std::norm(samples_b[n]);
+  }
+  check(power_a < 1.0 && power_b > 100.0, "an interferer on antenna B stays off antenna A");
+  wr::BurstSpec dead = burst;
+  dead.on_b = false;
+  wr::BurstGenerator noise_only(73, 30.0, 1);
+  noise_only.add_burst(dead);
+  const std::vector<Complex> silent = capture(noise_only, 0.05);
+  double power = 0.0;
+  for (const Complex& value : silent) power += std::norm(value);
+  power /= static_cast<double>(silent.size());
+  check(std::fabs(power / (2.0 * 30.0 * 30.0) - 1.0) < 0.05, "a dead antenna carries its noise alone");
+  check(std::fabs(wr::combined_esn0_db(10.0, 10.0) - 13.01) < 0.01, "combined Es/N0 adds the linear ratios");
+  check(std::fabs(wr::esn0_b_at(burst, end) - (burst.esn0_b_db - 6.0)) < 1.0e-9, "B's Es/N0 at the end of a fade");
+}
+
+// Stream source shifts, mutes and spacing
+void test_stream_shift() {
+  std::printf("stream source shift and mute\n");
+  wr::BurstGenerator generator(33, 20.0);
+  wr::StreamSource source(generator, 6, 0);
+  source.set_min_gap(16);
+  source.start(0);
+  std::vector<uint64_t> cycles;
+  for (uint64_t cycle = 0; cycle < 40000; ++cycle) {
+    if (cycle == 10000) source.set_shift(400);
+    if (cycle == 20000) source.set_shift(0);
+    if (cycle == 25000) source.set_muted(true);
+    if (cycle == 30000) source.set_muted(false);
+    uint8_t tvalid = 0;
+    uint32_t tdata = 0;
+    source.drive(cycle, false, tvalid, tdata);
+    if (source.observe(cycle, tvalid, true)) cycles.push_back(cycle);
+  }
+  uint64_t shortest = ~0ULL;
+  for (size_t n = 1; n < cycles.size(); ++n) shortest = std::min(shortest, cycles[n] - cycles[n - 1]);
+  const uint64_t index = source.last_index();
+  check(shortest >= 16, "at least the set gap between transfers when catching up");
+  check(index == 40000 * 1000 / 78125 || index + 1 == 40000 * 1000 / 78125, "the air time runs on through a mute");
+  check(source.dropped() >= 63 && source.dropped() <= 65, "samples that fall due while muted are dropped");
+}
+
+// Pairing by count: slips, loss, re-pairing and lane B, on hand-made arrival times
+void test_pairing() {
+  std::printf("pairing model\n");
+  constexpr uint64_t kSpacing = 78;
+
+  // A at a steady spacing, and B's samples, in order, at a lateness of some cycles (early
+  // when negative) or missing; both are fed to the model in time order
+  struct Run {
+    wr::PairingModel model;
+  };
+  auto run = [&](const std::function<int64_t(uint64_t)>& late, const std::function<bool(uint64_t)>& send,
+                 uint64_t samples, bool enable) {
+    Run state;
+    if (enable) state.model.set_enable(900, 0.0, true);
+    std::vector<std::pair<uint64_t, int64_t>> events;  // cycle, then -1 for A or B's index
+    int64_t previous = 0;
+    for (uint64_t n = 0; n < samples; ++n) {
+      const auto cycle = static_cast<int64_t>(1000 + n * kSpacing);
+      events.push_back({static_cast<uint64_t>(cycle), -1});
+      if (!send(n)) continue;
+      previous = std::max(cycle + late(n), previous + 16);
+      events.push_back({static_cast<uint64_t>(previous), static_cast<int64_t>(n)});
+    }
+    std::stable_sort(events.begin(), events.end(),
+                     [](const std::pair<uint64_t, int64_t>& x, const std::pair<uint64_t, int64_t>& y) {
+                       return x.first < y.first || (x.first == y.first && x.second < y.second);
+                     });
+    uint64_t a_index = 0;
+    for (const auto& [cycle, what] : events) {
+      if (what < 0) state.model.a_sample(cycle, static_cast<double>(a_index++) / wr::kSampleRate);
+      else state.model.b_sample(static_cast<uint64_t>(what), cycle);
+    }
+    state.model.advance(1000 + samples * kSpacing + 10000);
+    return state;
+  };
+  const auto always = [](uint64_t) { return true; };
+  const auto on_time = [](uint64_t) { return int64_t{0}; };
+
+  const Run aligned = run(on_time, always, 3200, true);
+  check(aligned.model.paired() && aligned.model.slips_possible() == 0 && aligned.model.starts() == 1,
+        "aligned streams stay paired without a slip");
+  const Run late_short = run([](uint64_t n) { return int64_t{n >= 1000 && n < 1024 ? 4 * 78 : 0}; }, always, 3200, true);
+  check(late_short.model.slips_possible() == 0 && late_short.model.paired(), "B four samples late is waited for");
+  const Run late_long = run([](uint64_t n) { return int64_t{n >= 1000 && n < 1010 ? 10 * 78 : 0}; }, always, 3200, true);
+  check(late_long.model.slips_certain() >= 1 && late_long.model.slips_possible() <= 2 && late_long.model.paired() &&
+            late_long.model.losses() == 0,
+        "B ten samples late across a frame end slips once or twice and stays paired");
+  const Run stopped = run(on_time, [](uint64_t n) { return n < 1000 || n >= 2000; }, 3200, true);
+  std::printf("  stop of 1,000 samples: %llu to %llu slips, %llu losses, %llu starts\n",
+              static_cast<unsigned long long>(stopped.model.slips_certain()),
+              static_cast<unsigned long long>(stopped.model.slips_possible()),
+              static_cast<unsigned long long>(stopped.model.losses()), static_cast<unsigned long long>(stopped.model.starts()));
+  check(stopped.model.slips_certain() == 16 && stopped.model.slips_possible() <= 17 && stopped.model.losses() == 1 &&
+            stopped.model.starts() == 2 && stopped.model.paired(),
+        "a long stop slips B_LOSS_FRAMES times, is declared lost and re-pairs");
+  check(stopped.model.lane_over(1100 / wr::kSampleRate, 1900 / wr::kSampleRate) == wr::LaneB::kAbsent &&
+            stopped.model.lane_over(2200 / wr::kSampleRate, 3000 / wr::kSampleRate) == wr::LaneB::kPresent &&
+            stopped.model.lane_over(500 / wr::kSampleRate, 1500 / wr::kSampleRate) == wr::LaneB::kUnsure,
+        "lane B absent in the outage and present after the re-pairing");
+
+  // B running ahead at a gap of 16 cycles until it leads by the given count, then on time again
+  auto ahead_by = [](int64_t lead) {
+    return [lead](uint64_t n) {
+      if (n < 1000 || n >= 1200) return int64_t{0};
+      return -std::min(static_cast<int64_t>(n - 1000) * (78 - 16), lead * 78);
+    };
+  };
+  const Run far = run(ahead_by(40), always, 3200, true);
+  std::printf("  40 samples ahead: %llu to %llu slips, %llu losses, %llu starts\n",
+              static_cast<unsigned long long>(far.model.slips_certain()),
+              static_cast<unsigned long long>(far.model.slips_possible()),
+              static_cast<unsigned long long>(far.model.losses()), static_cast<unsigned long long>(far.model.starts()));
+  check(far.model.slips_certain() >= 1, "B more than 32 samples ahead is dropped and slips");
+  const Run near = run(ahead_by(20), always, 3200, true);
+  check(near.model.slips_possible() == 0, "B 20 samples ahead waits in the skew buffer");
+
+  // Disabled B is never counted, and a start waits for B's first sample
+  const Run disabled = run([](uint64_t) { return int64_t{10 * 78}; }, [](uint64_t n) { return n > 400; }, 800, false);
+  check(!disabled.model.paired() && disabled.model.slips_possible() == 0, "no slips with B_ENABLE clear");
+  const Run late_start = run(on_time, [](uint64_t n) { return n >= 800; }, 1600, true);
+  check(late_start.model.slips_possible() <= 1 && late_start.model.starts() == 1 && late_start.model.paired(),
+        "no slips before B first starts");
+}
+
+// Combined records: ANTENNA, Es/N0 as the sum, B share, and the search fields in floor units
+void test_combined_records() {
+  std::printf("combined records\n");
+  wr::Rng rng(43);
+  wr::BurstSpec burst;
+  burst.channel = 6;
+  burst.rate = 5;
+  burst.start = 0.05;
+  burst.frame = random_frame(rng, 8);
+  burst.esn0_db = 10.0;
+  burst.on_b = true;
+  burst.esn0_b_db = 10.0;
+  const double sync_end = wr::BurstGenerator::sync_end_time(burst);
+  const auto sample = static_cast<uint64_t>(std::ceil(sync_end * wr::kSampleRate)) - 1;
+  auto record_with = [&](double esn0_db, int share) {
+    wr::Record record;
+    record.words[0] = 1u | (static_cast<uint64_t>(WR_RS_DECODED) << 4) | (6ULL << 8) | (2ULL << 13) | (1ULL << 16) |
+                      (static_cast<uint64_t>(burst.frame.node) << 48) | (8ULL << 56);
+    record.words[1] = static_cast<uint64_t>(static_cast<double>(sample) * 1.0e9 / wr::kSampleRate);
+    record.words[2] = (static_cast<uint64_t>(256.0 * std::pow(10.0, esn0_db / 10.0)) << 32) |
+                      (static_cast<uint64_t>(share) << 48) | WR_REC_FLAG_HAS_PAYLOAD;
+    record.words[3] = 40000ULL | (8100ULL << 32);
+    record.payload = burst.frame.payload;
+    return record;
+  };
+  auto errors_for = [&](const wr::Record& record, wr::LaneB lane) {
+    int count = 0;
+    std::string last;
+    wr::Scoreboard board([&](const std::string& text) { ++count, last = text; }, [](const std::string&) {});
+    board.stamp_of = [](uint64_t index) { return static_cast<double>(index) * 1.0e9 / wr::kSampleRate; };
+    board.lane_b_of = [lane](const wr::ExpectedBurst&) { return lane; };
+    board.add_burst(burst, true);
+    board.commit(6, 0.0, 1, false, true, wr::kAntennaCombined);
+    board.settle(0.12, 0.03);
+    board.observe(record, 1.0);
+    if (count) std::printf("  caught: %s\n", last.c_str());
+    return count;
+  };
+  check(errors_for(record_with(13.0, 128), wr::LaneB::kPresent) == 0, "combined record at the sum of the Es/N0 passes");
+  check(errors_for(record_with(10.0, 128), wr::LaneB::kPresent) > 0, "Es/N0 of A alone with B present caught");
+  check(errors_for(record_with(13.0, 170), wr::LaneB::kPresent) > 0, "B share 42 off caught");
+  check(errors_for(record_with(13.0, 150), wr::LaneB::kPresent) == 0, "B share 22 off passes");
+  check(errors_for(record_with(10.0, 0), wr::LaneB::kAbsent) == 0, "lane B absent: A's Es/N0 and share 0 pass");
+  check(errors_for(record_with(10.0, 128), wr::LaneB::kAbsent) > 0, "share with lane B absent caught");
+  check(errors_for(record_with(13.0, 0), wr::LaneB::kAbsent) > 0, "sum with lane B absent caught");
+  check(errors_for(record_with(10.0, 0), wr::LaneB::kUnsure) == 0 && errors_for(record_with(13.0, 128), wr::LaneB::kUnsure) == 0,
+        "either truth passes while lane B is undecided");
+  wr::Record exponent = record_with(13.0, 128);
+  exponent.words[2] |= 3ULL << 59;
+  check(errors_for(exponent, wr::LaneB::kPresent) > 0, "exponent in a combined record caught");
+  wr::Record floor = record_with(13.0, 128);
+  floor.words[3] = 40000ULL | (9000ULL << 32);
+  check(errors_for(floor, wr::LaneB::kPresent) > 0, "floor above two antennas' floor units caught");
+  wr::Record antenna = record_with(13.0, 128);
+  antenna.words[0] &= ~(3ULL << 13);
+  check(errors_for(antenna, wr::LaneB::kPresent) > 0, "ANTENNA A under a combined epoch caught");
+}
+
 // Register map matches the header
 void test_register_map() {
   std::printf("register map\n");
   const std::vector<wr::RegisterSpec> map = wr::register_map();
-  check(map.size() == 22 + 4 * 14 + 32 * 9, "register count");
+  check(map.size() == 28 + 4 * 14 + 32 * 9, "register count");
+  check(wr::register_mapped(wr::kRegBStatus) && !wr::register_mapped(0x0074), "antenna B registers mapped");
   check(wr::register_mapped(WR_CHAN_STATUS(31) + WR_CHAN_ACTIVE_LOOP), "last status register mapped");
   check(!wr::register_mapped(0x001C) && !wr::register_mapped(0x1010) && !wr::register_mapped(0x2400),
         "holes unmapped");
@@ -640,6 +881,11 @@ void test_register_map() {
   const wr::ChannelSettings decoded = wr::ChannelSettings::from_words(0x00400735u, 0x1800012Cu, 0x12345678u, 0x4321u);
   check(decoded.cfg_word() == 0x00400735u && decoded.search_word() == 0x1800012Cu && decoded.loop_word() == 0x4321u,
         "settings round trip");
+  const wr::ChannelSettings combined = wr::ChannelSettings::from_words(0x02400735u, 0x1800012Cu, 0x12345678u, 0x54321u);
+  check(combined.antenna == wr::kAntennaCombined && combined.combine_span == 5 && combined.cfg_word() == 0x02400735u &&
+            combined.loop_word() == 0x54321u,
+        "ANTENNA and COMBINE_SPAN round trip");
+  check(wr::antenna_acts_as(3) == wr::kAntennaA, "ANTENNA 3 acts as A");
 }
 
 }  // namespace
@@ -658,6 +904,10 @@ int main() {
   test_scoreboard();
   test_strong_esn0();
   test_register_map();
+  test_two_antennas();
+  test_stream_shift();
+  test_pairing();
+  test_combined_records();
   std::printf("%d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
