@@ -90,6 +90,7 @@ struct Event {
   std::string name;
   bool disturbance = false;
   std::function<void()> action;
+  bool antenna_b = false;
 };
 
 struct SettingsChange {
@@ -110,13 +111,15 @@ struct SettingsChange {
       if (name == "ki") settings.loop_ki = integer;
       if (name == "tgain") settings.timing_gain = integer;
       if (name == "lock") settings.lock_windows = integer;
+      if (name == "antenna") settings.antenna = integer;
+      if (name == "span") settings.combine_span = integer;
     }
   }
 
   static SettingsChange from(const wr::Directive& directive) {
     SettingsChange change;
     for (const char* key : {"enable", "rate", "block", "tolerance", "limit", "range", "threshold",
-                            "sync", "kp", "ki", "tgain", "lock"})
+                            "sync", "kp", "ki", "tgain", "lock", "antenna", "span"})
       if (directive.has(key)) change.fields[key] = directive.number(key, 0.0);
     return change;
   }
@@ -131,6 +134,8 @@ class Env {
         reference_(reference),
         generator_(1, kDefaultNoise),
         source_(generator_, 2, 8),
+        generator_b_(11, kDefaultNoise, 1),
+        source_b_(generator_b_, 12, 8),
         memory_(3),
         scoreboard_([this](const std::string& text) { fail("%s", text.c_str()); },
                     [this](const std::string& text) { note(text); }) {
@@ -187,6 +192,14 @@ class Env {
   void axi_error(int ring, bool start, uint8_t response);
   void register_test();
 
+  // Antenna B's stream, B_ENABLE and the pairing checks
+  void set_b_enable(bool enable);
+  void check_pairing(uint32_t irq_status);
+  void pairing_summary();
+  wr::LaneB lane_b_at_end(const wr::ExpectedBurst& burst) const;
+  bool receivable(int channel, const wr::BurstSpec& burst) const;
+  void antenna_summary();
+
   // Host actions timed by a channel's state
   void step_state_actions();
   void state_action_summary();
@@ -216,7 +229,8 @@ class Env {
   wr::BurstSpec make_burst(const wr::Directive& directive, int channel, double start);
   bool check_rates() const;
   void report_rates() const;
-  void add_event(double time, const std::string& name, bool disturbance, std::function<void()> action);
+  void add_event(double time, const std::string& name, bool disturbance, std::function<void()> action,
+                 bool antenna_b = false);
 
   VerilatedContext* context_;
   tb::Bench& bench_;
@@ -225,6 +239,24 @@ class Env {
   std::unique_ptr<Vtb_top> top_;
   wr::BurstGenerator generator_;
   wr::StreamSource source_;
+  wr::BurstGenerator generator_b_;
+  wr::StreamSource source_b_;
+  wr::PairingModel pairing_;
+  wr::Rng b_rng_{5};
+  bool b_used_ = false;
+  bool b_quiet_ = false;
+  bool b_enable_ = false;
+  bool b_enable_initial_ = false;
+  int b_loss_frames_ = static_cast<int>(wr::kBLossFramesReset);
+  double b_start_ = 0.0;
+  bool b_events_ = false;
+  uint64_t b_lost_irqs_ = 0;
+  uint64_t b_losses_seen_ = 0;
+  uint64_t b_status_checks_ = 0;
+  uint64_t b_slip_checks_ = 0;
+  uint32_t b_status_last_ = 0;
+  bool b_tready_low_reported_ = false;
+  bool isolation_b_ = false;
   wr::ApbDriver apb_;
   wr::ApbPins apb_pins_;
   wr::AxiMemory memory_;
@@ -368,6 +400,7 @@ void Env::observe() {
         const char* name;
         bool high;
       } outputs[] = {{"s_axis_tready", top_->s_axis_tready != 0},
+                     {"s_axis_b_tready", top_->s_axis_b_tready != 0},
                      {"pready", top_->pready != 0},
                      {"irq_records", top_->irq_records != 0},
                      {"irq_events", top_->irq_events != 0}};
@@ -380,9 +413,17 @@ void Env::observe() {
     reset_run_ = 0;
     if (!top_->s_axis_tready && tready_low_reported_++ < 3)
       fail("s_axis_tready low out of reset");
+    if (!top_->s_axis_b_tready && !b_tready_low_reported_) {
+      b_tready_low_reported_ = true;
+      fail("s_axis_b_tready low out of reset (B_ENABLE %d)", b_enable_ ? 1 : 0);
+    }
   }
 
-  source_.observe(cycle_, top_->s_axis_tvalid, top_->s_axis_tready);
+  // A's sample first, so that a B start in the same cycle pairs with it
+  if (source_.observe(cycle_, top_->s_axis_tvalid, top_->s_axis_tready))
+    pairing_.a_sample(cycle_, static_cast<double>(source_.last_index()) / wr::kSampleRate);
+  if (source_b_.observe(cycle_, top_->s_axis_b_tvalid, top_->s_axis_b_tready))
+    pairing_.b_sample(source_b_.last_index(), cycle_);
   if (!in_reset) apb_.observe(cycle_, top_->pready, top_->prdata, top_->pslverr);
 
   wr::AxiOut out;
@@ -415,6 +456,12 @@ void Env::drive() {
   source_.drive(cycle_, !reset_level_, tvalid, tdata);
   top_->s_axis_tvalid = tvalid;
   top_->s_axis_tdata = tdata;
+
+  tvalid = 0;
+  tdata = 0;
+  if (b_used_ && !b_quiet_) source_b_.drive(cycle_, !reset_level_, tvalid, tdata);
+  top_->s_axis_b_tvalid = tvalid;
+  top_->s_axis_b_tdata = tdata;
 
   apb_.drive(apb_pins_);
   top_->psel = apb_pins_.psel;
@@ -499,9 +546,15 @@ void Env::hold_reset(uint64_t cycles) {
 }
 
 void Env::release_reset(bool first) {
-  // Stream transfer and APB setup both in the first cycle after reset
+  // A transfer on each stream and the APB setup in the first cycle after reset
   if (first) source_.start(cycle_ + 1);
   source_.present_now();
+  const bool b_live = b_used_ && !b_quiet_ && !source_b_.muted();
+  if (first && b_used_) source_b_.start(cycle_ + 1);
+  if (b_live) source_b_.present_now();
+  const uint64_t index_b = generator_b_.sample_index();
+  pairing_.reset();
+  b_enable_ = false;
   reset_level_ = 1;
   wr::ApbResult id;
   bool done = false;
@@ -516,6 +569,10 @@ void Env::release_reset(bool first) {
     fail("no stream transfer in the first cycle after reset (accepted at %" PRIu64 ", expected %" PRIu64 ")",
                  source_.accept_cycle(index), first_cycle);
   if (source_.accept_cycle(index) == first_cycle) cover("stream_first_cycle_after_reset");
+  if (b_live && source_b_.accept_cycle(index_b) != first_cycle)
+    fail("no transfer on antenna B's stream in the first cycle after reset (accepted at %" PRIu64 ", expected %" PRIu64 ")",
+         source_b_.accept_cycle(index_b), first_cycle);
+  if (b_live && source_b_.accept_cycle(index_b) == first_cycle) cover("stream_b_first_cycle_after_reset");
   if (done && id.done_cycle == first_cycle + 1) cover("apb_first_cycle_after_reset");
   if (!done || id.error || id.data != WR_ID_VALUE || id.done_cycle != first_cycle + 1)
     fail("APB read of ID in the first cycle after reset: data 0x%08x, error %d, done at %" PRIu64
@@ -544,8 +601,13 @@ void Env::apply_ring(int ring) {
 }
 
 void Env::configure() {
-  irq_enable_ = WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK;
+  irq_enable_ = WR_IRQ_RECORDS_MASK | (b_used_ ? wr::kIrqEventsMask : WR_IRQ_EVENTS_MASK);
   write(WR_IRQ_ENABLE, irq_enable_);
+  if (b_used_) {
+    write(wr::kRegBLossFrames, static_cast<uint32_t>(b_loss_frames_));
+    pairing_.set_loss_frames(b_loss_frames_);
+    if (b_enable_initial_ && !b_quiet_) set_b_enable(true);
+  }
   for (int ring = 0; ring < 4; ++ring) {
     rings_[ring].current.valid = false;
     rings_[ring].moving = false;
@@ -567,7 +629,7 @@ void Env::configure() {
   write(WR_COMMIT, 0);
   ++epoch_;
   for (int channel : configured_) {
-    scoreboard_.commit(channel, air(), epoch_, false, true);
+    scoreboard_.commit(channel, air(), epoch_, false, true, settings_[channel].antenna);
     active_enable_[channel] = settings_[channel].enable;
   }
   if ((read(WR_EPOCH) & 0xFFFF) != epoch_) fail("EPOCH is not %u after the first commit", epoch_);
@@ -614,7 +676,7 @@ void Env::commit(const std::vector<int>& channels, bool abort, const SettingsCha
   ++epoch_;
   bench_.progress("%s of channels 0x%08x at %.6f s, epoch %u", abort ? "abort" : "commit", mask, air(), epoch_);
   for (int channel : channels) {
-    scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel]);
+    scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel], settings_[channel].antenna);
     active_enable_[channel] = settings_[channel].enable;
   }
   const uint32_t epoch = read(WR_EPOCH) & 0xFFFF;
@@ -1111,6 +1173,147 @@ void Env::axi_error(int ring, bool start, uint8_t response) {
   bench_.progress("ring %d: restarted", ring);
 }
 
+// Antenna B
+
+void Env::set_b_enable(bool enable) {
+  const uint32_t ctrl = read(WR_CTRL);
+  const wr::ApbResult result = apb(true, WR_CTRL, enable ? ctrl | wr::kCtrlBEnable : ctrl & ~wr::kCtrlBEnable);
+  if (result.error) fail("write of CTRL returned PSLVERR");
+  b_enable_ = enable;
+  pairing_.set_enable(result.done_cycle, air(), enable);
+  cover(enable ? "b_enable_set" : "b_enable_cleared");
+  bench_.progress("B_ENABLE %s at %.6f s", enable ? "set" : "cleared", air());
+}
+
+// B_STATUS, B_SLIPS and the B lost bit against the pairing model. A reading is only
+// compared once the model has held its state for a while, because the front ends'
+// latency is not specified to the cycle.
+void Env::check_pairing(uint32_t irq_status) {
+  pairing_.advance(cycle_);
+
+  // B lost bit: one set for one or more losses since the last clear
+  if (irq_status & wr::kIrqBLost) {
+    ++b_lost_irqs_;
+    cover("irq_b_lost");
+    if (pairing_.losses() == b_losses_seen_ && !pairing_.unsure_loss())
+      fail("B lost bit of IRQ_STATUS set at %.6f s, but B was not declared lost", air());
+    b_losses_seen_ = pairing_.losses();
+    if ((irq_enable_ & wr::kIrqBLost) && !top_->irq_events) fail("irq_events low with the B lost bit set and enabled");
+    write(WR_IRQ_STATUS, wr::kIrqBLost);
+  } else if (pairing_.losses() > b_losses_seen_ && pairing_.settled(cycle_) && !pairing_.unsure_loss()) {
+    fail("B was declared lost, but the B lost bit of IRQ_STATUS is clear at %.6f s", air());
+    b_losses_seen_ = pairing_.losses();
+  }
+  if (irq_status & wr::kIrqBOverflow) {
+    cover("irq_b_overflow");
+    fail("B overflow bit of IRQ_STATUS set at %.6f s (OVERFLOWS_B %u)", air(), read(wr::kRegOverflowsB));
+    write(WR_IRQ_STATUS, wr::kIrqBOverflow);
+  }
+
+  if (!b_enable_ && pairing_.settled(cycle_) && (read(wr::kRegPowerB) != 0 || (read(wr::kRegGainB) & 0x7F) != 0x30))
+    fail("POWER_B or GAIN_B not at its reset value at %.6f s with B_ENABLE clear", air());
+
+  const uint32_t status = read(wr::kRegBStatus);
+  if (status & wr::kBStatusLost) cover("b_status_lost");
+  if ((status & wr::kBStatusPaired) && (b_status_last_ & wr::kBStatusLost)) cover("b_status_repaired");
+  if (status != b_status_last_)
+    bench_.progress("B_STATUS 0x%x at %.6f s (PAIRED %d, LOST %d)", status, air(), status & 1u, (status >> 1) & 1u);
+  b_status_last_ = status;
+  if (!pairing_.settled(cycle_)) return;
+  const uint32_t expected = (pairing_.paired() ? wr::kBStatusPaired : 0u) | (pairing_.lost() ? wr::kBStatusLost : 0u);
+  ++b_status_checks_;
+  if (status != expected)
+    fail("B_STATUS 0x%x at %.6f s, expected 0x%x (B_ENABLE %d, %" PRIu64 " starts, %" PRIu64 " losses)", status, air(),
+         expected, b_enable_ ? 1 : 0, pairing_.starts(), pairing_.losses());
+  const uint32_t slips = read(wr::kRegBSlips);
+  ++b_slip_checks_;
+  if (slips < pairing_.slips_certain() || slips > pairing_.slips_possible())
+    fail("B_SLIPS %u at %.6f s, expected %" PRIu64 " to %" PRIu64, slips, air(), pairing_.slips_certain(),
+         pairing_.slips_possible());
+}
+
+// Lane B over the tracker's averaging span before the end of a burst, delayed by the chain
+wr::LaneB Env::lane_b_at_end(const wr::ExpectedBurst& burst) const {
+  const int span = settings_[burst.spec.channel].combine_span;
+  const double average = 3.0 * std::ldexp(1.0, span + 4) / wr::symbol_rate(burst.spec.rate);
+  const double delay = wr::chain_delay(burst.spec.rate);
+  return pairing_.lane_over(burst.end - average - 0.002, burst.end + delay + 0.002);
+}
+
+// A burst on the antennas that the channel's initial setting does not use has no expected record
+bool Env::receivable(int channel, const wr::BurstSpec& burst) const {
+  switch (wr::antenna_acts_as(initial_[channel].antenna)) {
+    case wr::kAntennaB:
+      return burst.on_b && b_used_ && b_enable_initial_ && b_start_ <= 0.0;
+    case wr::kAntennaCombined:
+      return burst.on_a || (burst.on_b && b_used_ && b_enable_initial_ && b_start_ <= 0.0);
+    default:
+      return burst.on_a;
+  }
+}
+
+// Records by setting, and the combined bursts whose antennas pass through antiphase or swap levels
+void Env::antenna_summary() {
+  int by_setting[4] = {};
+  int antiphase = 0;
+  int crossing = 0;
+  for (int channel = 0; channel < wr::kChannels; ++channel) {
+    for (const wr::ExpectedBurst& burst : scoreboard_.bursts(channel)) {
+      if (!burst.decoded) continue;
+      int antenna = -1;
+      for (const wr::Record& record : scoreboard_.records(channel))
+        if (record.has_payload() && record.payload == burst.spec.frame.payload) antenna = record.antenna();
+      if (antenna < 0) continue;
+      ++by_setting[antenna];
+      if (wr::antenna_acts_as(antenna) != wr::kAntennaCombined || !burst.spec.on_a || !burst.spec.on_b) continue;
+      const double length = burst.end - burst.spec.start;
+      const double relative = std::remainder(burst.spec.phase_b - burst.spec.phase, 6.283185307179586);
+      if (std::fabs(burst.spec.rotation_hz) * length >= 0.5 || std::fabs(std::fabs(relative) - 3.141592653589793) < 0.2)
+        ++antiphase;
+      const double start = burst.spec.esn0_b_db - burst.spec.esn0_db;
+      const double end = start + burst.spec.fade_db;
+      if ((start >= 3.0 && end <= -3.0) || (start <= -3.0 && end >= 3.0)) ++crossing;
+    }
+  }
+  static const char* const names[4] = {"record_antenna_a", "record_antenna_b", "record_antenna_combined",
+                                       "record_antenna_3"};
+  for (int antenna = 0; antenna < 4; ++antenna)
+    if (by_setting[antenna] > 0) cover(names[antenna], static_cast<uint64_t>(by_setting[antenna]));
+  if (antiphase > 0) cover("combined_antiphase", static_cast<uint64_t>(antiphase));
+  if (crossing > 0) cover("combined_level_crossing", static_cast<uint64_t>(crossing));
+  if (scoreboard_.combined_absent() > 0) cover("combined_lane_b_absent", static_cast<uint64_t>(scoreboard_.combined_absent()));
+  if (scoreboard_.combined_checked() > 0)
+    bench_.progress("combined records: %d checked, %d with lane B absent at the end, %d B shares against the truth, "
+                    "worst share error %.1f of 256",
+                    scoreboard_.combined_checked(), scoreboard_.combined_absent(), scoreboard_.shares_checked(),
+                    scoreboard_.share_worst());
+}
+
+void Env::pairing_summary() {
+  if (!b_used_) return;
+  pairing_.advance(cycle_);
+  for (const wr::PairingModel::Change& change : pairing_.changes())
+    if (change.what.find("slip") == std::string::npos || change.what.find("(1 in a row)") != std::string::npos)
+      bench_.progress("pairing: cycle %" PRIu64 ": %s", change.cycle, change.what.c_str());
+  bench_.progress("pairing: %" PRIu64 " starts, %" PRIu64 " to %" PRIu64 " slips, %" PRIu64
+                  " losses, %" PRIu64 " B lost bits seen; B_STATUS compared %" PRIu64 " times, B_SLIPS %" PRIu64 " times",
+                  pairing_.starts(), pairing_.slips_certain(), pairing_.slips_possible(), pairing_.losses(), b_lost_irqs_,
+                  b_status_checks_, b_slip_checks_);
+  if (pairing_.losses() > 0) cover("b_lost", pairing_.losses());
+  if (pairing_.starts() > 1 && pairing_.losses() > 0) cover("b_repaired");
+  if (pairing_.slips_certain() > 0) cover("b_slip", pairing_.slips_certain());
+  if (!pairing_.unsure_loss() && (pairing_.losses() > 0) != (b_lost_irqs_ > 0))
+    fail("%" PRIu64 " losses of B, but the B lost bit was seen %" PRIu64 " times", pairing_.losses(), b_lost_irqs_);
+  const uint32_t overflows = read(wr::kRegOverflowsB);
+  if (overflows != 0) fail("OVERFLOWS_B is %u: antenna B's samples were dropped", overflows);
+  const uint32_t slips = read(wr::kRegBSlips);
+  if (slips < pairing_.slips_certain() || slips > pairing_.slips_possible())
+    fail("B_SLIPS %u at the end, expected %" PRIu64 " to %" PRIu64, slips, pairing_.slips_certain(),
+         pairing_.slips_possible());
+  if (!b_enable_ && (read(wr::kRegPowerB) != 0 || (read(wr::kRegGainB) & 0x7F) != 0x30))
+    fail("POWER_B or GAIN_B not at its reset value with B_ENABLE clear");
+}
+
 // Register map, access types and the timebase
 
 // Reset values of the whole map, the channel status block included, with every
@@ -1177,7 +1380,7 @@ void Env::register_test() {
   }
 
   // Unmapped addresses
-  const uint16_t holes[] = {0x001C, 0x0034, 0x003C, 0x0064, 0x00FC, 0x0138, 0x013C, 0x0200, 0x0FFC,
+  const uint16_t holes[] = {0x001C, 0x0034, 0x003C, 0x0064, 0x0074, 0x00FC, 0x0138, 0x013C, 0x0200, 0x0FFC,
                             0x1010, 0x101C, 0x1400, 0x2014, 0x201C, 0x2400, 0x3000, 0xFFFC};
   for (uint16_t address : holes) {
     if (wr::register_mapped(address)) continue;
@@ -1640,12 +1843,13 @@ void Env::host_service() {
 
   // A set and enabled bit holds its line high; two cycles allow for a registered output
   const bool records_due = (status & irq_enable_ & WR_IRQ_RECORDS_MASK) != 0;
-  const bool events_due = (status & irq_enable_ & WR_IRQ_EVENTS_MASK) != 0;
+  const bool events_due = (status & irq_enable_ & wr::kIrqEventsMask) != 0;
   if ((records_due && !top_->irq_records) || (events_due && !top_->irq_events)) idle(2);
   if (records_due && !top_->irq_records) fail("irq_records low with IRQ_STATUS 0x%08x enabled", status);
   if (events_due && !top_->irq_events) fail("irq_events low with IRQ_STATUS 0x%08x enabled", status);
   if (status & WR_IRQ_RECORDS_MASK) write(WR_IRQ_STATUS, status & WR_IRQ_RECORDS_MASK);
   coalesce_cleared(status, cycle_);
+  if (b_used_) check_pairing(status);
 
   for (int ring = 0; ring < 4 && bench_.running(); ++ring) {
     HostRing& host = rings_[ring];
@@ -1674,8 +1878,9 @@ void Env::host_service() {
 
 // Plan
 
-void Env::add_event(double time, const std::string& name, bool disturbance, std::function<void()> action) {
-  events_.push_back({time, static_cast<int>(events_.size()), name, disturbance, std::move(action)});
+void Env::add_event(double time, const std::string& name, bool disturbance, std::function<void()> action,
+                    bool antenna_b) {
+  events_.push_back({time, static_cast<int>(events_.size()), name, disturbance, std::move(action), antenna_b});
 }
 
 wr::BurstSpec Env::make_burst(const wr::Directive& directive, int channel, double start) {
@@ -1694,6 +1899,15 @@ wr::BurstSpec Env::make_burst(const wr::Directive& directive, int channel, doubl
   const int length = static_cast<int>(std::lround(directive.number("length", 16.0, plan_rng_)));
   burst.frame.node = static_cast<uint8_t>(directive.has("node") ? directive.integer("node", 0) : plan_rng_.range(0, 255));
   for (int i = 0; i < length; ++i) burst.frame.payload.push_back(static_cast<uint8_t>(plan_rng_.range(0, 255)));
+
+  // Antenna B draws from its own generator, so that a case without B keeps its stimulus
+  burst.on_a = directive.integer("a", 1) != 0;
+  burst.on_b = directive.integer("b", 0) != 0;
+  burst.esn0_b_db = directive.number("esn0_b", burst.esn0_db, b_rng_);
+  burst.phase_b = directive.number("phase_b", b_rng_.uniform(0.0, 6.283185307179586), b_rng_);
+  if (directive.integer("antiphase", 0) != 0) burst.phase_b = burst.phase + 3.141592653589793;
+  burst.rotation_hz = directive.number("rotation", 0.0, b_rng_);
+  burst.fade_db = directive.number("fade", 0.0, b_rng_);
   return burst;
 }
 
@@ -1704,6 +1918,10 @@ bool Env::plan() {
   plan_rng_.reseed(base_seed);
   generator_.reseed(base_seed ^ 0x5151);
   source_.reseed(base_seed ^ 0x7272, 8);
+  generator_b_.reseed(base_seed ^ 0xB5B5);
+  source_b_.reseed(base_seed ^ 0xB7B7, 8);
+  source_b_.set_min_gap(16);
+  b_rng_.reseed(base_seed ^ 0xB9B9);
   memory_.reseed(base_seed ^ 0x9393);
   memory_.on_data = [this](const wr::AxiBurst& burst) { check_write(burst); };
   memory_.on_response = [this](const wr::AxiBurst& burst) { check_response(burst); };
@@ -1748,6 +1966,57 @@ bool Env::plan() {
       } else if (name == "registers") {
         registers_ = true;
       } else if (name == "isolation") {
+        isolation_b_ = !directive.words.empty() && directive.words[0] == "b";
+      } else if (name == "antenna_b") {
+        b_used_ = true;
+        generator_b_.set_noise(directive.number("noise", generator_.noise()));
+        source_b_.reseed(base_seed ^ 0xB7B7, static_cast<int>(directive.integer("jitter", 8)));
+        source_b_.set_min_gap(directive.integer("gap", 16));
+        if (directive.has("dc_i") || directive.has("dc_q"))
+          generator_b_.set_dc(directive.number("dc_i", 0.0), directive.number("dc_q", 0.0));
+        b_start_ = directive.number("start", 0.0);
+        if (b_start_ > 0.0) {
+          source_b_.set_muted(true);
+          add_event(b_start_, "b_start", false, [this] {
+            source_b_.set_muted(false);
+            bench_.progress("antenna B's stream starts at %.6f s", air());
+          }, true);
+        }
+      } else if (name == "b_enable") {
+        const bool enable = directive.integer("value", 1) != 0;
+        if (directive.has("at")) {
+          b_events_ = true;
+          add_event(directive.number("at", 0.1), name, false, [this, enable] { set_b_enable(enable); }, true);
+        } else {
+          b_enable_initial_ = enable;
+        }
+      } else if (name == "b_loss_frames") {
+        b_loss_frames_ = static_cast<int>(wr::parse_number(directive.words.at(0), nullptr));
+      } else if (name == "b_late" || name == "b_ahead") {
+        const double samples = directive.number("samples", 4.0);
+        const double hold = directive.number("hold", 0.00002);
+        const auto shift = static_cast<int64_t>(std::lround((name == "b_late" ? 1.0 : -1.0) * samples *
+                                                            wr::StreamSource::kCyclesPerSample));
+        const double at = directive.number("at", 0.1);
+        b_events_ = true;
+        add_event(at, name, false, [this, shift, name] {
+          source_b_.set_shift(shift);
+          bench_.progress("antenna B %s by %" PRId64 " cycles at %.6f s", name == "b_late" ? "late" : "ahead",
+                          shift < 0 ? -shift : shift, air());
+        }, true);
+        add_event(at + hold, name, false, [this] { source_b_.set_shift(0); }, true);
+      } else if (name == "b_stop") {
+        const double at = directive.number("at", 0.1);
+        const double length = directive.number("for", 0.001);
+        b_events_ = true;
+        add_event(at, name, false, [this] {
+          source_b_.set_muted(true);
+          bench_.progress("antenna B's stream stops at %.6f s", air());
+        }, true);
+        add_event(at + length, name, false, [this] {
+          source_b_.set_muted(false);
+          bench_.progress("antenna B's stream resumes at %.6f s", air());
+        }, true);
       } else if (name == "expect") {
         if (directive.has("exact")) exact_ = directive.integer("exact", 0) != 0;
         if (directive.has("missed")) missed_allowed_ = directive.text("missed") == "any";
@@ -1778,7 +2047,8 @@ bool Env::plan() {
         const wr::BurstSpec burst = make_burst(directive, channel, directive.number("at", 0.05, plan_rng_));
         if (directive.integer("open", 0) != 0) open_bursts_.insert({channel, burst.start});
         generator_.add_burst(burst);
-        scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
+        generator_b_.add_burst(burst);
+        scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable && receivable(channel, burst));
       } else if (name == "train") {
         const double first = directive.number("first", 0.05);
         const double stagger = directive.number("stagger", 0.0);
@@ -1789,7 +2059,8 @@ bool Env::plan() {
             const wr::BurstSpec burst = make_burst(directive, channel, start);
             if (directive.integer("open", 0) != 0) open_bursts_.insert({channel, burst.start});
             generator_.add_burst(burst);
-            scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable);
+            generator_b_.add_burst(burst);
+            scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable && receivable(channel, burst));
             start = wr::BurstGenerator::end_time(burst) + directive.number("gap", 0.05, plan_rng_);
           }
         }
@@ -1802,7 +2073,9 @@ bool Env::plan() {
         interferer.esn0_db = directive.number("esn0", 40.0);
         interferer.start = directive.number("from", 0.0);
         interferer.stop = directive.number("to", 1.0e9);
+        interferer.antenna = static_cast<int>(directive.integer("antenna", 0));
         generator_.add_interferer(interferer);
+        generator_b_.add_interferer(interferer);
       } else if (name == "commit" || name == "abort") {
         const std::vector<int> channels = directive.channels("channels");
         const bool abort = name == "abort" || directive.integer("abort", 0) != 0;
@@ -1827,6 +2100,7 @@ bool Env::plan() {
         const double from = directive.number("from", 0.1);
         const double to = directive.number("to", end_time_);
         const double disable = directive.number("disable", 0.0);
+        const bool antennas = directive.integer("antennas", 0) != 0;
         std::vector<double> times;
         for (int n = 0; n < count + aborts; ++n) times.push_back(plan_rng_.uniform(from, to));
         std::sort(times.begin(), times.end());
@@ -1848,6 +2122,7 @@ bool Env::plan() {
           change.fields["threshold"] = plan_rng_.uniform(16.0, 40.0);
           change.fields["tolerance"] = static_cast<double>(plan_rng_.range(1, 3));
           change.fields["enable"] = plan_rng_.chance(disable) ? 0.0 : 1.0;
+          if (antennas) change.fields["antenna"] = static_cast<double>(plan_rng_.range(0, 3));
           for (int channel : picked) touched.insert(channel), scoreboard_.plan_disturbance(channel, times[n]);
           const bool abort = is_abort[n];
           add_event(times[n], abort ? "abort" : "commit", true,
@@ -1947,16 +2222,26 @@ bool Env::plan() {
     return false;
   }
 
-  // The reference run of an isolation test leaves every channel alone
+  // The reference run of an isolation test leaves every channel alone, or with
+  // isolation b keeps the commits and leaves antenna B quiet with B_ENABLE clear
   if (reference_) {
-    events_.erase(std::remove_if(events_.begin(), events_.end(), [](const Event& event) { return event.disturbance; }),
+    const bool quiet_b = isolation_b_;
+    events_.erase(std::remove_if(events_.begin(), events_.end(),
+                                 [quiet_b](const Event& event) {
+                                   return quiet_b ? event.antenna_b : event.disturbance;
+                                 }),
                   events_.end());
+    if (quiet_b) {
+      b_quiet_ = true;
+      b_enable_initial_ = false;
+    }
   }
   std::stable_sort(events_.begin(), events_.end(), [](const Event& a, const Event& b) {
     return a.time < b.time || (a.time == b.time && a.order < b.order);
   });
   for (int channel : configured_)
-    if (!touched.count(channel) && initial_[channel].enable) quiet_.push_back(channel);
+    if (!touched.count(channel) && initial_[channel].enable && wr::antenna_acts_as(initial_[channel].antenna) == wr::kAntennaA)
+      quiet_.push_back(channel);
 
   // A channel has one demodulation lane, so its bursts must not overlap on the air,
   // the rest of a burst cut by a reset or an abort included
@@ -2002,6 +2287,7 @@ bool Env::plan() {
           return false;
         }
   scoreboard_.stamp_of = [this](uint64_t sample) { return timebase_.value(source_.accept_cycle(sample)); };
+  scoreboard_.lane_b_of = [this](const wr::ExpectedBurst& burst) { return lane_b_at_end(burst); };
   source_.set_drop_in_reset(true);
   bench_.progress("%s: %zu bursts, %zu host events, %.3f s of air", file_.path().c_str(), generator_.bursts().size(),
                   events_.size(), end_time_);
@@ -2066,6 +2352,8 @@ void Env::final_checks() {
     if (read(ring_register(ring, WR_RING_STATUS)) & WR_RING_STATUS_HALTED) fail("ring %d halted at the end", ring);
   }
   scoreboard_.finish(air(), true);
+  pairing_summary();
+  antenna_summary();
 
   // With one record per interrupt, every ring that wrote records has raised its bit
   irq_seen_ |= read(WR_IRQ_STATUS);
