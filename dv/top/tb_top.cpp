@@ -257,6 +257,7 @@ class Env {
   uint32_t b_status_last_ = 0;
   bool b_tready_low_reported_ = false;
   bool isolation_b_ = false;
+  double b_settled_from_ = 0.0;
   wr::ApbDriver apb_;
   wr::ApbPins apb_pins_;
   wr::AxiMemory memory_;
@@ -1180,6 +1181,7 @@ void Env::set_b_enable(bool enable) {
   const wr::ApbResult result = apb(true, WR_CTRL, enable ? ctrl | wr::kCtrlBEnable : ctrl & ~wr::kCtrlBEnable);
   if (result.error) fail("write of CTRL returned PSLVERR");
   b_enable_ = enable;
+  b_settled_from_ = air();
   pairing_.set_enable(result.done_cycle, air(), enable);
   cover(enable ? "b_enable_set" : "b_enable_cleared");
   bench_.progress("B_ENABLE %s at %.6f s", enable ? "set" : "cleared", air());
@@ -1312,6 +1314,25 @@ void Env::pairing_summary() {
          pairing_.slips_possible());
   if (!b_enable_ && (read(wr::kRegPowerB) != 0 || (read(wr::kRegGainB) & 0x7F) != 0x30))
     fail("POWER_B or GAIN_B not at its reset value with B_ENABLE clear");
+
+  // B's AGC holds POWER_B at the common target once it has had the settling from reset
+  if (b_enable_ && !b_quiet_ && !source_b_.muted() && air() - b_settled_from_ >= 0.15 &&
+      !(read(WR_CTRL) & WR_CTRL_AGC_FREEZE)) {
+    const double target = static_cast<double>(read(WR_GAIN_TARGET) & 0xFFFF) * 65536.0;
+    std::vector<double> levels;
+    for (int reading = 0; reading < 5 && bench_.running(); ++reading) {
+      levels.push_back(10.0 * std::log10(std::max(1.0, static_cast<double>(read(wr::kRegPowerB))) / target));
+      const uint32_t ctrl = read(WR_CTRL);
+      const int block = static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT);
+      idle(static_cast<uint64_t>(std::ldexp(1.0, block) * wr::StreamSource::kCyclesPerSample) + 100);
+    }
+    std::sort(levels.begin(), levels.end());
+    if (levels.size() == 5) {
+      bench_.progress("AGC of antenna B: POWER_B %.2f dB from its target (median of five blocks), GAIN_B %u", levels[2],
+                      read(wr::kRegGainB) & 0x7F);
+      if (std::fabs(levels[2]) > 0.37) fail("POWER_B is %.2f dB from GAIN_TARGET x 2^16, more than 0.37 dB", levels[2]);
+    }
+  }
 }
 
 // Register map, access types and the timebase
@@ -1978,6 +1999,7 @@ bool Env::plan() {
         if (b_start_ > 0.0) {
           source_b_.set_muted(true);
           add_event(b_start_, "b_start", false, [this] {
+            b_settled_from_ = air();
             source_b_.set_muted(false);
             bench_.progress("antenna B's stream starts at %.6f s", air());
           }, true);
@@ -2014,6 +2036,7 @@ bool Env::plan() {
           bench_.progress("antenna B's stream stops at %.6f s", air());
         }, true);
         add_event(at + length, name, false, [this] {
+          b_settled_from_ = air();
           source_b_.set_muted(false);
           bench_.progress("antenna B's stream resumes at %.6f s", air());
         }, true);
@@ -2416,8 +2439,8 @@ void Env::final_checks() {
   cover("axi_error_responses", error_responses_);
   for (const auto& [name, count] : covers_) bench_.progress("cover %s %" PRIu64, name.c_str(), count);
 
-  // Check the cover points that the case names
-  for (const wr::Directive* directive : file_.all("expect_cover"))
+  // Check the cover points that the case names, which the reference run of an isolation case need not hit
+  for (const wr::Directive* directive : reference_ ? std::vector<const wr::Directive*>{} : file_.all("expect_cover"))
     for (const std::string& point : directive->words) {
       auto found = covers_.find(point);
       if (found == covers_.end() || found->second == 0)
