@@ -57,6 +57,23 @@ It then serves the rings every 20,000 cycles, or sooner when ``irq_records`` sta
 A case can hold a ring's consumer to fill it.
 During a ring move the host reads APPLY until it drops, drains the old ring up to LAST_PRODUCER and continues at index 0 of the new ring.
 
+Antenna B
+~~~~~~~~~
+
+A case with an ``antenna_b`` line drives ``s_axis_b_*`` from a second generator that holds the same bursts as antenna A's.
+Both antennas of a burst share the node's carrier, carrier drift, symbol clock and clock drift.
+Each antenna has its own noise, DC offset, phase and Es/N0, and B's relative phase can turn at a set rate and its level can fade by a set number of dB over the burst.
+A burst can be left off either antenna, so a dead antenna carries its noise alone, and an interferer can be placed on A, on B or on both.
+B's samples follow the same schedule as A's with their own jitter, at least 16 cycles apart (``gap``).
+B draws its values from a random stream of its own, so a case with antenna B leaves A's stimulus as it was, and every case without ``antenna_b`` ties ``s_axis_b_tvalid`` low and runs exactly as before.
+
+The pairing model follows the interface specification (Antenna B and combining, Pairing) from the cycles at which each stream's samples are accepted.
+It pairs B's first sample after B_ENABLE is set, or after B was declared lost, with the A sample taken in the same cycle or the next one, and from then on by count.
+A frame is a slip when one of its paired B samples was not accepted within 600 cycles of the frame's last A sample, or came more than 32 samples ahead of its A sample.
+After B_LOSS_FRAMES slips in a row B is lost until its next sample.
+Because the front ends' latency is not given to the cycle, a sample within 120 cycles of the wait's end, or one sample from the lead limit, leaves its frame undecided, and the model counts such a slip as possible but not certain.
+The model also gives lane B's presence frame by frame, which decides the true Es/N0 and B share of a combined record.
+
 The AXI memory answers each channel independently: AWREADY and WREADY are low with the case's stall probability on every cycle, and each response waits 1 to 7 cycles and then, with the same probability, one more cycle at a time.
 
 Case files
@@ -97,6 +114,20 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - A burst that may outlast the run. It has no expected record.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+   * - ``isolation b``
+     - The isolation comparison against a run in which antenna B's stream stays quiet and B_ENABLE stays clear, with the commits kept. The records of every channel in the A setting that no commit names are compared.
+   * - ``channels ... antenna= span=``, ``commit ... antenna= span=``
+     - ANTENNA (0 A, 1 B, 2 combined, 3 acts as A) and COMBINE_SPAN of the channel. ``random_commits ... antennas=1`` also draws ANTENNA for each commit.
+   * - ``antenna_b noise= jitter= gap= dc_i= dc_q= start=``
+     - Drive antenna B's stream: its noise per rail (A's unless given), jitter, the least gap between transfers, DC offset, and the air time at which B's stream starts (it sends nothing before).
+   * - ``burst ... a= b= esn0_b= phase_b= antiphase= rotation= fade=``
+     - The burst on antenna A (``a=0`` leaves it off A) and on antenna B (``b=1``), B's Es/N0 at the burst's start, B's phase (random unless given, or A's plus pi with ``antiphase=1``), the relative phase's rotation in Hz and B's fade in dB over the burst. ``train`` takes the same keys.
+   * - ``interferer ... antenna=``
+     - An interferer on A (0), B (1) or both (2).
+   * - ``b_enable``, ``b_enable at= value=``, ``b_loss_frames N``
+     - B_ENABLE set with the first configuration, or written at a time, and B_LOSS_FRAMES.
+   * - ``b_late at= samples= hold=``, ``b_ahead at= samples= hold=``, ``b_stop at= for=``
+     - From ``at``, send B's samples the given number of samples late or early for ``hold`` seconds, then on schedule again (early samples are sent at the least gap until B leads by that many). ``b_stop`` drops every B sample that falls due for ``for`` seconds, as a link that is down.
    * - ``expect_cover NAME ...``
      - Cover points that the run must hit, checked at its end.
    * - ``expect exact=1``
@@ -149,6 +180,10 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
      - For the rings that a ``coalesce`` directive names, the host reads IRQ_STATUS 32 cycles after every record's header response and whenever a timeout falls due. The ring's record bit must be set exactly when the model raised it since the host last cleared it. A raise within 16 cycles of the read or of the last clear leaves that read undecided, and the log counts such reads.
    * - Watchdog
      - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
+   * - Antenna B
+     - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run, and there the median of five POWER_B readings within 0.37 dB of GAIN_TARGET x 2^16 once B has run for 0.15 s without a stop or a change of B_ENABLE.
+   * - Antenna fields
+     - Every record's ANTENNA equal to the setting committed with its epoch. An A record's B share 0 and a decoded B record's 255. A combined record's Es/N0 against the sum of both antennas' Es/N0 at the end of the burst (linear ratios), or A's alone when lane B was absent over the tracker's averaging span before the burst's end and the chain's delay after it, and either when the model cannot tell. Its B share 0 with lane B absent, and within 32 of 256 times B's share of the sum when B was present and both antennas were at 3 dB or more. B share 0 in a NO_TIMING, NO_SYNC, LOST_LOCK or BUSY record, whose frame was never complete. A combined record's exponent 0, its floor between 1 and 8,194 (4,096 for each weighted antenna, rounded down) and its peak at least its floor. The Es/N0 of an A or B record against that antenna alone.
 
 A burst is checked exactly when no commit, abort or reset falls from 0.12 s before its start to 0.03 s after its end.
 Otherwise its record, if any, must still carry its exact payload and an epoch that was in force for the whole burst, and header-only records are allowed on the disturbed channel.
@@ -283,6 +318,22 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 8- and 12-byte bursts at 250, 500 and 1,000 symbols/s on seven channels at once, 8 to 15 dB, carriers at +1.5 and -1.5 kHz with clocks at +20 and -20 ppm at every rate, and a commit between the two bursts of channel 2 that moves it from 1,000 to 500 symbols/s.
      - 1.57
      - CI
+   * - ``top_combined``
+     - Combined 8-byte bursts at 1,000 symbols/s on seven channels: antennas in antiphase on two, a relative phase turning through antiphase on two, B fading from 4 dB above A to 6 dB below it, noise alone on B on one and on A on another. One channel in the A setting ignores its burst's copy on B, and one channel in the B setting receives B alone. Only decoded records are allowed.
+     - 0.49
+     - CI
+   * - ``top_pairing``
+     - Combined bursts on five channels and A bursts on six. B is four samples late across a frame end, then eleven, then stopped for 3 ms so that it is declared lost, and back. B_STATUS, B_SLIPS and the B lost bit follow the pairing model, the combined bursts decode, and the A channels' records equal those of a run with B quiet and B_ENABLE clear.
+     - 2 x 0.49
+     - CI
+   * - ``top_antenna_commits``
+     - A commit that moves a searching channel from A to combined before its burst, an abort of a combined channel as its frame is decoded beside another's, and B_ENABLE cleared for 50 ms and set again while three combined channels track.
+     - 0.49
+     - CI
+   * - ``top_reset_two_streams``
+     - Reset with both streams running while combined, A and B channels are inside bursts and aborted records are on the bus. Register reset values after it, the antenna B registers included, a transfer on each stream and an APB access in the first cycle, and new bursts in all three settings that must decode.
+     - 0.54
+     - CI
    * - ``top_rates_full``
      - All six rates at once, two channels a rate: one 8-byte burst on each 31.25 symbols/s channel (threshold 18.0) and trains of 2 to 25 bursts on the faster ones, 8 to 14 dB, +/-1.5 kHz, +/-20 ppm; 104 bursts.
      - 11.99
@@ -310,6 +361,22 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_abort_rest``
      - An 8-byte burst at 1,000 symbols/s aborted as soon as its channel reads TIMING, about 0.1 s before its sync word ends, beside an untouched burst on channel 5. The rest of the aborted burst must be decoded under the abort's epoch.
      - 0.52
+     - full
+   * - ``top_dead_b_gain``
+     - Antenna B dead with its noise 13 dB above A's on 16 combined channels, eight of them with bursts on A alone and eight with bursts on both antennas at 8 to 10 dB.
+     - 0.95
+     - full
+   * - ``top_strong_antenna``
+     - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20.
+     - 0.52
+     - full
+   * - ``top_isolation_antenna``
+     - Isolation with all three settings: eight channels each in A, B and combined, three bursts each on both antennas, and 40 random commits (ANTENNA among the settings changed) and 4 aborts on channels 24 to 31.
+     - 2 x 1.36
+     - full
+   * - ``top_capacity_combined``
+     - Capacity with all 32 channels combined: two 16-byte bursts on each, at 1,000 symbols/s on both antennas, AXI stalled on half the cycles.
+     - 1.45
      - full
 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
@@ -656,6 +723,33 @@ Requirements and findings
    * - Reset while slow-rate channels are inside bursts and a commit is held pending, with the rest of the slow bursts on the air after it
      - ``top_slow_reset`` (full set)
      - ``reset_in_traffic``, ``reset_with_write_in_flight``
+   * - Each ANTENNA setting in the records (A, B, combined)
+     - ``top_combined``, ``top_antenna_commits``, ``top_reset_two_streams``; ``top_isolation_antenna`` (full set) also reaches setting 3
+     - ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``, ``record_antenna_3``
+   * - C1 combining through antiphase and a change of the stronger antenna (the stimulus of a reference lane switch)
+     - ``top_combined``, ``top_pairing``, ``top_antenna_commits``
+     - ``combined_antiphase``, ``combined_level_crossing``
+   * - C2 a dead antenna with the higher gain, and one antenna 40 dB stronger
+     - ``top_dead_b_gain``, ``top_strong_antenna`` (full set); noise alone on one antenna of a channel in ``top_combined``
+     -
+   * - C3 an absent or zero lane in a combined channel
+     - ``top_combined`` (noise alone on A or B), ``top_pairing`` (B lost), ``top_antenna_commits`` (B_ENABLE cleared)
+     - ``combined_lane_b_absent``, ``b_enable_cleared``
+   * - C4 pairing by count: B late within and past the wait, B lost after B_LOSS_FRAMES slips and paired again
+     - ``top_pairing``, ``top_selftest`` (the pairing model on hand-made arrival times)
+     - ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired``
+   * - Nothing on antenna B changes a channel in the A setting
+     - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna`` (full set)
+     -
+   * - c2 combined search results in the record's fields
+     - every combined record (exponent 0, floor at most 8,194)
+     - ``record_antenna_combined``
+   * - Reset with both streams, a transfer on each stream in the first cycle after reset, the antenna B registers
+     - ``top_reset_two_streams``, ``top_registers``
+     - ``stream_b_first_cycle_after_reset``, ``reset_with_write_in_flight``
+   * - Capacity with every channel combined
+     - ``top_capacity_combined`` (full set)
+     - ``axi_writes_outstanding_max``
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
 
@@ -669,6 +763,12 @@ Open points in the specification
 
 The model takes these readings where the specification is silent.
 Each is a place where the specification should say more.
+
+* A's frames start at A's first sample after reset. The pairing model needs the frame boundaries to decide a slip, and the specification does not place them.
+* The interface specification gives a combined threshold for 62.5 symbols/s only. The top-level cases run combined channels at 1,000 symbols/s with THRESHOLD 16.0, the value of that row.
+* The floor bins of a combined record are not defined, so the model checks only that the floor is at most that of two weighted antennas.
+* A frame in which B starts after its first A sample may or may not be a slip, so the model counts it as a possible slip.
+* The reference lane of the combiner cannot be read at the ports. The cases give the stimulus that makes it switch (antennas in antiphase and levels that cross by more than 3 dB) and check that such bursts decode within tolerance.
 
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
 * Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses carriers as the strong neighbours.

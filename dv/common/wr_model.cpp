@@ -510,6 +510,9 @@ void Scoreboard::observe(const Record& record, double now) {
   const int antenna = antenna_of(channel, record.epoch());
   if (record.antenna() != antenna)
     fail(format("ANTENNA %d, expected %d, the setting of epoch %u", record.antenna(), antenna, record.epoch()));
+  const bool never_complete = record.status() == WR_RS_NO_TIMING || record.status() == WR_RS_NO_SYNC ||
+                              record.status() == WR_RS_LOST_LOCK || record.status() == WR_RS_BUSY;
+  if (never_complete && record.b_share() != 0) fail(format("B share %d in a record whose frame was never complete", record.b_share()));
   const bool payload_status = record.status() == WR_RS_DECODED || record.status() == WR_RS_CRC_ERROR;
   if (record.has_payload() != payload_status) fail("has-payload flag does not match the status");
 
