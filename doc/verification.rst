@@ -323,7 +323,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.49
      - CI
    * - ``top_pairing``
-     - Combined bursts on five channels and A bursts on six. B is four samples late across a frame end, then eleven, then stopped for 3 ms so that it is declared lost, and back. B_STATUS, B_SLIPS and the B lost bit follow the pairing model, the combined bursts decode, and the A channels' records equal those of a run with B quiet and B_ENABLE clear.
+     - Combined bursts on five channels and A bursts on six. B is four samples late across a frame end, then seven (close to the end of the wait), then eleven, then stopped for 3 ms so that it is declared lost, and back. B_STATUS, B_SLIPS and the B lost bit follow the pairing model, the combined bursts decode, and the A channels' records equal those of a run with B quiet and B_ENABLE clear.
      - 2 x 0.49
      - CI
    * - ``top_antenna_commits``
