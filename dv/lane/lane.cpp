@@ -21,6 +21,8 @@ constexpr int kResetCycles = 20;
 constexpr uint32_t kSyncWord = 0x1ACFFC1Du;
 constexpr int kTolerance = 4;
 constexpr int kNoSyncSymbols = 128;
+constexpr int kAntennaCombined = 2;
+constexpr double kSearchTapRate = 4000.0;
 
 // Theory and targets
 constexpr double kBerEsn0Db = 7.8;
@@ -31,6 +33,8 @@ constexpr double kR1Target = 0.95;
 constexpr int kEarlySymbols = 4;
 constexpr double kEsn0Tolerance = 1.5;
 constexpr double kSpreadFactor = 3.0;
+constexpr int kShareTolerance = 32;
+constexpr int kInvertedRun = 8;  // wrong decisions in a row that mark an inverted stretch
 
 // Recommended channel settings
 constexpr int kLoopKp = 5;
@@ -61,6 +65,17 @@ struct Job {
   double noise_min = 60.0;       // lowest tap noise, steps RMS
   double noise_max = 3000.0;     // highest tap noise, steps RMS
   int cell = 0;
+
+  // Antenna B of a combined channel
+  bool combined = false;
+  double esn0_b_db = 0.0;
+  bool b_signal = true;          // false for noise only
+  double b_level_db = 0.0;       // B's tap noise against A's
+  double b_phase = -1.0;         // B's carrier phase against A's in cycles, random when negative
+  double b_turn_hz = 0.0;        // B's phase turning against A's
+  bool b_turn_through = false;   // turn from 90 to 270 degrees over the frame
+  double b_fall_db = 0.0;        // B's signal falls by this much over the burst
+  bool wide_carrier = false;     // search NCO word anywhere in +/-1.5 kHz
 };
 
 // AGC profiles: one 0.5 dB step per 1 ms power block
@@ -143,6 +158,7 @@ struct Channel {
   int search_slots = 0;
   Job job;
   Generator generator;
+  Generator generator_b;
   std::vector<uint8_t> coded;
   uint64_t stream = 0;
   uint64_t burst_sample = 0;
@@ -165,6 +181,16 @@ struct Channel {
   double last_word_hz = 0.0;
   double true_word = 0.0;
   Outcome outcome = Outcome::kPending;
+
+  // Combined channels: search word, lane shifts, B's gain code and the truth at the frame end
+  uint32_t nco = 0;
+  int lane_shift[2] = {0, 0};
+  int b_gain_offset = 0;
+  int last_share = 0;
+  int error_run = 0;
+  int longest_run = 0;
+  double true_esn0 = 0.0;
+  double true_share = 0.0;
 
   // Gain history: frames announced so far, and the frame of the job's first sample
   bool started = false;
@@ -191,11 +217,16 @@ struct Tally {
 class LaneTest {
  public:
   LaneTest(VerilatedContext* context, Vtb_lane* top, Bench& bench)
-      : context_(context), top_(top), bench_(bench), random_(bench.seed()) {}
+      : context_(context), top_(top), bench_(bench), random_(bench.seed()) {
+    for (int c = 0; c < kChannels; ++c) {
+      channels_[c].nco = nco_word(c);
+    }
+  }
 
   int run(const std::string& mode) {
     const auto start = std::chrono::steady_clock::now();
     tap_filter_ = plusarg(context_, "ddc", 0) != 0;
+    combine_span_ = int(plusarg(context_, "span", 0));
     if (tap_filter_) {
       bench_.progress("bursts pass through the DDC's halfbands before the tap");
     }
@@ -216,6 +247,16 @@ class LaneTest {
       run_strong();
     } else if (mode == "gain") {
       run_gain();
+    } else if (mode == "combined_ber") {
+      run_combined_ber();
+    } else if (mode == "combined_dead") {
+      run_combined_dead();
+    } else if (mode == "combined_fading") {
+      run_combined_fading();
+    } else if (mode == "combined_antiphase") {
+      run_combined_antiphase();
+    } else if (mode == "combined_esn0") {
+      run_combined_esn0();
     } else {
       bench_.error("unknown mode %s", mode.c_str());
     }
@@ -1035,6 +1076,327 @@ class LaneTest {
   }
 
   // -------------------------------------------------------------------------
+  // Combined channels: antenna B on lane 1 with the same burst at its own
+  // phase, noise and level, and the search's NCO word across +/-1.5 kHz
+  // -------------------------------------------------------------------------
+
+  // A burst of a combined channel, with the settings that every combined test shares
+  Job combined_job(int rate, double esn0_a_db, double esn0_b_db) {
+    Job job;
+    job.rate = rate;
+    job.timing_block = random_.range(0, 3);
+    job.window_end = random_.uniform(16.0, 64.0);
+    job.esn0_db = esn0_a_db;
+    job.payload = random_.range(8, 64);
+    job.combined = true;
+    job.esn0_b_db = esn0_b_db;
+    job.wide_carrier = true;
+    return job;
+  }
+
+  // Keep both antennas' peaks inside the 16-bit tap, with room for the filters' overshoot
+  static void limit_noise(Job& job) {
+    const double lane_a = std::sqrt(std::pow(10.0, job.esn0_db / 10.0) * 2.0 / kSamplesPerSymbol);
+    const double lane_b = job.b_signal
+                              ? std::sqrt(std::pow(10.0, job.esn0_b_db / 10.0) * 2.0 / kSamplesPerSymbol)
+                              : 0.0;
+    const double level = std::pow(10.0, job.b_level_db / 20.0);
+    const double reach = std::max(lane_a + 5.0, (lane_b + 5.0) * level);
+    job.noise_max = std::min(3000.0, 24000.0 / reach);
+    job.noise_min = std::min(job.noise_min, job.noise_max);
+  }
+
+  struct BerCell {
+    std::string name;
+    Job job;
+    long started = 0;
+    long symbols = 0;
+    long errors = 0;
+    int bursts = 0;
+    int failed = 0;
+    int longest_run = 0;
+  };
+
+  // Uncoded BER of each cell over at least `target` symbols, the cells taking turns
+  void run_ber_cells(std::vector<BerCell>& cells, long target) {
+    size_t turn = 0;
+    run_jobs(
+        [&]() -> bool {
+          for (size_t attempt = 0; attempt < cells.size(); ++attempt) {
+            const size_t which = (turn + attempt) % cells.size();
+            BerCell& cell = cells[which];
+            if (cell.started < target) {
+              Job job = combined_job(cell.job.rate, cell.job.esn0_db, cell.job.esn0_b_db);
+              job.b_signal = cell.job.b_signal;
+              job.b_level_db = cell.job.b_level_db;
+              job.cell = int(which);
+              limit_noise(job);
+              cell.started += coded_symbols(job.payload);
+              turn = which + 1;
+              queue(job);
+              return true;
+            }
+          }
+          return false;
+        },
+        [&](Channel& ch) {
+          BerCell& cell = cells[size_t(ch.job.cell)];
+          ++cell.bursts;
+          const int length = int(ch.coded.size());
+          cell.symbols += length;
+          if (ch.outcome == Outcome::kDecoded) {
+            cell.errors += ch.errors;
+            cell.longest_run = std::max(cell.longest_run, ch.longest_run);
+          } else {
+            // A lost burst counts as half its symbols wrong
+            ++cell.failed;
+            cell.errors += length / 2;
+          }
+          if (cell.bursts % 20 == 0) {
+            bench_.progress("%s: %d bursts, %ld symbols, %ld errors", cell.name.c_str(),
+                            cell.bursts, cell.symbols, cell.errors);
+          }
+        });
+    for (const BerCell& cell : cells) {
+      const double ber = double(cell.errors) / double(std::max<long>(cell.symbols, 1));
+      bench_.progress("%s: %ld symbols in %d bursts, %ld errors, BER %.3g, %d bursts lost, "
+                      "longest run of errors %d", cell.name.c_str(), cell.symbols, cell.bursts,
+                      cell.errors, ber, cell.failed, cell.longest_run);
+      bench_.check(cell.symbols >= target && ber <= kBerTarget,
+                   "%s: BER %.3g <= %.0e over %ld >= %ld symbols", cell.name.c_str(), ber,
+                   kBerTarget, cell.symbols, target);
+    }
+  }
+
+  BerCell ber_cell(int rate, double esn0_a_db, double esn0_b_db, bool b_signal,
+                   double b_level_db) {
+    BerCell cell;
+    char name[128];
+    if (b_signal) {
+      std::snprintf(name, sizeof name, "%.1f symbols/s, A %.1f dB, B %.1f dB", symbol_rate(rate),
+                    esn0_a_db, esn0_b_db);
+    } else {
+      std::snprintf(name, sizeof name, "%.1f symbols/s, A %.1f dB, B noise only at %+.0f dB",
+                    symbol_rate(rate), esn0_a_db, b_level_db);
+    }
+    cell.name = name;
+    cell.job.rate = rate;
+    cell.job.esn0_db = esn0_a_db;
+    cell.job.esn0_b_db = esn0_b_db;
+    cell.job.b_signal = b_signal;
+    cell.job.b_level_db = b_level_db;
+    return cell;
+  }
+
+  // Both antennas at 4.8 dB, so that the combined bursts are at 7.8 dB
+  void run_combined_ber() {
+    const long target = long(plusarg(context_, "symbols", kBerSymbols));
+    std::vector<BerCell> cells = {ber_cell(1, 4.8, 4.8, true, 0.0),
+                                  ber_cell(5, 4.8, 4.8, true, 0.0)};
+    run_ber_cells(cells, target);
+  }
+
+  // Antenna B noise only, at A's level and 13 dB above it, with A at 8.3 dB
+  void run_combined_dead() {
+    const long target = long(plusarg(context_, "symbols", 25000));
+    std::vector<BerCell> cells = {ber_cell(1, 8.3, 0.0, false, 0.0),
+                                  ber_cell(5, 8.3, 0.0, false, 0.0),
+                                  ber_cell(1, 8.3, 0.0, false, 13.0),
+                                  ber_cell(5, 8.3, 0.0, false, 13.0)};
+    run_ber_cells(cells, target);
+  }
+
+  struct BurstTally {
+    int bursts = 0;
+    int decoded = 0;
+    int lost = 0;
+    int inverted = 0;
+    long symbols = 0;
+    long errors = 0;
+    int longest_run = 0;
+    double worst_db = 0.0;
+    double sum_db = 0.0;
+    double square_db = 0.0;
+    int esn0_misses = 0;
+    int worst_share = 0;
+    int share_checked = 0;
+    int share_misses = 0;
+  };
+
+  // Fold one finished burst of a combined channel into its tally
+  void tally_burst(BurstTally& t, const Channel& ch) {
+    ++t.bursts;
+    if (ch.outcome != Outcome::kDecoded) {
+      ++t.lost;
+      bench_.progress("burst lost at %.1f symbols/s: outcome %d, A %.1f dB, B %.1f dB, relative "
+                      "phase %.3f cycles, turning %.3f Hz", symbol_rate(ch.job.rate),
+                      int(ch.outcome), ch.job.esn0_db, ch.job.esn0_b_db, ch.job.b_phase,
+                      ch.job.b_turn_hz);
+      return;
+    }
+    ++t.decoded;
+    t.symbols += long(ch.coded.size());
+    t.errors += ch.errors;
+    t.longest_run = std::max(t.longest_run, ch.longest_run);
+    if (ch.longest_run >= kInvertedRun) {
+      ++t.inverted;
+    }
+    const double truth_db = 10.0 * std::log10(ch.true_esn0);
+    const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - truth_db;
+    t.sum_db += error_db;
+    t.square_db += error_db * error_db;
+    if (std::fabs(error_db) > std::fabs(t.worst_db)) {
+      t.worst_db = error_db;
+    }
+    if (truth_db >= 3.0 && truth_db <= 20.0 && std::fabs(error_db) > kEsn0Tolerance) {
+      ++t.esn0_misses;
+    }
+    if (ch.job.b_signal && ch.job.esn0_db >= 3.0 && ch.job.esn0_b_db >= 3.0 &&
+        ch.job.b_fall_db == 0.0) {
+      const int share_error = ch.last_share - int(std::lround(256.0 * ch.true_share));
+      ++t.share_checked;
+      if (std::abs(share_error) > std::abs(t.worst_share)) {
+        t.worst_share = share_error;
+      }
+      if (std::abs(share_error) > kShareTolerance) {
+        ++t.share_misses;
+      }
+    }
+  }
+
+  void report_tally(const std::string& name, const BurstTally& t) {
+    const int count = std::max(1, t.decoded);
+    const double mean_db = t.sum_db / count;
+    const double deviation_db = std::sqrt(std::max(0.0, t.square_db / count - mean_db * mean_db));
+    bench_.progress("%s: %d of %d decoded, %d lost, uncoded BER %.3g over %ld symbols, longest run "
+                    "of errors %d, Es/N0 error against the antennas' sum mean %+.2f dB, standard "
+                    "deviation %.2f dB, worst %+.2f dB, B share worst %+d of %d checked",
+                    name.c_str(), t.decoded, t.bursts, t.lost,
+                    double(t.errors) / std::max<long>(1, t.symbols), t.symbols, t.longest_run,
+                    mean_db, deviation_db, t.worst_db, t.worst_share, t.share_checked);
+  }
+
+  // Run a list of jobs with a tally for each cell
+  void run_cells(std::vector<Job>& jobs, std::vector<BurstTally>& tallies) {
+    size_t next = 0;
+    size_t finished = 0;
+    run_jobs(
+        [&]() -> bool {
+          if (next >= jobs.size()) {
+            return false;
+          }
+          return queue(jobs[next++]), true;
+        },
+        [&](Channel& ch) {
+          tally_burst(tallies[size_t(ch.job.cell)], ch);
+          if (++finished % 25 == 0) {
+            bench_.progress("%zu of %zu bursts done", finished, jobs.size());
+          }
+        });
+  }
+
+  // Antenna B turning against A at up to 0.5 Hz and falling by 10 dB over the burst
+  void run_combined_fading() {
+    const int bursts = int(plusarg(context_, "bursts", 16));
+    std::vector<Job> jobs;
+    for (int cell = 0; cell < 2; ++cell) {
+      for (int i = 0; i < bursts; ++i) {
+        Job job = combined_job(cell == 0 ? 1 : 5, 6.0, 6.0);
+        job.b_turn_hz = (i % 4 == 0) ? (random_.coin() ? 0.5 : -0.5) : random_.uniform(-0.5, 0.5);
+        job.b_fall_db = 10.0;
+        job.cell = cell;
+        limit_noise(job);
+        jobs.push_back(job);
+      }
+    }
+    std::vector<BurstTally> tallies(2);
+    run_cells(jobs, tallies);
+    const char* names[2] = {"62.5 symbols/s, B turning and falling by 10 dB",
+                            "1000 symbols/s, B turning and falling by 10 dB"};
+    for (int cell = 0; cell < 2; ++cell) {
+      const BurstTally& t = tallies[size_t(cell)];
+      report_tally(names[cell], t);
+      bench_.check(t.bursts > 0 && t.decoded == t.bursts, "%s: no burst lost (%d of %d decoded)",
+                   names[cell], t.decoded, t.bursts);
+    }
+  }
+
+  // Equal antennas in antiphase, and a relative phase that turns through antiphase in the frame
+  void run_combined_antiphase() {
+    const int bursts = int(plusarg(context_, "bursts", 16));
+    std::vector<Job> jobs;
+    for (int cell = 0; cell < 4; ++cell) {
+      const int count = cell < 2 ? bursts : bursts / 2;
+      for (int i = 0; i < count; ++i) {
+        Job job = combined_job(cell % 2 == 0 ? 1 : 5, 6.0, 6.0);
+        if (cell < 2) {
+          job.b_phase = (i == 0 ? 180.0 : random_.uniform(170.0, 190.0)) / 360.0;
+        } else {
+          job.b_turn_through = true;
+        }
+        job.cell = cell;
+        limit_noise(job);
+        jobs.push_back(job);
+      }
+    }
+    std::vector<BurstTally> tallies(4);
+    run_cells(jobs, tallies);
+    const char* names[4] = {"62.5 symbols/s, 170 to 190 degrees", "1000 symbols/s, 170 to 190 degrees",
+                            "62.5 symbols/s, turning through 180 degrees",
+                            "1000 symbols/s, turning through 180 degrees"};
+    for (int cell = 0; cell < 4; ++cell) {
+      const BurstTally& t = tallies[size_t(cell)];
+      report_tally(names[cell], t);
+      bench_.check(t.bursts > 0 && t.decoded == t.bursts && t.inverted == 0,
+                   "%s: every burst decoded (%d of %d) with no inverted stretch of %d symbols "
+                   "(%d bursts with one)", names[cell], t.decoded, t.bursts, kInvertedRun,
+                   t.inverted);
+    }
+  }
+
+  // Es/N0 of combined bursts against the sum of the antennas', and B's share
+  void run_combined_esn0() {
+    const int bursts = int(plusarg(context_, "bursts", 8));
+    struct Point {
+      double a;
+      double b;
+    };
+    const std::vector<Point> points = {{0.0, 0.0},  {3.0, 3.0},   {4.8, 4.8},
+                                       {3.0, 10.0}, {10.0, 3.0},  {9.0, 9.0},
+                                       {12.0, 12.0}, {6.0, 16.0}, {17.0, 17.0}};
+    std::vector<Job> jobs;
+    for (int rate : {1, 5}) {
+      for (size_t point = 0; point < points.size(); ++point) {
+        for (int i = 0; i < bursts; ++i) {
+          Job job = combined_job(rate, points[point].a, points[point].b);
+          job.cell = int((rate == 1 ? 0 : points.size()) + point);
+          limit_noise(job);
+          jobs.push_back(job);
+        }
+      }
+    }
+    std::vector<BurstTally> tallies(2 * points.size());
+    run_cells(jobs, tallies);
+    for (size_t cell = 0; cell < tallies.size(); ++cell) {
+      const Point& point = points[cell % points.size()];
+      const double sum_db = 10.0 * std::log10(std::pow(10.0, point.a / 10.0) +
+                                              std::pow(10.0, point.b / 10.0));
+      char name[128];
+      std::snprintf(name, sizeof name, "%.1f symbols/s, A %.1f dB and B %.1f dB (sum %.1f dB)",
+                    cell < points.size() ? 62.5 : 1000.0, point.a, point.b, sum_db);
+      const BurstTally& t = tallies[cell];
+      report_tally(name, t);
+      bench_.check(t.decoded > 0 && t.esn0_misses == 0,
+                   "%s: every Es/N0 within %.1f dB of the sum (%d of %d outside)", name,
+                   kEsn0Tolerance, t.esn0_misses, t.decoded);
+      if (t.share_checked > 0) {
+        bench_.check(t.share_misses == 0, "%s: every B share within %d of 256 x the true share "
+                     "(%d of %d outside)", name, kShareTolerance, t.share_misses, t.share_checked);
+      }
+    }
+  }
+
+  // -------------------------------------------------------------------------
   // Channel scheduling
   // -------------------------------------------------------------------------
   template <class Next, class Done>
@@ -1141,6 +1503,9 @@ class LaneTest {
     ch.esn0_count = 0;
     ch.word_error_sum = 0.0;
     ch.outcome = Outcome::kPending;
+    ch.last_share = 0;
+    ch.error_run = 0;
+    ch.longest_run = 0;
 
     // Residual carrier of the search: 0.25 bin RMS, limited to one bin
     Link link;
@@ -1183,6 +1548,62 @@ class LaneTest {
     // Carrier the loop should report, as a 64 kS/s NCO word
     ch.true_word = link.freq_cycles * kSamplesPerSymbol * symbol_rate(job.rate) / 64000.0 *
                    4294967296.0;
+
+    // Take the search's word from a carrier anywhere in +/-1.5 kHz, a quarter at the edges
+    ch.nco = nco_word(int(&ch - channels_));
+    if (job.wide_carrier) {
+      const double hz = random_.uniform() < 0.25 ? (random_.coin() ? 1500.0 : -1500.0)
+                                                 : random_.uniform(-1500.0, 1500.0);
+      ch.nco = uint32_t(int32_t(std::lround(hz / 64000.0 * 4294967296.0)));
+    }
+    ch.true_esn0 = std::pow(10.0, job.esn0_db / 10.0);
+    ch.true_share = 0.0;
+    if (job.combined) {
+      start_b(ch, job, link);
+    }
+  }
+
+  // Antenna B: the same burst, carrier and clock at its own phase, noise, level and fading
+  void start_b(Channel& ch, const Job& job, const Link& link) {
+    Link b = link;
+    const double symbol_cycles = 1.0 / kSamplesPerSymbol;
+    const int length = int(burst_bits(kSyncWord, ch.coded).size());
+    b.esn0_db = job.esn0_b_db;
+    b.noise_rms = link.noise_rms * std::pow(10.0, job.b_level_db / 20.0);
+    b.gain = job.b_signal ? 1.0 : 0.0;
+    b.fall_db = job.b_fall_db;
+    double turn_hz = job.b_turn_hz;
+    double phase = job.b_phase < 0.0 ? random_.uniform() : job.b_phase;
+    if (job.b_turn_through) {
+      // Half a turn from the sync word's end to the burst's end, antiphase in the middle
+      turn_hz = 0.5 * symbol_rate(job.rate) / double(length - kSyncEnd);
+      const double middle = 0.5 * double(kSyncEnd + length) * kSamplesPerSymbol - link.timing_phase;
+      phase = 0.5 - turn_hz / symbol_rate(job.rate) * symbol_cycles * middle;
+    }
+    b.freq_cycles = link.freq_cycles + turn_hz / symbol_rate(job.rate) * symbol_cycles;
+    b.phase = link.phase + phase;
+    ch.generator_b.start(b, burst_bits(kSyncWord, ch.coded), ch.burst_sample, random_.next());
+
+    // Give each lane its floor's power of two against the lower one, as the search hit does:
+    // noise in every bin and the preamble's carrier spread over the bins in range
+    const double points = window_points(job.rate);
+    const double bins = 2.0 * double(768 >> (11 - leading_one(uint64_t(points)))) + 1.0;
+    auto floor_of = [&](double noise_rms, double esn0_db, double gain) {
+      const double noise = 2.0 * noise_rms * noise_rms;
+      const double carrier = gain * gain * std::pow(10.0, esn0_db / 10.0) * noise / kSamplesPerSymbol;
+      return noise * kSearchTapRate / (kSamplesPerSymbol * symbol_rate(job.rate)) +
+             carrier * points / bins;
+    };
+    const int level_a = leading_one(uint64_t(floor_of(link.noise_rms, job.esn0_db, 1.0)));
+    const int level_b = leading_one(uint64_t(floor_of(b.noise_rms, b.esn0_db, b.gain)));
+    ch.lane_shift[0] = std::min(31, level_a - std::min(level_a, level_b));
+    ch.lane_shift[1] = std::min(31, level_b - std::min(level_a, level_b));
+    ch.b_gain_offset = int(std::lround(2.0 * job.b_level_db));
+
+    // Truth at the end of the frame
+    const double b_end = job.b_signal ? std::pow(10.0, (job.esn0_b_db - job.b_fall_db) / 10.0) : 0.0;
+    ch.true_share = b_end / (ch.true_esn0 + b_end);
+    ch.true_esn0 += b_end;
   }
 
   template <class Done>
@@ -1230,12 +1651,21 @@ class LaneTest {
     tap.loop_ki = kLoopKi;
     tap.timing_gain = kTimingGain;
     tap.lock_windows = kLockWindows;
-    tap.nco_word = nco_word(c);
+    tap.nco_word = ch.nco;
     tap.timing_offset = ch.timing_offset;
     tap.stamp = (uint64_t(c) << 48) | ch.stream;
     tap.track_valid = true;
     ch.generator.sample(ch.stream, tap.xi, tap.xq);
     tap.gain = ch.generator.gain_code(ch.stream);
+    if (ch.job.combined) {
+      tap.antenna = kAntennaCombined;
+      tap.combine_span = combine_span_;
+      tap.lane_weighted = 3;
+      tap.lane_shift0 = ch.lane_shift[0];
+      tap.lane_shift1 = ch.lane_shift[1];
+      tap.lane1_valid = true;
+      ch.generator_b.sample(ch.stream, tap.yi, tap.yq);
+    }
     if (history_) {
       // The slot's frame is the sample's last frame, as in the chain
       announce_frames(ch, c);
@@ -1250,8 +1680,10 @@ class LaneTest {
       ch.track_symbol = ch.generator.burst_time(ch.stream);
     }
     ++ch.stream;
+    tap.lane1_gain = std::min(127, std::max(0, tap.gain + ch.b_gain_offset));
     ch.first = false;
     drive_tap(top_, tap, true);
+    drive_lane1(top_, tap);
   }
 
   // The event outputs are always ready, as wr_ctx takes a lane event at once
@@ -1338,23 +1770,27 @@ class LaneTest {
     } else if (ch.state == kFrame) {
       const bool decided = ch.polarity > 0 ? bit : !bit;
       if (decided != bool(ch.coded[ch.frame_index])) {
+        ch.longest_run = std::max(ch.longest_run, ++ch.error_run);
         ++ch.errors;
         if (ch.errors == 1) {
           ch.first_error = ch.frame_index;
         }
         ch.last_error = ch.frame_index;
+      } else {
+        ch.error_run = 0;
       }
       if (top_->symbol_locked) {
         ++ch.locked;
       }
       ch.esn0_sum += top_->symbol_esn0 / 256.0;
       ++ch.esn0_count;
-      const double word_error = double(int32_t(top_->symbol_loop_word - nco_word(c))) -
+      const double word_error = double(int32_t(top_->symbol_loop_word - ch.nco)) -
                                 ch.true_word;
       const double hz = word_error * 64000.0 / 4294967296.0;
       ch.word_error_sum += hz * hz;
       ch.last_esn0 = top_->symbol_esn0 / 256.0;
       ch.last_word_hz = hz;
+      ch.last_share = top_->symbol_b_share;
       ++ch.frame_index;
       if (ch.frame_index == int(ch.coded.size())) {
         finish_burst(ch, Outcome::kDecoded);
@@ -1371,6 +1807,7 @@ class LaneTest {
     top_->gain_from_history = 0;
     top_->history_valid = 0;
     drive_tap(top_, Tap(), false);
+    drive_lane1(top_, Tap());
     for (int i = 0; i < kResetCycles; ++i) {
       tick(context_, top_);
       bench_.count_cycle();
@@ -1384,6 +1821,7 @@ class LaneTest {
   Random random_;
   bool tap_filter_ = false;
   bool history_ = false;
+  int combine_span_ = 0;
   Channel channels_[kChannels];
   std::deque<Job> pending_;
   uint32_t frame_ = 0;

@@ -142,6 +142,20 @@ void drive_tap(Top* top, const Tap& tap, bool valid) {
   top->tap_gain = tap.gain;
 }
 
+// Drive lane 1 and the combining fields, on testbenches that have them
+template <class Top>
+void drive_lane1(Top* top, const Tap& tap) {
+  top->tap_antenna = tap.antenna;
+  top->tap_combine_span = tap.combine_span;
+  top->tap_lane_weighted = tap.lane_weighted;
+  top->tap_lane_shift0 = tap.lane_shift0;
+  top->tap_lane_shift1 = tap.lane_shift1;
+  top->lane1_valid = tap.lane1_valid;
+  top->lane1_gain = tap.lane1_gain;
+  top->lane1_track_i = uint16_t(tap.yi);
+  top->lane1_track_q = uint16_t(tap.yq);
+}
+
 // One clock period: outputs are read after the rising edge
 template <class Top>
 void tick(VerilatedContext* context, Top* top) {

@@ -118,6 +118,7 @@ struct Link {
   int rate = 5;                  // symbol rate code, which picks the halfbands
   int gain_code = 64;            // AGC gain at the burst start, in 0.5 dB steps
   std::vector<GainStep> gain_steps;  // in time order
+  double fall_db = 0.0;          // signal falls by this much, linear in dB, over the burst
 };
 
 // Amplitude ratio of a number of 0.5 dB steps
@@ -218,7 +219,10 @@ class Generator {
       on = true;
     }
     if (on) {
-      const double value = response_ ? filtered(n, symbol) : (bits_[symbol] ? -amplitude_ : amplitude_);
+      double value = response_ ? filtered(n, symbol) : (bits_[symbol] ? -amplitude_ : amplitude_);
+      if (link_.fall_db != 0.0) {
+        value *= fall_amplitude(t);
+      }
       const double theta =
           2.0 * M_PI * (link_.phase + link_.freq_cycles * double(int64_t(n) - int64_t(burst_sample_)));
       i += value * std::cos(theta);
@@ -234,6 +238,12 @@ class Generator {
   }
 
   int length() const { return int(bits_.size()); }
+
+  // Signal amplitude against its start at burst time t, in symbols
+  double fall_amplitude(double t) const {
+    const double share = std::min(1.0, std::max(0.0, t / std::max(1.0, double(bits_.size()))));
+    return std::pow(10.0, -link_.fall_db * share / 20.0);
+  }
 
   // AGC gain code in force at sample n, switching at the step's own sample
   int gain_code(uint64_t n) const { return gain_code_at(double(n)); }

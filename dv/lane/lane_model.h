@@ -37,6 +37,17 @@ struct Tap {
   int xi = 0;
   int xq = 0;
   int gain = 48;  // AGC gain in force at the tracking sample, 0.5 dB steps
+
+  // Antenna B on lane 1 and the combining fields; the defaults are those of the A setting
+  int antenna = 0;
+  int combine_span = 0;
+  int lane_weighted = 1;
+  int lane_shift0 = 0;
+  int lane_shift1 = 0;
+  bool lane1_valid = false;
+  int lane1_gain = 48;
+  int yi = 0;
+  int yq = 0;
 };
 
 struct Event {

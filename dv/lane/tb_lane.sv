@@ -27,6 +27,17 @@ module tb_lane
     input logic signed [    TAP_W-1:0] tap_track_q,
     input logic        [   GAIN_W-1:0] tap_gain,
 
+    // Antenna B on lane 1, and the combining fields of the token
+    input logic        [             1:0] tap_antenna,
+    input logic        [             2:0] tap_combine_span,
+    input logic        [       LANES-1:0] tap_lane_weighted,
+    input logic        [LANE_SHIFT_W-1:0] tap_lane_shift0,
+    input logic        [LANE_SHIFT_W-1:0] tap_lane_shift1,
+    input logic                           lane1_valid,
+    input logic        [      GAIN_W-1:0] lane1_gain,
+    input logic signed [       TAP_W-1:0] lane1_track_i,
+    input logic signed [       TAP_W-1:0] lane1_track_q,
+
     // Channelizer frames for the gain history of each channel
     input logic                 gain_from_history,
     input logic                 history_valid,
@@ -63,7 +74,8 @@ module tb_lane
     output logic [  STAMP_W-1:0] symbol_stamp,
     output logic [    NCO_W-1:0] symbol_loop_word,
     output logic [   ESN0_W-1:0] symbol_esn0,
-    output logic                 symbol_locked
+    output logic                 symbol_locked,
+    output logic [  SHARE_W-1:0] symbol_b_share
 );
 
   wr_tap_if taps ();
@@ -105,6 +117,11 @@ module tb_lane
     taps.token.cfg.lock_windows = tap_lock_windows;
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
+    taps.token.cfg.antenna      = tap_antenna;
+    taps.token.cfg.combine_span = tap_combine_span;
+    taps.token.lane_weighted    = tap_lane_weighted;
+    taps.token.lane_shift[0]    = tap_lane_shift0;
+    taps.token.lane_shift[1]    = tap_lane_shift1;
     taps.stamp                  = tap_stamp;
     taps.search_valid           = 1'b0;
     taps.search_i               = '0;
@@ -113,6 +130,12 @@ module tb_lane
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
     taps.gain                   = gain_from_history ? history_tap_gain[tap_channel] : tap_gain;
+    taps.lane1_valid            = lane1_valid;
+    taps.lane1_gain             = lane1_gain;
+    taps.lane1_search_i         = '0;
+    taps.lane1_search_q         = '0;
+    taps.lane1_track_i          = lane1_track_i;
+    taps.lane1_track_q          = lane1_track_q;
   end
 
   wr_tsrch u_tsrch (
@@ -134,7 +157,15 @@ module tb_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_lane = ^{taps.token, taps.stamp, taps.search_valid, taps.search_i, taps.search_q};
+  assign unused_lane = ^{
+    taps.token,
+    taps.stamp,
+    taps.search_valid,
+    taps.search_i,
+    taps.search_q,
+    taps.lane1_search_i,
+    taps.lane1_search_q
+  };
 
   // Flatten the outputs
   assign tsrch_events.ready = tsrch_ready;
@@ -164,5 +195,6 @@ module tb_lane
   assign symbol_loop_word = symbols.symbol.loop_word;
   assign symbol_esn0 = symbols.symbol.esn0;
   assign symbol_locked = symbols.symbol.locked;
+  assign symbol_b_share = symbols.symbol.b_share;
 
 endmodule

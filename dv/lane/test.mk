@@ -85,3 +85,28 @@ lane_gain_short_blocks_CPP     := dv/lane/lane.cpp
 lane_gain_short_blocks_ARGS    := +seed=1 +mode=gain +ddc=1 +steps=short +power_log2=8
 lane_gain_short_blocks_TIMEOUT := 900
 endif
+
+# Combined channels: antenna B on lane 1, outside CI until their run times are settled. FULL=1,
+# COMBINED=1 or a goal that names one declares them, and make test-lane-combined runs all five.
+LANE_COMBINED_TESTS := lane_combined_ber lane_combined_dead lane_combined_fading \
+	lane_combined_antiphase lane_combined_esn0
+
+ifneq ($(filter 1,$(FULL) $(COMBINED))$(filter $(addprefix %,$(LANE_COMBINED_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(LANE_COMBINED_TESTS)
+endif
+
+$(foreach test,$(LANE_COMBINED_TESTS),$(eval $(test)_TOP := tb_lane))
+$(foreach test,$(LANE_COMBINED_TESTS),$(eval $(test)_BUILD := tb_lane_combined))
+$(foreach test,$(LANE_COMBINED_TESTS),$(eval $(test)_F := dv/lane/tb_lane.f))
+$(foreach test,$(LANE_COMBINED_TESTS),$(eval $(test)_CPP := dv/lane/lane.cpp))
+$(foreach test,$(LANE_COMBINED_TESTS),$(eval $(test)_TIMEOUT := 900))
+
+lane_combined_ber_ARGS       := +seed=1 +mode=combined_ber
+lane_combined_dead_ARGS      := +seed=1 +mode=combined_dead
+lane_combined_fading_ARGS    := +seed=1 +mode=combined_fading
+lane_combined_antiphase_ARGS := +seed=1 +mode=combined_antiphase
+lane_combined_esn0_ARGS      := +seed=1 +mode=combined_esn0 +ddc=1
+
+.PHONY: test-lane-combined
+test-lane-combined:
+	@$(MAKE) --no-print-directory test COMBINED=1 TEST_FILTER="$(LANE_COMBINED_TESTS)"

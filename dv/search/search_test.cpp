@@ -20,6 +20,8 @@ constexpr int kSettleSamples = 24;
 constexpr uint64_t kHitApplyFrames = 512;
 constexpr int kStateSearch = 1;
 constexpr int kStateTiming = 2;
+constexpr int kAntennaA = 0;
+constexpr int kAntennaCombined = 2;
 
 // Threshold, 8.8: 24.0 at every rate but 31.25 symbols/s, where a window spans only 16 symbols
 // and 18.0 keeps the detection probability up. Both leave under 1e-4 false detections a window.
@@ -27,6 +29,11 @@ constexpr int kDefaultThreshold = 6144;
 constexpr int kSlowestThreshold = 4608;
 
 int threshold_for(int rate) { return rate == 0 ? kSlowestThreshold : kDefaultThreshold; }
+
+// Combined channels: 16.0 from the combined threshold table, and lane weights of the FFT result
+constexpr int kCombinedThreshold = 4096;
+constexpr int kBothLanes = 3;
+constexpr int kLaneZero = 1;
 
 // +/-1.5 kHz in units of 4,000 / 2,048 Hz
 constexpr int kSearchRange = 768;
@@ -49,6 +56,10 @@ struct Result {
   uint64_t window_end = 0;  // frame of the window's last sample
   uint64_t arrival = 0;     // frame in which the result arrived
   uint64_t stamp = 0;
+  uint32_t peak = 0;
+  uint32_t floor_level = 0;
+  int lane_weighted = 0;
+  int lane_shift[2] = {0, 0};
 };
 
 struct Request {
@@ -57,6 +68,8 @@ struct Request {
   int scale_first = 0;
   int scale_second = 0;
   uint64_t window_end = 0;
+  bool combined = false;
+  bool lane1_present = false;
 };
 
 struct Channel {
@@ -68,6 +81,11 @@ struct Channel {
   int threshold = kDefaultThreshold;
   uint64_t restart = 0;  // frame of the last first slot in SEARCH
   std::unique_ptr<search::TapSource> source;
+
+  // Antenna B, sent on lane 1 with lane1_valid while b_present is set
+  int antenna = kAntennaA;
+  bool b_present = true;
+  std::unique_ptr<search::TapSource> source_b;
 };
 
 // The lane with the slot sequence of wr_ddc: 32 slots of 34 cycles a frame, one sample a slot
@@ -78,8 +96,11 @@ class Lane {
     for (int channel = 0; channel < kChannels; ++channel) {
       channels_[channel].source.reset(
           new search::TapSource(bench_.seed() * 1000 + channel, kNoiseRms));
+      channels_[channel].source_b.reset(
+          new search::TapSource(bench_.seed() * 1000 + channel + 500000, kNoiseRms));
     }
     dut_->tap_valid = 0;
+    dut_->lane1_valid = 0;
     dut_->det_ready = 1;
     dut_->rst_n = 0;
     for (int k = 0; k < 20; ++k) cycle();
@@ -141,6 +162,8 @@ class Lane {
     Channel& chan = channels_[index];
     int16_t i = 0, q = 0;
     chan.source->next(i, q);
+    int16_t b_i = 0, b_q = 0;
+    chan.source_b->next(b_i, b_q);
     dut_->tap_valid = 1;
     dut_->tap_channel = index;
     dut_->tap_epoch = chan.epoch;
@@ -154,6 +177,10 @@ class Lane {
     dut_->search_valid = 1;
     dut_->search_i = static_cast<uint16_t>(i);
     dut_->search_q = static_cast<uint16_t>(q);
+    dut_->tap_antenna = chan.antenna;
+    dut_->lane1_valid = chan.antenna == kAntennaCombined && chan.b_present;
+    dut_->lane1_search_i = static_cast<uint16_t>(b_i);
+    dut_->lane1_search_q = static_cast<uint16_t>(b_q);
     if (chan.first && chan.state == kStateSearch) chan.restart = frame();
     chan.first = false;
     for (int k = 0; k < kSlotCycles && bench_.running(); ++k) {
@@ -181,6 +208,11 @@ class Lane {
       result.window_end = unwrap(dut_->det_window_frame);
       result.arrival = frame();
       result.stamp = dut_->det_window_stamp;
+      result.peak = dut_->det_peak;
+      result.floor_level = dut_->det_floor_level;
+      result.lane_weighted = dut_->det_lane_weighted;
+      result.lane_shift[0] = dut_->det_lane_shift0;
+      result.lane_shift[1] = dut_->det_lane_shift1;
       if (result.arrival - result.window_end > kHitApplyFrames) {
         ++late_;
         bench_.error("channel %d: result %llu frames after its window end, limit %llu",
@@ -201,6 +233,8 @@ class Lane {
       request.scale_first = dut_->req_scale_first;
       request.scale_second = dut_->req_scale_second;
       request.window_end = unwrap(dut_->req_end_frame);
+      request.combined = dut_->req_combined;
+      request.lane1_present = dut_->req_lane1_present;
       requests_.push_back(request);
     }
     if (dut_->missed_window) ++missed_;
@@ -373,9 +407,19 @@ struct Outcome {
   int position[5] = {0, 0, 0, 0, 0};
 };
 
+// Antenna B of every channel in a run of trials
+struct Antennas {
+  bool combined = false;
+  bool b_burst = true;       // B carries the burst, at its own phase and noise
+  bool b_present = true;     // lane1_valid on the combined channels
+  double esn0_b_db = 0.0;
+  double b_level_db = 0.0;   // B's noise against A's
+  int threshold = -1;        // 8.8, or the rate's own when negative
+};
+
 // Bursts at a given Es/N0 on channels searching at one rate
 Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
-                   double edge_share) {
+                   double edge_share, const Antennas& antennas = Antennas()) {
   tb::Bench& bench = lane.bench();
   wr::Rng rng(bench.seed() * 7 + static_cast<uint64_t>(rate));
   const int log2_points = window_log2(rate);
@@ -410,21 +454,37 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
     burst.bits = search::burst_symbols(rng, 8);
     burst.bits.resize(kBurstSymbols);
     lane.channel(index).source->add_burst(burst);
+    if (antennas.combined && antennas.b_burst) {
+      search::TapBurst burst_b = burst;
+      burst_b.esn0_db = antennas.esn0_b_db;
+      burst_b.phase = rng.uniform(0.0, 6.283185307179586);
+      lane.channel(index).source_b->add_burst(burst_b);
+    }
     lane.search(index);
     trial_end[index] = trial.end;
     trials.push_back(trial);
     --remaining[index];
   };
 
+  const int threshold = antennas.threshold >= 0 ? antennas.threshold : threshold_for(rate);
   for (int index = 0; index < kChannels; ++index) {
-    lane.channel(index).rate = rate;
-    lane.channel(index).threshold = threshold_for(rate);
+    Channel& chan = lane.channel(index);
+    chan.rate = rate;
+    chan.threshold = threshold;
+    chan.antenna = antennas.combined ? kAntennaCombined : kAntennaA;
+    chan.b_present = true;
+    chan.source_b->set_noise(kNoiseRms * std::pow(10.0, antennas.b_level_db / 20.0));
     lane.leave(index);
   }
   bench.progress("trials: %d bursts at Es/N0 %.1f dB, %.2f symbols/s, %llu-point windows, "
                  "threshold %d/256",
                  trials_per_channel * kChannels, esn0_db, symbol_rate(rate),
-                 (unsigned long long)points, threshold_for(rate));
+                 (unsigned long long)points, threshold);
+  if (antennas.combined) {
+    bench.progress("trials: combined, antenna B %s at %.1f dB, its noise %+.1f dB against A's",
+                   antennas.b_burst ? "with the burst" : "noise only", antennas.esn0_b_db,
+                   antennas.b_level_db);
+  }
   const uint64_t first = lane.frame();
   bool active = true;
   while (active && lane.bench().running()) {
@@ -665,6 +725,452 @@ int test_rates(Lane& lane) {
   return bench.finish();
 }
 
+
+// Windows whose peak exceeds each threshold times their floor, as the hit test compares them.
+// A spread peak that the FFT holds back still counts here.
+void report_ratios(tb::Bench& bench, const char* label, const std::vector<const Result*>& results) {
+  const double thresholds[] = {10.0, 12.0, 14.0, 16.0, 18.0, 20.0, 24.0};
+  std::string line;
+  for (double threshold : thresholds) {
+    int over = 0;
+    for (const Result* result : results) {
+      if (result->floor_level != 0 &&
+          static_cast<double>(result->peak) > threshold * static_cast<double>(result->floor_level)) {
+        ++over;
+      }
+    }
+    char item[64];
+    std::snprintf(item, sizeof item, " %.0f: %d (%.1e)", threshold, over,
+                  static_cast<double>(over) / std::max<size_t>(1, results.size()));
+    line += item;
+  }
+  bench.progress("%s: windows over the threshold among %zu, by threshold:%s", label,
+                 results.size(), line.c_str());
+}
+
+// Lane fields of the requests and results of combined channels. With both lanes weighted the
+// shift between them must be the floors' ratio in powers of two, within one.
+int check_lane_fields(Lane& lane, const char* label, int first, int last, uint64_t from,
+                      uint64_t until, bool present, int weighted, double log2_ratio = 0.0) {
+  tb::Bench& bench = lane.bench();
+  int requests = 0, results = 0, faults = 0;
+  for (const Request& request : lane.requests()) {
+    if (request.channel < first || request.channel > last || request.window_end < from ||
+        request.window_end >= until) {
+      continue;
+    }
+    ++requests;
+    if (!request.combined || request.lane1_present != present) {
+      if (++faults <= 5) {
+        bench.error("%s: channel %d window ending at frame %llu: combined %d, lane1_present %d, "
+                    "expected 1 and %d", label, request.channel,
+                    (unsigned long long)request.window_end, request.combined,
+                    request.lane1_present, present);
+      }
+    }
+  }
+  for (const Result& result : lane.results()) {
+    if (result.channel < first || result.channel > last || result.window_end < from ||
+        result.window_end >= until) {
+      continue;
+    }
+    ++results;
+    bool good = result.lane_weighted == weighted;
+    if (good && weighted == kLaneZero) good = result.lane_shift[0] == 0;
+    if (good && weighted == kBothLanes) {
+      const int shift = result.lane_shift[1] - result.lane_shift[0];
+      good = std::min(result.lane_shift[0], result.lane_shift[1]) == 0 &&
+             std::fabs(shift - log2_ratio) <= 1.0;
+    }
+    if (!good && ++faults <= 5) {
+      bench.error("%s: channel %d window ending at frame %llu: lane_weighted %d, shifts %d and %d, "
+                  "expected weights %d and a shift near %.1f", label, result.channel,
+                  (unsigned long long)result.window_end, result.lane_weighted,
+                  result.lane_shift[0], result.lane_shift[1], weighted, log2_ratio);
+    }
+  }
+  bench.progress("%s: %d requests and %d results of combined channels, %d with other lane fields",
+                 label, requests, results, faults);
+  if (faults > 5) bench.error("%s: %d lane field faults in all", label, faults);
+  if (requests == 0 || results == 0) bench.error("%s: no window was checked", label);
+  return faults;
+}
+
+// Noise-only windows on every channel from now, until the target count is answered
+std::vector<const Result*> run_noise(Lane& lane, const Antennas& antennas, uint64_t target,
+                                     const char* label) {
+  tb::Bench& bench = lane.bench();
+  wr::Rng rng(bench.seed() + 11);
+  const int rate = 1;
+  const int threshold = antennas.threshold >= 0 ? antennas.threshold : threshold_for(rate);
+  const uint64_t begin = lane.frame();
+  const size_t base = lane.results().size();
+  std::vector<uint64_t> start(kChannels);
+  for (int index = 0; index < kChannels; ++index) {
+    Channel& chan = lane.channel(index);
+    chan.rate = rate;
+    chan.threshold = threshold;
+    chan.antenna = antennas.combined ? kAntennaCombined : kAntennaA;
+    chan.b_present = antennas.b_present;
+    chan.source_b->set_noise(kNoiseRms * std::pow(10.0, antennas.b_level_db / 20.0));
+    lane.leave(index);
+    start[index] = begin + 1 + static_cast<uint64_t>(rng.range(0, 1023));
+  }
+  bench.progress("%s: %llu noise-only windows of 2048 points over 32 channels, threshold %d/256, "
+                 "antenna B %s, its noise %+.1f dB against A's", label, (unsigned long long)target,
+                 threshold, antennas.b_present ? "present" : "absent", antennas.b_level_db);
+  uint64_t next_report = 250;
+  auto hook = [&](uint64_t frame) {
+    for (int index = 0; index < kChannels; ++index) {
+      if (frame == start[index]) lane.search(index);
+    }
+    if (lane.results().size() - base >= next_report) {
+      bench.progress("%s: %zu windows, %lld detections", label, lane.results().size() - base,
+                     (long long)std::count_if(lane.results().begin() + base, lane.results().end(),
+                                              [](const Result& r) { return r.hit; }));
+      next_report += 250;
+    }
+  };
+  while (lane.results().size() - base < target && bench.running()) lane.run_frames(256, hook);
+  const uint64_t stop = lane.frame();
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+
+  std::vector<const Result*> noise;
+  for (int index = 0; index < kChannels; ++index) {
+    const auto answered = results_of(lane, index, begin, stop + 1);
+    check_schedule(lane, index, start[index], stop, false, answered);
+    for (const Result* result : answered) {
+      if (result->window_end < stop) noise.push_back(result);
+    }
+  }
+  const long hits = std::count_if(noise.begin(), noise.end(), [](const Result* r) { return r->hit; });
+  const double rate_seen = noise.empty() ? 1.0 : static_cast<double>(hits) / noise.size();
+  bench.progress("%s: %ld detections in %zu noise-only windows, %.2e a window (target at most "
+                 "1e-3)", label, hits, noise.size(), rate_seen);
+  if (noise.size() < target) bench.error("%s: only %zu windows", label, noise.size());
+  if (rate_seen > 1e-3) {
+    bench.error("%s: %.2e false detections a window, target at most 1e-3", label, rate_seen);
+  }
+  if (antennas.combined) {
+    check_lane_fields(lane, label, 0, kChannels - 1, begin, stop, antennas.b_present,
+                      antennas.b_present ? kBothLanes : kLaneZero, antennas.b_level_db / 3.0103);
+  }
+  return noise;
+}
+
+// Mean floor of combined noise-only windows, which the record gives as 4,096 a weighted lane
+void check_floor(tb::Bench& bench, const char* label, const std::vector<const Result*>& noise,
+                 int lanes) {
+  double sum = 0.0;
+  for (const Result* result : noise) sum += result->floor_level;
+  const double mean = noise.empty() ? 0.0 : sum / noise.size();
+  const double expected = 4096.0 * lanes;
+  bench.progress("%s: mean floor %.0f over %zu noise-only windows (near %.0f with %d lane%s)",
+                 label, mean, noise.size(), expected, lanes, lanes > 1 ? "s" : "");
+  if (std::fabs(mean - expected) > 0.1 * expected) {
+    bench.error("%s: mean floor %.0f, more than 10%% from %.0f", label, mean, expected);
+  }
+}
+
+int combined_threshold(Lane& lane) {
+  return static_cast<int>(tb::plusarg(lane.context(), "threshold", kCombinedThreshold));
+}
+
+// Both antennas noise only, at the combined threshold
+int test_combined_false(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  Antennas antennas;
+  antennas.combined = true;
+  antennas.threshold = combined_threshold(lane);
+  const uint64_t target = tb::plusarg(lane.context(), "windows", 2000);
+  const auto noise = run_noise(lane, antennas, target, "combined false");
+  check_floor(bench, "combined false", noise, 2);
+  report_ratios(bench, "combined false", noise);
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Bursts at 1.5 dB on each antenna, independent noise and phases
+int test_combined_detect(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 8));
+  Antennas antennas;
+  antennas.combined = true;
+  antennas.esn0_b_db = 1.5;
+  antennas.threshold = combined_threshold(lane);
+  const uint64_t begin = lane.frame();
+  const Outcome outcome = run_trials(lane, 1, 1.5, per_channel, 0.25, antennas);
+  report(bench, outcome);
+  const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
+  const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
+  const double edge_rms =
+      outcome.edge_detected ? std::sqrt(outcome.edge_error_sum / outcome.edge_detected) : 1.0;
+  if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);
+  if (rms > 0.25) bench.error("frequency error %.3f bin rms, target at most 0.25", rms);
+  if (edge_rms > 0.25) {
+    bench.error("frequency error at +/-1.5 kHz %.3f bin rms, target at most 0.25", edge_rms);
+  }
+  check_lane_fields(lane, "combined detect", 0, kChannels - 1, begin, lane.frame(), true,
+                    kBothLanes);
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Antenna B noise only with its gain 13 dB above A's, and A's bursts at 3 dB
+int test_combined_dead(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 8));
+  const uint64_t target = tb::plusarg(lane.context(), "windows", 2000);
+  Antennas antennas;
+  antennas.combined = true;
+  antennas.b_burst = false;
+  antennas.b_level_db = 13.0;
+  antennas.threshold = combined_threshold(lane);
+  const uint64_t begin = lane.frame();
+  const Outcome outcome = run_trials(lane, 1, 3.0, per_channel, 0.25, antennas);
+  report(bench, outcome);
+  const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
+  const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
+  if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);
+  if (rms > 0.25) bench.error("frequency error %.3f bin rms, target at most 0.25", rms);
+  check_lane_fields(lane, "combined dead", 0, kChannels - 1, begin, lane.frame(), true, kBothLanes,
+                    13.0 / 3.0103);
+  const auto noise = run_noise(lane, antennas, target, "combined dead, noise only");
+  report_ratios(bench, "combined dead, noise only", noise);
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Channels 0 to 15 in the A setting and channels 16 to 31 combined, each pair on the same
+// antenna A samples, so that the combined channel without B must answer as its twin does
+constexpr int kTwins = kChannels / 2;
+
+struct TwinTally {
+  int windows = 0;
+  int unmatched = 0;
+  int hit_mismatches = 0;
+  int word_mismatches = 0;
+  int hits = 0;
+  double worst_bins = 0.0;
+};
+
+void compare_twins(Lane& lane, uint64_t from, uint64_t until, int log2_points, TwinTally& tally) {
+  for (int index = 0; index < kTwins; ++index) {
+    const auto alone = results_of(lane, index, from, until);
+    const auto combined = results_of(lane, index + kTwins, from, until);
+    size_t k = 0;
+    for (const Result* result : combined) {
+      while (k < alone.size() && alone[k]->window_end < result->window_end) ++k;
+      if (k == alone.size() || alone[k]->window_end != result->window_end) {
+        ++tally.unmatched;
+        continue;
+      }
+      const Result* twin = alone[k];
+      ++tally.windows;
+      if (twin->hit != result->hit) {
+        ++tally.hit_mismatches;
+        continue;
+      }
+      if (result->hit) ++tally.hits;
+      const double bins = std::fabs(result_bins(*result, log2_points) - result_bins(*twin, log2_points));
+      tally.worst_bins = std::max(tally.worst_bins, bins);
+      if (bins > 0.05) ++tally.word_mismatches;
+    }
+  }
+}
+
+void check_twins(tb::Bench& bench, const char* label, const TwinTally& tally) {
+  bench.progress("%s: %d windows compared with the A-setting twin: %d with another hit decision, "
+                 "%d with the peak frequency more than 0.05 bin away (worst %.3f bin), %d "
+                 "without a twin; %d hits in both",
+                 label, tally.windows, tally.hit_mismatches, tally.word_mismatches,
+                 tally.worst_bins, tally.unmatched, tally.hits);
+  const int allowed = tally.windows / 100;
+  if (tally.windows == 0) bench.error("%s: no window compared", label);
+  if (tally.unmatched != 0) bench.error("%s: %d windows without a twin", label, tally.unmatched);
+  if (tally.hit_mismatches > allowed || tally.word_mismatches > allowed) {
+    bench.error("%s: %d hit and %d frequency mismatches, at most %d each (1 %%)", label,
+                tally.hit_mismatches, tally.word_mismatches, allowed);
+  }
+}
+
+// Give each twin pair one stream of antenna A samples
+void pair_sources(Lane& lane) {
+  for (int index = 0; index < kTwins; ++index) {
+    const uint64_t seed = lane.bench().seed() * 1000 + 700 + index;
+    lane.channel(index).source.reset(new search::TapSource(seed, kNoiseRms));
+    lane.channel(index + kTwins).source.reset(new search::TapSource(seed, kNoiseRms));
+    lane.channel(index).antenna = kAntennaA;
+    lane.channel(index + kTwins).antenna = kAntennaCombined;
+  }
+}
+
+// Bursts at 3 dB on both twins of every pair at once; returns the bursts that each twin found
+void run_twin_trials(Lane& lane, int trials_per_pair, int threshold, int& bursts,
+                     int& found_alone, int& found_combined) {
+  tb::Bench& bench = lane.bench();
+  wr::Rng rng(bench.seed() * 13 + lane.frame());
+  const int log2_points = window_log2(1);
+  const uint64_t points = 1ULL << log2_points;
+  const double burst_length = kBurstSymbols * search::kTapRate / symbol_rate(1);
+  struct Twin {
+    int index = 0;
+    uint64_t restart = 0;
+    uint64_t end = 0;
+    double start = 0.0;
+  };
+  std::vector<Twin> trials;
+  std::vector<int> remaining(kTwins, trials_per_pair);
+  std::vector<uint64_t> trial_end(kTwins, lane.frame());
+  for (int index = 0; index < kChannels; ++index) {
+    lane.channel(index).rate = 1;
+    lane.channel(index).threshold = threshold;
+    lane.leave(index);
+  }
+  bool active = true;
+  while (active && bench.running()) {
+    lane.run_frames(64, [&](uint64_t frame) {
+      active = false;
+      for (int index = 0; index < kTwins; ++index) {
+        if (frame >= trial_end[index] && remaining[index] > 0) {
+          Twin trial;
+          trial.index = index;
+          trial.restart = frame;
+          trial.start = static_cast<double>(frame + kSettleSamples + points) +
+                        rng.uniform(0.0, static_cast<double>(points / 2));
+          trial.end = static_cast<uint64_t>(std::ceil(trial.start + burst_length)) + points / 2;
+          search::TapBurst burst;
+          burst.start = trial.start;
+          burst.symbol_rate = symbol_rate(1);
+          burst.esn0_db = 3.0;
+          burst.carrier_hz = rng.uniform(-1500.0, 1500.0);
+          burst.phase = rng.uniform(0.0, 6.283185307179586);
+          burst.bits = search::burst_symbols(rng, 8);
+          burst.bits.resize(kBurstSymbols);
+          lane.channel(index).source->add_burst(burst);
+          lane.channel(index + kTwins).source->add_burst(burst);
+          lane.search(index);
+          lane.search(index + kTwins);
+          trial_end[index] = trial.end;
+          trials.push_back(trial);
+          --remaining[index];
+        }
+        if (frame < trial_end[index] || remaining[index] > 0) active = true;
+        if (frame >= trial_end[index] && remaining[index] == 0) {
+          lane.leave(index);
+          lane.leave(index + kTwins);
+        }
+      }
+    });
+  }
+  lane.run_frames(kHitApplyFrames + 8);
+
+  // Count a burst as found by a twin when a window that reaches the burst is a hit
+  auto found = [&](int channel, const Twin& trial) {
+    for (const Result* result : results_of(lane, channel, trial.restart, trial.end)) {
+      if (result->hit && static_cast<double>(result->window_end) >= trial.start) return true;
+    }
+    return false;
+  };
+  bursts = static_cast<int>(trials.size());
+  found_alone = 0;
+  found_combined = 0;
+  for (const Twin& trial : trials) {
+    if (found(trial.index, trial)) ++found_alone;
+    if (found(trial.index + kTwins, trial)) ++found_combined;
+  }
+}
+
+// Antenna B absent, all zeros or stopped: the combined channel must search as with A alone
+int test_combined_absent(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int threshold = combined_threshold(lane);
+  const int trials = static_cast<int>(tb::plusarg(lane.context(), "trials", 4));
+  const int log2_points = window_log2(1);
+  pair_sources(lane);
+
+  // Put a strong carrier on lane 1 while lane1_valid is clear, where it must add nothing
+  bench.progress("absent: lane1_valid clear on the combined channels, a 20 dB carrier on lane 1");
+  for (int index = kTwins; index < kChannels; ++index) {
+    Channel& chan = lane.channel(index);
+    chan.b_present = false;
+    search::TapBurst carrier;
+    carrier.start = static_cast<double>(lane.frame());
+    carrier.esn0_db = 20.0;
+    carrier.carrier_hz = 500.0;
+    carrier.bits.assign(static_cast<size_t>(1) << 20, 0);
+    chan.source_b->add_burst(carrier);
+  }
+  uint64_t begin = lane.frame();
+  int bursts = 0, found_alone = 0, found_combined = 0;
+  run_twin_trials(lane, trials, threshold, bursts, found_alone, found_combined);
+  check_lane_fields(lane, "absent", kTwins, kChannels - 1, begin, lane.frame(), false, kLaneZero);
+  TwinTally absent;
+  compare_twins(lane, begin, lane.frame(), log2_points, absent);
+  check_twins(bench, "absent", absent);
+  bench.progress("absent: bursts at 3 dB found by %d of %d A-setting and %d of %d combined "
+                 "channels", found_alone, bursts, found_combined, bursts);
+  if (found_combined < 0.9 * bursts) {
+    bench.error("absent: %d of %d bursts found, target at least 0.9", found_combined, bursts);
+  }
+
+  // Give lane 1 zeros with lane1_valid set
+  bench.progress("zeros: lane1_valid set on the combined channels, lane 1 all zeros");
+  for (int index = kTwins; index < kChannels; ++index) {
+    lane.channel(index).b_present = true;
+    lane.channel(index).source_b.reset(new search::TapSource(1, 0.0));
+  }
+  begin = lane.frame();
+  run_twin_trials(lane, trials, threshold, bursts, found_alone, found_combined);
+  check_lane_fields(lane, "zeros", kTwins, kChannels - 1, begin, lane.frame(), true, kLaneZero);
+  TwinTally zeros;
+  compare_twins(lane, begin, lane.frame(), log2_points, zeros);
+  check_twins(bench, "zeros", zeros);
+  bench.progress("zeros: bursts at 3 dB found by %d of %d A-setting and %d of %d combined "
+                 "channels", found_alone, bursts, found_combined, bursts);
+  if (found_combined < 0.9 * bursts) {
+    bench.error("zeros: %d of %d bursts found, target at least 0.9", found_combined, bursts);
+  }
+
+  // Stop antenna B in the middle of a noise-only search
+  const uint64_t hops = tb::plusarg(lane.context(), "hops", 16);
+  const uint64_t points = 1ULL << log2_points;
+  bench.progress("stopped: antenna B's noise on lane 1 for %llu hops, then lane1_valid clear",
+                 (unsigned long long)hops);
+  for (int index = kTwins; index < kChannels; ++index) {
+    lane.channel(index).source_b.reset(
+        new search::TapSource(bench.seed() * 1000 + 900 + index, kNoiseRms));
+  }
+  begin = lane.frame();
+  for (int index = 0; index < kChannels; ++index) lane.search(index);
+  lane.run_frames(1);
+  const uint64_t stop = begin + kSettleSamples + points + hops * (points / 2);
+  lane.run_frames(stop - lane.frame());
+  for (int index = kTwins; index < kChannels; ++index) lane.channel(index).b_present = false;
+  lane.run_frames(points + hops * (points / 2));
+  const uint64_t end = lane.frame();
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+  check_lane_fields(lane, "stopped, before", kTwins, kChannels - 1, begin, stop, true, kBothLanes);
+  check_lane_fields(lane, "stopped, after", kTwins, kChannels - 1, stop, end, false, kLaneZero);
+  TwinTally stopped;
+  compare_twins(lane, stop + points, end, log2_points, stopped);
+  check_twins(bench, "stopped", stopped);
+
+  // Measure false detections of combined channels with B absent, at the combined threshold
+  Antennas absent_b;
+  absent_b.combined = true;
+  absent_b.b_present = false;
+  absent_b.threshold = threshold;
+  const uint64_t target = tb::plusarg(lane.context(), "windows", 2000);
+  const auto noise = run_noise(lane, absent_b, target, "absent, noise only");
+  check_floor(bench, "absent, noise only", noise, 1);
+  report_ratios(bench, "absent, noise only", noise);
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -684,6 +1190,10 @@ int main(int argc, char** argv) {
   if (test == "agc") return test_agc(lane);
   if (test == "strong") return test_strong(lane);
   if (test == "rates") return test_rates(lane);
+  if (test == "combined_false") return test_combined_false(lane);
+  if (test == "combined_detect") return test_combined_detect(lane);
+  if (test == "combined_dead") return test_combined_dead(lane);
+  if (test == "combined_absent") return test_combined_absent(lane);
   lane.bench().error("unknown test '%s'", test.c_str());
   return lane.bench().finish();
 }

@@ -20,20 +20,27 @@ module tb_search
     input logic                        search_valid,
     input logic signed [    TAP_W-1:0] search_i,
     input logic signed [    TAP_W-1:0] search_q,
+    input logic        [          1:0] tap_antenna,
+    input logic                        lane1_valid,
+    input logic signed [    TAP_W-1:0] lane1_search_i,
+    input logic signed [    TAP_W-1:0] lane1_search_q,
 
     // Detection results
-    output logic                 det_valid,
-    input  logic                 det_ready,
-    output logic [CHANNEL_W-1:0] det_channel,
-    output logic [  EPOCH_W-1:0] det_epoch,
-    output logic                 det_hit,
-    output logic [    NCO_W-1:0] det_nco_word,
-    output logic [   PEAK_W-1:0] det_peak,
-    output logic [   PEAK_W-1:0] det_floor_level,
-    output logic [    EXP_W-1:0] det_exponent,
-    output logic [  FRAME_W-1:0] det_window_frame,
-    output logic [  STAMP_W-1:0] det_window_stamp,
-    output logic                 missed_window,
+    output logic                    det_valid,
+    input  logic                    det_ready,
+    output logic [   CHANNEL_W-1:0] det_channel,
+    output logic [     EPOCH_W-1:0] det_epoch,
+    output logic                    det_hit,
+    output logic [       NCO_W-1:0] det_nco_word,
+    output logic [      PEAK_W-1:0] det_peak,
+    output logic [      PEAK_W-1:0] det_floor_level,
+    output logic [       EXP_W-1:0] det_exponent,
+    output logic [     FRAME_W-1:0] det_window_frame,
+    output logic [     STAMP_W-1:0] det_window_stamp,
+    output logic [       LANES-1:0] det_lane_weighted,
+    output logic [LANE_SHIFT_W-1:0] det_lane_shift0,
+    output logic [LANE_SHIFT_W-1:0] det_lane_shift1,
+    output logic                    missed_window,
 
     // Observation of the window requests, clears and the clock gate
     output logic                   req_valid,
@@ -43,6 +50,10 @@ module tb_search
     output logic [            2:0] req_scale_first,
     output logic [            2:0] req_scale_second,
     output logic [    FRAME_W-1:0] req_end_frame,
+    output logic                   req_combined,
+    output logic                   req_lane1_present,
+    output logic [            2:0] req_lane1_scale_first,
+    output logic [            2:0] req_lane1_scale_second,
     output logic                   clear_valid,
     output logic [  CHANNEL_W-1:0] clear_channel,
     output logic                   gate_enable
@@ -64,24 +75,42 @@ module tb_search
     taps.token.cfg.rate         = tap_rate;
     taps.token.cfg.search_range = tap_search_range;
     taps.token.cfg.threshold    = tap_threshold;
+    taps.token.cfg.antenna      = tap_antenna;
   end
 
-  assign taps.valid        = tap_valid;
-  assign taps.stamp        = tap_stamp;
-  assign taps.gain         = GAIN_RESET;
-  assign taps.search_valid = search_valid;
-  assign taps.search_i     = search_i;
-  assign taps.search_q     = search_q;
-  assign taps.track_valid  = 1'b0;
-  assign taps.track_i      = '0;
-  assign taps.track_q      = '0;
+  assign taps.valid          = tap_valid;
+  assign taps.stamp          = tap_stamp;
+  assign taps.gain           = GAIN_RESET;
+  assign taps.search_valid   = search_valid;
+  assign taps.search_i       = search_i;
+  assign taps.search_q       = search_q;
+  assign taps.track_valid    = 1'b0;
+  assign taps.track_i        = '0;
+  assign taps.track_q        = '0;
+
+  // Antenna B on lane 1, taken only in slots of a combined channel
+  assign taps.lane1_valid    = lane1_valid;
+  assign taps.lane1_gain     = GAIN_RESET;
+  assign taps.lane1_search_i = lane1_search_i;
+  assign taps.lane1_search_q = lane1_search_q;
+  assign taps.lane1_track_i  = '0;
+  assign taps.lane1_track_q  = '0;
 
   // Read the tap fields that only the demodulation lane uses
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_taps;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_taps = ^{taps.track_valid, taps.track_i, taps.track_q, taps.token, taps.gain};
+  assign unused_taps = ^{
+    taps.track_valid,
+    taps.track_i,
+    taps.track_q,
+    taps.token,
+    taps.gain,
+    taps.lane1_gain,
+    taps.lane1_track_i,
+    taps.lane1_track_q
+  };
 
   wr_acqbuf u_acqbuf (
       .clk    (clk),
@@ -98,27 +127,34 @@ module tb_search
       .missed_window(missed_window)
   );
 
-  assign det_valid        = detections.valid;
-  assign detections.ready = det_ready;
-  assign det_channel      = detections.result.channel;
-  assign det_epoch        = detections.result.epoch;
-  assign det_hit          = detections.result.hit;
-  assign det_nco_word     = detections.result.nco_word;
-  assign det_peak         = detections.result.peak;
-  assign det_floor_level  = detections.result.floor_level;
-  assign det_exponent     = detections.result.exponent;
-  assign det_window_frame = detections.result.window_frame;
-  assign det_window_stamp = detections.result.window_stamp;
+  assign det_valid              = detections.valid;
+  assign detections.ready       = det_ready;
+  assign det_channel            = detections.result.channel;
+  assign det_epoch              = detections.result.epoch;
+  assign det_hit                = detections.result.hit;
+  assign det_nco_word           = detections.result.nco_word;
+  assign det_peak               = detections.result.peak;
+  assign det_floor_level        = detections.result.floor_level;
+  assign det_exponent           = detections.result.exponent;
+  assign det_window_frame       = detections.result.window_frame;
+  assign det_window_stamp       = detections.result.window_stamp;
+  assign det_lane_weighted      = detections.result.lane_weighted;
+  assign det_lane_shift0        = detections.result.lane_shift[0];
+  assign det_lane_shift1        = detections.result.lane_shift[1];
 
-  assign req_valid        = windows.req_valid && windows.req_ready;
-  assign req_channel      = windows.req.channel;
-  assign req_log2_points  = windows.req.log2_points;
-  assign req_end_word     = windows.req.end_word;
-  assign req_scale_first  = windows.req.scale_first;
-  assign req_scale_second = windows.req.scale_second;
-  assign req_end_frame    = windows.req.end_frame;
-  assign clear_valid      = windows.clear_valid;
-  assign clear_channel    = windows.clear_channel;
-  assign gate_enable      = u_fft.gate_enable;
+  assign req_valid              = windows.req_valid && windows.req_ready;
+  assign req_channel            = windows.req.channel;
+  assign req_log2_points        = windows.req.log2_points;
+  assign req_end_word           = windows.req.end_word;
+  assign req_scale_first        = windows.req.scale_first;
+  assign req_scale_second       = windows.req.scale_second;
+  assign req_end_frame          = windows.req.end_frame;
+  assign req_combined           = windows.req.combined;
+  assign req_lane1_present      = windows.req.lane1_present;
+  assign req_lane1_scale_first  = windows.req.lane1_scale_first;
+  assign req_lane1_scale_second = windows.req.lane1_scale_second;
+  assign clear_valid            = windows.clear_valid;
+  assign clear_channel          = windows.clear_channel;
+  assign gate_enable            = u_fft.gate_enable;
 
 endmodule

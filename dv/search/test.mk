@@ -75,3 +75,27 @@ endif
 test-search-rates:
 	@$(MAKE) --no-print-directory test FULL=1 \
 		TEST_FILTER="$(foreach item,$(SEARCH_RATE_CASES),$(addsuffix $(word 1,$(subst :, ,$(item))),search_false_rate search_detect_rate))"
+
+# Combined channels at 62.5 symbols/s, outside CI until their run times are settled. FULL=1,
+# COMBINED=1 or a goal that names one declares them, and make test-search-combined runs all four.
+SEARCH_COMBINED_TESTS := search_combined_detect search_combined_false search_combined_dead \
+	search_combined_absent
+
+ifneq ($(filter 1,$(FULL) $(COMBINED))$(filter $(addprefix %,$(SEARCH_COMBINED_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(SEARCH_COMBINED_TESTS)
+endif
+
+$(foreach test,$(SEARCH_COMBINED_TESTS),$(eval $(test)_TOP := tb_search))
+$(foreach test,$(SEARCH_COMBINED_TESTS),$(eval $(test)_BUILD := tb_search))
+$(foreach test,$(SEARCH_COMBINED_TESTS),$(eval $(test)_F := dv/search/tb_search.f))
+$(foreach test,$(SEARCH_COMBINED_TESTS),$(eval $(test)_CPP := $(SEARCH_CPP)))
+$(foreach test,$(SEARCH_COMBINED_TESTS),$(eval $(test)_TIMEOUT := 900))
+
+search_combined_detect_ARGS := +seed=1 +test=combined_detect +trials=8
+search_combined_false_ARGS  := +seed=1 +test=combined_false +windows=2000
+search_combined_dead_ARGS   := +seed=1 +test=combined_dead +trials=8 +windows=2000
+search_combined_absent_ARGS := +seed=1 +test=combined_absent +trials=4 +windows=2000
+
+.PHONY: test-search-combined
+test-search-combined:
+	@$(MAKE) --no-print-directory test COMBINED=1 TEST_FILTER="$(SEARCH_COMBINED_TESTS)"
