@@ -1351,6 +1351,8 @@ class LaneTest {
                    "%s: every burst decoded (%d of %d) with no inverted stretch of %d symbols "
                    "(%d bursts with one)", names[cell], t.decoded, t.bursts, kInvertedRun,
                    t.inverted);
+      bench_.check(t.esn0_misses == 0, "%s: every Es/N0 within %.1f dB of the sum (%d of %d "
+                   "outside)", names[cell], kEsn0Tolerance, t.esn0_misses, t.decoded);
     }
   }
 

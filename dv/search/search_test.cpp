@@ -405,6 +405,8 @@ struct Outcome {
   // First hits by window start s after the preamble's start: before the half-overlapping window,
   // half-overlapping, s in [0, N/2), s in [N/2, N), later
   int position[5] = {0, 0, 0, 0, 0};
+  // Largest peak over floor of the windows that reach each burst
+  std::vector<double> best_ratio;
 };
 
 // Antenna B of every channel in a run of trials
@@ -540,6 +542,13 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
         }
       }
     }
+    double best = 0.0;
+    for (const Result* result : answered) {
+      if (static_cast<double>(result->window_end) >= trial.burst_start && result->floor_level) {
+        best = std::max(best, static_cast<double>(result->peak) / result->floor_level);
+      }
+    }
+    outcome.best_ratio.push_back(best);
     for (const Result* result : answered) {
       const bool noise_only = static_cast<double>(result->window_end) < trial.burst_start;
       if (noise_only) ++outcome.noise_windows;
@@ -729,7 +738,7 @@ int test_rates(Lane& lane) {
 // Windows whose peak exceeds each threshold times their floor, as the hit test compares them.
 // A spread peak that the FFT holds back still counts here.
 void report_ratios(tb::Bench& bench, const char* label, const std::vector<const Result*>& results) {
-  const double thresholds[] = {10.0, 12.0, 14.0, 16.0, 18.0, 20.0, 24.0};
+  const double thresholds[] = {6.0, 7.0, 8.0, 9.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0, 24.0};
   std::string line;
   for (double threshold : thresholds) {
     int over = 0;
@@ -746,6 +755,22 @@ void report_ratios(tb::Bench& bench, const char* label, const std::vector<const 
   }
   bench.progress("%s: windows over the threshold among %zu, by threshold:%s", label,
                  results.size(), line.c_str());
+}
+
+// Bursts whose windows reach each threshold times their floor, without the FFT's holding of a
+// spread peak, as an estimate of the detection probability at other thresholds
+void report_detection_ratios(tb::Bench& bench, const Outcome& outcome) {
+  const double thresholds[] = {6.0, 7.0, 8.0, 9.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0, 24.0};
+  std::string line;
+  for (double threshold : thresholds) {
+    const long over = std::count_if(outcome.best_ratio.begin(), outcome.best_ratio.end(),
+                                    [threshold](double ratio) { return ratio > threshold; });
+    char item[48];
+    std::snprintf(item, sizeof item, " %.0f: %.3f", threshold,
+                  static_cast<double>(over) / std::max<size_t>(1, outcome.best_ratio.size()));
+    line += item;
+  }
+  bench.progress("bursts with a window over the threshold, by threshold:%s", line.c_str());
 }
 
 // Lane fields of the requests and results of combined channels. With both lanes weighted the
@@ -902,6 +927,7 @@ int test_combined_detect(Lane& lane) {
   const uint64_t begin = lane.frame();
   const Outcome outcome = run_trials(lane, 1, 1.5, per_channel, 0.25, antennas);
   report(bench, outcome);
+  report_detection_ratios(bench, outcome);
   const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
   const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
   const double edge_rms =
@@ -930,6 +956,7 @@ int test_combined_dead(Lane& lane) {
   const uint64_t begin = lane.frame();
   const Outcome outcome = run_trials(lane, 1, 3.0, per_channel, 0.25, antennas);
   report(bench, outcome);
+  report_detection_ratios(bench, outcome);
   const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
   const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
   if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);

@@ -99,3 +99,8 @@ search_combined_absent_ARGS := +seed=1 +test=combined_absent +trials=4 +windows=
 .PHONY: test-search-combined
 test-search-combined:
 	@$(MAKE) --no-print-directory test COMBINED=1 TEST_FILTER="$(SEARCH_COMBINED_TESTS)"
+
+# Floating-point model of the combined search statistic, outside the test set
+.PHONY: search-combined-model
+search-combined-model:
+	python3 dv/search/combined_detect.py
