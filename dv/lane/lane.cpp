@@ -70,6 +70,7 @@ struct Job {
   bool combined = false;
   double esn0_b_db = 0.0;
   bool b_signal = true;          // false for noise only
+  bool b_absent = false;         // lane1_valid clear, with B's samples still on lane 1
   double b_level_db = 0.0;       // B's tap noise against A's
   double b_phase = -1.0;         // B's carrier phase against A's in cycles, random when negative
   double b_turn_hz = 0.0;        // B's phase turning against A's
@@ -1128,6 +1129,7 @@ class LaneTest {
             if (cell.started < target) {
               Job job = combined_job(cell.job.rate, cell.job.esn0_db, cell.job.esn0_b_db);
               job.b_signal = cell.job.b_signal;
+              job.b_absent = cell.job.b_absent;
               job.b_level_db = cell.job.b_level_db;
               job.cell = int(which);
               limit_noise(job);
@@ -1196,13 +1198,21 @@ class LaneTest {
     run_ber_cells(cells, target);
   }
 
-  // Antenna B noise only, at A's level and 13 dB above it, with A at 8.3 dB
+  // Antenna B noise only, at A's level and 13 dB above it, with A at 8.3 dB. The last two cells
+  // clear lane1_valid and leave on lane 1 a burst at 20 dB whose frame differs from A's, where it
+  // must count for nothing.
   void run_combined_dead() {
-    const long target = long(plusarg(context_, "symbols", 25000));
+    const long target = long(plusarg(context_, "symbols", 20000));
     std::vector<BerCell> cells = {ber_cell(1, 8.3, 0.0, false, 0.0),
                                   ber_cell(5, 8.3, 0.0, false, 0.0),
                                   ber_cell(1, 8.3, 0.0, false, 13.0),
-                                  ber_cell(5, 8.3, 0.0, false, 13.0)};
+                                  ber_cell(5, 8.3, 0.0, false, 13.0),
+                                  ber_cell(1, 8.3, 20.0, true, 0.0),
+                                  ber_cell(5, 8.3, 20.0, true, 0.0)};
+    for (size_t k = 4; k < cells.size(); ++k) {
+      cells[k].job.b_absent = true;
+      cells[k].name += ", lane1_valid clear";
+    }
     run_ber_cells(cells, target);
   }
 
@@ -1584,7 +1594,14 @@ class LaneTest {
     }
     b.freq_cycles = link.freq_cycles + turn_hz / symbol_rate(job.rate) * symbol_cycles;
     b.phase = link.phase + phase;
-    ch.generator_b.start(b, burst_bits(kSyncWord, ch.coded), ch.burst_sample, random_.next());
+    // An absent B carries other symbols in the frame, so that any weight on it shows as errors
+    std::vector<uint8_t> coded_b = ch.coded;
+    if (job.b_absent) {
+      for (auto& bit : coded_b) {
+        bit = random_.coin();
+      }
+    }
+    ch.generator_b.start(b, burst_bits(kSyncWord, coded_b), ch.burst_sample, random_.next());
 
     // Give each lane its floor's power of two against the lower one, as the search hit does:
     // noise in every bin and the preamble's carrier spread over the bins in range
@@ -1603,7 +1620,8 @@ class LaneTest {
     ch.b_gain_offset = int(std::lround(2.0 * job.b_level_db));
 
     // Truth at the end of the frame
-    const double b_end = job.b_signal ? std::pow(10.0, (job.esn0_b_db - job.b_fall_db) / 10.0) : 0.0;
+    const bool b_counts = job.b_signal && !job.b_absent;
+    const double b_end = b_counts ? std::pow(10.0, (job.esn0_b_db - job.b_fall_db) / 10.0) : 0.0;
     ch.true_share = b_end / (ch.true_esn0 + b_end);
     ch.true_esn0 += b_end;
   }
@@ -1662,10 +1680,10 @@ class LaneTest {
     if (ch.job.combined) {
       tap.antenna = kAntennaCombined;
       tap.combine_span = combine_span_;
-      tap.lane_weighted = 3;
-      tap.lane_shift0 = ch.lane_shift[0];
-      tap.lane_shift1 = ch.lane_shift[1];
-      tap.lane1_valid = true;
+      tap.lane_weighted = ch.job.b_absent ? 1 : 3;
+      tap.lane_shift0 = ch.job.b_absent ? 0 : ch.lane_shift[0];
+      tap.lane_shift1 = ch.job.b_absent ? 0 : ch.lane_shift[1];
+      tap.lane1_valid = !ch.job.b_absent;
       ch.generator_b.sample(ch.stream, tap.yi, tap.yq);
     }
     if (history_) {
