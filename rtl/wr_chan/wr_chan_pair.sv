@@ -37,7 +37,7 @@ module wr_chan_pair
 );
 
   // Indices wrap at 2^16, far beyond the lag of a paired B (B_LOSS_FRAMES of at most 255 frames),
-  // and the lead over A saturates, so no comparison of indices wraps
+  // and the lead over A stops at 2,047, so no comparison of indices wraps
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned LEAD_W = 12;
   localparam logic signed [LEAD_W-1:0] LEAD_MAX = LEAD_W'((1 << (LEAD_W - 1)) - 1);
@@ -222,11 +222,13 @@ module wr_chan_pair
       if (start_ahead && hand && (write_after == start_index)) begin
         start_ahead <= 1'b0;
       end
+      // Hold a lead that reached its limit there, so that B stays dropped until it is lost rather
+      // than landing on the wrong entry once A catches up by the limit
       if (arrive && !b_paired) begin
         lead <= a_accept ? LEAD_W'(0) : LEAD_W'(1);
       end else if (arrive && !a_accept && lead != LEAD_MAX) begin
         lead <= lead + 1'b1;
-      end else if (!arrive && a_accept && lead != LEAD_MIN) begin
+      end else if (!arrive && a_accept && lead != LEAD_MIN && lead != LEAD_MAX) begin
         lead <= lead - 1'b1;
       end
     end
