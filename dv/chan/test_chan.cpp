@@ -296,6 +296,14 @@ class ChanTest {
 
   void set_pace(Pace pace) { pace_ = pace; }
 
+  // Run without offering A a sample
+  void idle(uint64_t cycles) {
+    for (uint64_t n = 0; n < cycles && bench_->running(); ++n) {
+      offer_ = false;
+      cycle();
+    }
+  }
+
   // Offer a stream at the set pace, the first sample at once
   void send(const Stream& stream, size_t count, bool first_cycle_check) {
     stream_ = &stream;
@@ -838,7 +846,16 @@ int main(int argc, char** argv) {
                    (long long)test.model().last_start());
     // A loss count of 0 acts as 1
     test.set_loss_frames(0);
-    on_time(frame_start(172), frame_start(frames) - 1);
+    on_time(frame_start(172), frame_start(185) - 1);
+    test.send(noise, static_cast<size_t>(frame_start(185)), false);
+    // A stopped for 2,600 cycles while B sends 2,100 samples; B is dropped until it is lost, and
+    // comes back on time after the loss
+    const uint64_t stop = bench.cycles() + 20;
+    back_to_back(0, 2099, stop);
+    on_time(frame_start(190), frame_start(frames) - 1);
+    bench.progress("A stopped at frame 185 while B runs 2,100 samples ahead, B on time again "
+                   "from frame 190");
+    test.idle(2600);
     test.send(noise, static_cast<size_t>(frame_start(frames)), false);
     test.drain();
   } else {
