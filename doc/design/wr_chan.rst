@@ -104,7 +104,8 @@ Every later B sample takes the next index, whether it is kept or dropped, so a l
 
 A kept sample waits in a skew buffer of ``B_SKEW_SAMPLES`` (64) entries, at its index modulo 64.
 A B sample is dropped when its index is more than ``B_LEAD_SAMPLES`` (32) ahead of the next A sample, when B's value for its index has already been handed on, or when its frame's wait has run out.
-B's lead over A is a saturating count and the indices are 16 bits wide, so no comparison wraps while B is paired.
+The indices are 16 bits wide, and B's lead over A is counted apart and stops at 2,047 samples, so no comparison wraps while B is paired.
+A lead that reaches 2,047 stays there until B is no longer paired, so a B that runs that far ahead (A's stream stopped for 2 ms, say) is dropped until it is declared lost and starts again, even if A later catches up.
 
 For each A sample that has entered the unit, in order, the pairing hands B's intake one value:
 
@@ -129,6 +130,7 @@ Note that the wait does not cover every jitter pattern of the front-end tests: a
 
 A frame with a value taken as zero while B is paired is a slip, and ``b_slip`` pulses once for it when its last value is handed on.
 After ``B_LOSS_FRAMES`` consecutive slips (0 acts as 1) ``b_lost`` pulses, B is no longer paired and the skew buffer is emptied, and B's next sample starts it again.
+The missing values of a frame are handed on at the intake's pace of one every six cycles, so ``b_slip`` and ``b_lost`` come up to about 100 cycles after the wait runs out, and a B sample that arrives before ``b_lost`` still belongs to the old pairing.
 ``b_paired`` is high while B has started and is not lost, and drops in the cycle after B_ENABLE clears, which also empties the skew buffer.
 A frame is present (``frames.b_present``) when all 16 of its B values are B's own samples.
 The frame in which B starts is therefore not present unless B starts at its first sample, and it is not a slip either.
@@ -206,8 +208,8 @@ Its last output is written 6 + 105 + 32 + 2 cycles later, by about t + 1,363, so
    * - A sample in every cycle, B disabled
      - 248 cycles
      - ``make run-chan_flow``
-   * - B late up to the end of its wait
-     - 364 cycles
+   * - B late up to the end of its wait, and A catching up after a stop of 2,600 cycles
+     - 263 cycles
      - ``make run-chan_pair``
    * - Both antennas at the worst intake, a frame 585 cycles late and the next on time
      - 484 cycles
@@ -355,7 +357,7 @@ Tests
    * - ``chan_same``
      - Both antennas with the same noise, B offered as A first offers each sample, 40 frames at the nominal rate and 24 at a sample every cycle. B's outputs are bit-identical to A's in every frame, every frame is present, and ``gain_b`` follows B's own gains.
    * - ``chan_pair``
-     - 200 frames of noise with A at the nominal rate and B carrying A's sample of the index that the harness's pairing model gives it. B disabled for 30 frames, then starting with A's sample 480 and arriving with jitter. Late by up to seven samples across a frame end but inside the wait (nothing lost). Stalled across the end of frame 50 beyond the wait and then sent at once (the late samples dropped, one slip). Frame ends arriving exactly at the end of the wait (used) and one cycle after it (dropped, one slip). 44 samples at once, 11 of them more than 32 ahead (dropped, one slip). Stopped from frame 100 with B_LOSS_FRAMES 3 (three slips, then lost) and started again mid-frame at A's sample 1,702. B_ENABLE cleared while paired and set again, starting at A's sample 2,340. B_LOSS_FRAMES 0 with one missing frame (lost after one slip). Slips, losses and starts counted against the model (7, 2 and 4), ``b_present`` and ``gain_b`` of every frame, B's outputs bit-identical to A's wherever B's whole history holds A's samples, and both lanes against the channelizer model.
+     - 200 frames of noise with A at the nominal rate and B carrying A's sample of the index that the harness's pairing model gives it. B disabled for 30 frames, then starting with A's sample 480 and arriving with jitter. Late by up to seven samples across a frame end but inside the wait (nothing lost). Stalled across the end of frame 50 beyond the wait and then sent at once (the late samples dropped, one slip). Frame ends arriving exactly at the end of the wait (used) and one cycle after it (dropped, one slip). 44 samples at once, 11 of them more than 32 ahead (dropped, one slip). Stopped from frame 100 with B_LOSS_FRAMES 3 (three slips, then lost) and started again mid-frame at A's sample 1,702. B_ENABLE cleared while paired and set again, starting at A's sample 2,340. B_LOSS_FRAMES 0 with one missing frame (lost after one slip). A stopped for 2,600 cycles while B sends 2,100 samples at once, which holds B's lead at its limit (B dropped, lost after one slip), and B on time again from frame 190. Slips, losses and starts counted against the model (8, 3 and 5), ``b_present`` and ``gain_b`` of every frame, B's outputs bit-identical to A's wherever B's whole history holds A's samples, and both lanes against the channelizer model.
    * - ``chan_jitter``
      - ``wr_ingress`` and ``wr_ingress_b`` feeding ``wr_chan`` with the same samples for 240 frames, each antenna with its own jitter of +/-39 cycles, and every other frame ending with a burst of eight that starts with its last sample, so that a frame ends up to 585 cycles late and the next on time. No overflow on either antenna (queue peaks 6 and 1 of 8), no slip, every ``done`` exactly 1,600 cycles after the frame's end entered, B's outputs bit-identical to A's in every frame, and A's outputs against the ingress and channelizer models.
 
