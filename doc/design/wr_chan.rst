@@ -101,6 +101,8 @@ Antenna B and pairing
 ``wr_chan_pair`` numbers B's samples by A's count.
 B starts at its first sample after B_ENABLE is set or after B was declared lost, and that sample takes the index of the A sample that enters the unit in the same cycle, or of the next one if none does.
 Every later B sample takes the next index, whether it is kept or dropped, so a late, stalled or early B never moves the pairing.
+B's samples enter the skew buffer as they leave B's ingress queue, while A's may wait in A's queue for the intake, so a B sample that arrived at the port with an A sample is paired with that A sample only while A's queue is empty.
+After a burst on A, B's first sample can be paired with an A sample up to the queue's depth earlier.
 
 A kept sample waits in a skew buffer of ``B_SKEW_SAMPLES`` (64) entries, at its index modulo 64.
 A B sample is dropped when its index is more than ``B_LEAD_SAMPLES`` (32) ahead of the next A sample, when B's value for its index has already been handed on, or when its frame's wait has run out.
@@ -355,7 +357,7 @@ Tests
    * - ``chan_intake``
      - ``wr_ingress`` feeding ``wr_chan`` at 1.024 MS/s with +/-39 cycles of jitter and a burst of eight every 37 frames, and a reset in mid-stream. No overflow (queue peak 6 of 8), stamps equal to the timebase at each frame's last transfer, and outputs against the ingress and channelizer models.
    * - ``chan_same``
-     - Both antennas with the same noise, B offered as A first offers each sample, 40 frames at the nominal rate and 24 at a sample every cycle. B's outputs are bit-identical to A's in every frame, every frame is present, and ``gain_b`` follows B's own gains.
+     - Both antennas with the same noise, B offered as A first offers each sample, 40 frames at the nominal rate and 24 at a sample every cycle, then a reset in mid-stream and 20 frames at the nominal rate. B's outputs are bit-identical to A's in every frame of both segments, every frame is present, B starts again after the reset, and ``gain_b`` follows B's own gains.
    * - ``chan_pair``
      - 200 frames of noise with A at the nominal rate and B carrying A's sample of the index that the harness's pairing model gives it. B disabled for 30 frames, then starting with A's sample 480 and arriving with jitter. Late by up to seven samples across a frame end but inside the wait (nothing lost). Stalled across the end of frame 50 beyond the wait and then sent at once (the late samples dropped, one slip). Frame ends arriving exactly at the end of the wait (used) and one cycle after it (dropped, one slip). 44 samples at once, 11 of them more than 32 ahead (dropped, one slip). Stopped from frame 100 with B_LOSS_FRAMES 3 (three slips, then lost) and started again mid-frame at A's sample 1,702. B_ENABLE cleared while paired and set again, starting at A's sample 2,340. B_LOSS_FRAMES 0 with one missing frame (lost after one slip). A stopped for 2,600 cycles while B sends 2,100 samples at once, which holds B's lead at its limit (B dropped, lost after one slip), and B on time again from frame 190. Slips, losses and starts counted against the model (8, 3 and 5), ``b_present`` and ``gain_b`` of every frame, B's outputs bit-identical to A's wherever B's whole history holds A's samples, and both lanes against the channelizer model.
    * - ``chan_jitter``

@@ -259,18 +259,22 @@ class ChanTest {
 
   // Slips, losses and starts seen against the model
   void report_pairing() {
+    const uint64_t slips = model_slips_ + model_.slips();
+    const uint64_t losses = model_losses_ + model_.losses();
+    const uint64_t starts = model_starts_ + model_.starts();
     bench_->progress("B: %llu slips (model %llu), %llu losses (model %llu), %llu starts "
                      "(model %llu), %llu frames present, %llu frames with B equal to A",
-                     (unsigned long long)slips_seen_, (unsigned long long)model_.slips(),
-                     (unsigned long long)losses_seen_, (unsigned long long)model_.losses(),
-                     (unsigned long long)starts_seen_, (unsigned long long)model_.starts(),
+                     (unsigned long long)slips_seen_, (unsigned long long)slips,
+                     (unsigned long long)losses_seen_, (unsigned long long)losses,
+                     (unsigned long long)starts_seen_, (unsigned long long)starts,
                      (unsigned long long)present_seen_, (unsigned long long)equal_frames_);
-    bench_->expect(slips_seen_, model_.slips(), "slip pulses");
-    bench_->expect(losses_seen_, model_.losses(), "loss pulses");
-    bench_->expect(starts_seen_, model_.starts(), "pairing starts");
+    bench_->expect(slips_seen_, slips, "slip pulses");
+    bench_->expect(losses_seen_, losses, "loss pulses");
+    bench_->expect(starts_seen_, starts, "pairing starts");
   }
 
   uint64_t equal_frames() const { return equal_frames_; }
+  uint64_t total_frames() const { return total_frames_; }
 
   // Hold reset, with a sample on offer when asked
   void reset(int cycles) {
@@ -281,6 +285,9 @@ class ChanTest {
     dut_->rst_n = 1;
     write_paired_inputs();
     b_followed_ = 0;
+    model_slips_ += model_.slips();
+    model_losses_ += model_.losses();
+    model_starts_ += model_.starts();
     model_.reset();
     model_.set_enable(dut_->b_enable);
     model_.set_loss_frames(dut_->b_loss_frames);
@@ -578,6 +585,7 @@ class ChanTest {
                     dut_->gain_b, gain_b);
     }
     ++frames_done_;
+    ++total_frames_;
     reader_active_ = true;
     reader_bank_ = dut_->bank;
     reader_channel_ = 0;
@@ -606,6 +614,10 @@ class ChanTest {
   uint64_t starts_seen_ = 0;
   uint64_t present_seen_ = 0;
   uint64_t equal_frames_ = 0;
+  uint64_t total_frames_ = 0;
+  uint64_t model_slips_ = 0;
+  uint64_t model_losses_ = 0;
+  uint64_t model_starts_ = 0;
 
   Pace pace_ = Pace::kNominal;
   uint64_t next_due_ = 0;
@@ -765,13 +777,18 @@ int main(int argc, char** argv) {
     test.reset(kResetCycles);
     bench.progress("same samples on both antennas: 40 frames at the nominal rate");
     test.send(noise, 40 * kFrameSamples, true);
-    bench.progress("24 frames at a sample every cycle");
+    bench.progress("24 frames at a sample every cycle, then a reset in mid-stream");
     test.set_pace(Pace::kBackToBack);
-    test.send(noise, 64 * kFrameSamples, false);
+    test.send(noise, 64 * kFrameSamples - 5, false);
+    test.send_until(noise, 700);
+    test.reset(kResetCycles);
+    bench.progress("after the reset: 20 frames at the nominal rate");
+    test.set_pace(Pace::kNominal);
+    test.send(noise, 20 * kFrameSamples, true);
     test.drain();
-    if (test.equal_frames() != test.frames_done()) {
+    if (test.equal_frames() != test.total_frames()) {
       bench.error("B equal to A in %llu of %llu frames", (unsigned long long)test.equal_frames(),
-                  (unsigned long long)test.frames_done());
+                  (unsigned long long)test.total_frames());
     }
   } else if (mode == "pair") {
     // A at the nominal rate; B late, later than the wait, ahead, stopped until lost and disabled
