@@ -33,10 +33,10 @@ The finishing unit works on the previous job's result while the engine loads the
      - L x (N/2 + 7)
      - One butterfly a cycle; each stage waits for its last result to be written and takes its shift.
    * - Sum pass, combined windows only
-     - N + 7
+     - N + 6
      - One bin a cycle: each lane's sum of power over the bins in range.
    * - Reciprocals, combined windows only
-     - 71 for each weighted lane, plus 3
+     - 71 for each weighted lane, plus 2
      - Each weighted lane's floor reciprocal from the sequential divider, one lane after the other.
    * - Post pass
      - N + 7, combined N + 11
