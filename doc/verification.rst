@@ -69,7 +69,7 @@ B draws its values from a random stream of its own, so a case with antenna B lea
 
 The pairing model follows the interface specification (Antenna B and combining, Pairing) from the cycles at which each stream's samples are accepted.
 It pairs B's first sample after B_ENABLE is set, or after B was declared lost, with the A sample taken in the same cycle or the next one, and from then on by count.
-A frame is a slip when one of its paired B samples was not accepted within 600 cycles of the frame's last A sample, or came more than 32 samples ahead of its A sample.
+A frame is a slip when one of its paired B samples was not accepted within the wait after the frame's last A sample, or came further ahead of its A sample than the skew buffer allows.
 After B_LOSS_FRAMES slips in a row B is lost until its next sample.
 Because the front ends' latency is not given to the cycle, a sample within 120 cycles of the wait's end, or one sample from the lead limit, leaves its frame undecided, and the model counts such a slip as possible but not certain.
 The model also gives lane B's presence frame by frame, which decides the true Es/N0 and B share of a combined record.
@@ -323,7 +323,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.49
      - CI
    * - ``top_pairing``
-     - Combined bursts on five channels and A bursts on six. B is four samples late across a frame end, then seven (close to the end of the wait), then eleven, then stopped for 3 ms so that it is declared lost, and back. B_STATUS, B_SLIPS and the B lost bit follow the pairing model, the combined bursts decode, and the A channels' records equal those of a run with B quiet and B_ENABLE clear.
+     - Combined bursts on five channels and A bursts on six. B is four samples late across a frame end, then seven (close to the end of the wait), then thirteen (past it), then stopped for 3 ms so that it is declared lost, and back. B_STATUS, B_SLIPS and the B lost bit follow the pairing model, the combined bursts decode, and the A channels' records equal those of a run with B quiet and B_ENABLE clear.
      - 2 x 0.49
      - CI
    * - ``top_antenna_commits``

@@ -88,7 +88,7 @@ std::vector<RegisterSpec> register_map() {
       {WR_OVERFLOWS, "OVERFLOWS", Access::kRo, 0, 0xFFFFFFFFu},
       {WR_LATE_RESULTS, "LATE_RESULTS", Access::kRo, 0, 0xFFFFFFFFu},
       {kRegPowerB, "POWER_B", Access::kRo, 0, 0xFFFFFFFFu},
-      {kRegGainB, "GAIN_B", Access::kRo, 0x00000030u, 0x0000007Fu},
+      {kRegGainB, "GAIN_B", Access::kRo, WR_GAIN_B_RESET, 0x0000007Fu},
       {WR_TB_STEP_NS, "TB_STEP_NS", Access::kRw, WR_TB_STEP_NS_RESET, 0x000000FFu},
       {WR_TB_STEP_FRAC, "TB_STEP_FRAC", Access::kRw, WR_TB_STEP_FRAC_RESET, 0xFFFFFFFFu},
       {WR_TB_NOW_LO, "TB_NOW_LO", Access::kLive, 0, 0xFFFFFFFFu},

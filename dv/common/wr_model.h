@@ -29,24 +29,24 @@ constexpr double kSyncMargin = 0.002;
 
 inline int ring_of(int channel) { return channel / 8; }
 
-// Antenna B registers and fields, as the interface specification gives them
-constexpr uint16_t kRegPowerB = 0x038;
-constexpr uint16_t kRegGainB = 0x03C;
-constexpr uint16_t kRegOverflowsB = 0x064;
-constexpr uint16_t kRegBSlips = 0x068;
-constexpr uint16_t kRegBLossFrames = 0x06C;
-constexpr uint16_t kRegBStatus = 0x070;
-constexpr uint32_t kCtrlBEnable = 1u << 12;
-constexpr uint32_t kIrqBLost = 1u << 16;
-constexpr uint32_t kIrqBOverflow = 1u << 17;
-constexpr uint32_t kIrqEventsMask = 0x3FFF0u;
-constexpr uint32_t kBStatusPaired = 1u << 0;
-constexpr uint32_t kBStatusLost = 1u << 1;
-constexpr uint32_t kBLossFramesReset = 16;
-constexpr int kCfgAntennaShift = 24;
-constexpr uint32_t kCfgAntennaMask = 3u << kCfgAntennaShift;
-constexpr int kLoopCombineSpanShift = 16;
-constexpr uint32_t kLoopCombineSpanMask = 7u << kLoopCombineSpanShift;
+// Antenna B registers and fields
+constexpr uint16_t kRegPowerB = WR_POWER_B;
+constexpr uint16_t kRegGainB = WR_GAIN_B;
+constexpr uint16_t kRegOverflowsB = WR_OVERFLOWS_B;
+constexpr uint16_t kRegBSlips = WR_B_SLIPS;
+constexpr uint16_t kRegBLossFrames = WR_B_LOSS_FRAMES;
+constexpr uint16_t kRegBStatus = WR_B_STATUS;
+constexpr uint32_t kCtrlBEnable = WR_CTRL_B_ENABLE;
+constexpr uint32_t kIrqBLost = WR_IRQ_B_LOST;
+constexpr uint32_t kIrqBOverflow = WR_IRQ_B_OVERFLOW;
+constexpr uint32_t kIrqEventsMask = WR_IRQ_EVENTS_MASK;
+constexpr uint32_t kBStatusPaired = WR_B_STATUS_PAIRED;
+constexpr uint32_t kBStatusLost = WR_B_STATUS_LOST;
+constexpr uint32_t kBLossFramesReset = WR_B_LOSS_FRAMES_RESET;
+constexpr int kCfgAntennaShift = WR_CFG_ANTENNA_SHIFT;
+constexpr uint32_t kCfgAntennaMask = WR_CFG_ANTENNA_MASK;
+constexpr int kLoopCombineSpanShift = WR_LOOP_COMBINE_SPAN_SHIFT;
+constexpr uint32_t kLoopCombineSpanMask = WR_LOOP_COMBINE_SPAN_MASK;
 
 enum Antenna { kAntennaA = 0, kAntennaB = 1, kAntennaCombined = 2 };
 
@@ -318,7 +318,7 @@ class Scoreboard {
 class PairingModel {
  public:
   static constexpr int kFrameSamples = 16;
-  static constexpr uint64_t kWaitCycles = 600;
+  static constexpr uint64_t kWaitCycles = 700;
   static constexpr int64_t kLeadSamples = 32;
 
   // A sample within this many cycles of the end of the wait, or a start or lead one

@@ -602,7 +602,7 @@ void Env::apply_ring(int ring) {
 }
 
 void Env::configure() {
-  irq_enable_ = WR_IRQ_RECORDS_MASK | (b_used_ ? wr::kIrqEventsMask : WR_IRQ_EVENTS_MASK);
+  irq_enable_ = WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK;
   write(WR_IRQ_ENABLE, irq_enable_);
   if (b_used_) {
     write(wr::kRegBLossFrames, static_cast<uint32_t>(b_loss_frames_));

@@ -766,10 +766,10 @@ void test_pairing() {
         "aligned streams stay paired without a slip");
   const Run late_short = run([](uint64_t n) { return int64_t{n >= 1000 && n < 1024 ? 4 * 78 : 0}; }, always, 3200, true);
   check(late_short.model.slips_possible() == 0 && late_short.model.paired(), "B four samples late is waited for");
-  const Run late_long = run([](uint64_t n) { return int64_t{n >= 1000 && n < 1010 ? 10 * 78 : 0}; }, always, 3200, true);
+  const Run late_long = run([](uint64_t n) { return int64_t{n >= 1000 && n < 1010 ? 13 * 78 : 0}; }, always, 3200, true);
   check(late_long.model.slips_certain() >= 1 && late_long.model.slips_possible() <= 2 && late_long.model.paired() &&
             late_long.model.losses() == 0,
-        "B ten samples late across a frame end slips once or twice and stays paired");
+        "B thirteen samples late across a frame end slips once or twice and stays paired");
   const Run stopped = run(on_time, [](uint64_t n) { return n < 1000 || n >= 2000; }, 3200, true);
   std::printf("  stop of 1,000 samples: %llu to %llu slips, %llu losses, %llu starts\n",
               static_cast<unsigned long long>(stopped.model.slips_certain()),
