@@ -983,6 +983,16 @@ struct TwinTally {
 };
 
 void compare_twins(Lane& lane, uint64_t from, uint64_t until, int log2_points, TwinTally& tally) {
+  int shown = 0;
+  auto show = [&](const Result* twin, const Result* result) {
+    if (++shown > 5) return;
+    lane.bench().progress("twins %d and %d, window ending at frame %llu: hit %d and %d, %.3f and "
+                          "%.3f bins, peak over floor %.1f and %.1f", twin->channel, result->channel,
+                          (unsigned long long)result->window_end, twin->hit, result->hit,
+                          result_bins(*twin, log2_points), result_bins(*result, log2_points),
+                          twin->floor_level ? double(twin->peak) / twin->floor_level : 0.0,
+                          result->floor_level ? double(result->peak) / result->floor_level : 0.0);
+  };
   for (int index = 0; index < kTwins; ++index) {
     const auto alone = results_of(lane, index, from, until);
     const auto combined = results_of(lane, index + kTwins, from, until);
@@ -997,12 +1007,16 @@ void compare_twins(Lane& lane, uint64_t from, uint64_t until, int log2_points, T
       ++tally.windows;
       if (twin->hit != result->hit) {
         ++tally.hit_mismatches;
+        show(twin, result);
         continue;
       }
       if (result->hit) ++tally.hits;
       const double bins = std::fabs(result_bins(*result, log2_points) - result_bins(*twin, log2_points));
       tally.worst_bins = std::max(tally.worst_bins, bins);
-      if (bins > 0.05) ++tally.word_mismatches;
+      if (bins > 0.05) {
+        ++tally.word_mismatches;
+        show(twin, result);
+      }
     }
   }
 }
