@@ -170,7 +170,7 @@ Slips are not counted while B is lost, before it first starts, or while B_ENABLE
 Lane B is absent in a frame while B_ENABLE is clear, before B first starts, while B is lost, and in a frame that is a slip.
 For a channel in the B setting an absent B gives zero samples, so the channel finds nothing.
 For a combined channel an absent lane has weight zero, so the channel receives as with A alone, and a commit, B_ENABLE or a B outage never silences it.
-A search window of a combined channel uses B only when B was present in every frame of the window.
+A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples.
 
 Nothing that antenna B does changes a sample, state, timing or record of a channel whose ANTENNA setting is A.
 
