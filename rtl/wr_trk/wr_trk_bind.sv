@@ -41,5 +41,11 @@ bind wr_trk wr_trk_checker #(
     .events_ready(events.ready),
     .events_word(events.event_word),
     .symbols_valid(symbols.valid),
-    .symbol(symbols.symbol)
+    .symbol(symbols.symbol),
+    .combine_push(combine_push),
+    .combine_ready(combine_ready),
+    .cover_both_weighted(cover_both_weighted),
+    .cover_switch(cover_switch),
+    .cover_absent(cover_absent),
+    .cover_below_minimum(cover_below_minimum)
 );

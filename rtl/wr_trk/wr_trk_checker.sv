@@ -10,14 +10,20 @@ module wr_trk_checker
     input logic                    tap_accept,
     input logic    [CHANNEL_W-1:0] tap_channel,
     input logic    [    DEPTH-1:0] stage_valid,
-    input logic    [CHANNEL_W-1:0] stage_channel[DEPTH],
+    input logic    [CHANNEL_W-1:0] stage_channel      [DEPTH],
     input logic                    event_push,
     input logic                    event_ready,
     input logic                    events_valid,
     input logic                    events_ready,
     input event_t                  events_word,
     input logic                    symbols_valid,
-    input symbol_t                 symbol
+    input symbol_t                 symbol,
+    input logic                    combine_push,
+    input logic                    combine_ready,
+    input logic                    cover_both_weighted,
+    input logic                    cover_switch,
+    input logic                    cover_absent,
+    input logic                    cover_below_minimum
 );
 
   logic in_flight;
@@ -60,6 +66,24 @@ module wr_trk_checker
   a_symbol_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) symbols_valid |-> !$isunknown(symbol))
   else $error("%m: symbol fields unknown");
+
+  // Never drop a symbol end on its way to the combiner
+  a_combine_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) combine_push |-> combine_ready)
+  else $error("%m: combiner queue full");
+
+  // Combiner cases
+  c_both_weighted :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_both_weighted);
+
+  c_reference_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_switch);
+
+  c_lane1_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_absent);
+
+  c_below_minimum :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_below_minimum);
 
   wr_handshake_checker #(
       .WIDTH($bits(event_t))
