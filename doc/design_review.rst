@@ -4,6 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements later added the cases D1 to D6.
+The plan for two-antenna combining got the same review, which found C1 to C4 and c1 to c3.
 Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it.
 The test names are the names that ``make test`` prints, and the names ending in ``_prove`` are proofs of ``make formal``.
 
@@ -116,3 +117,38 @@ The test names are the names that ``make test`` prints, and the names ending in 
      - Serious
      - A channel's shadow words unlock only when its pending flag clears.
      - ``ctx_collisions``, ``regs_lock``
+   * - C1
+     - Two antennas at 6 dB each with B's relative phase turning at 0.5 Hz: a reference built from the sum of the two estimates passes through zero at antiphase, the combined prompt changes sign, and the rest of the frame decodes inverted (CRC_ERROR). Static differences within about 10 degrees of antiphase give random phase steps.
+     - Serious
+     - The reference is one lane's estimate, the lane with the larger gain over noise, switched with about 3 dB of hysteresis. At a switch the loop phase and both estimates are rotated so that the combined prompt stays continuous.
+     - ``trk_combine_switch``, ``trk_combine_antiphase``, ``lane_combined_antiphase``, ``lane_combined_fading``, ``top_combined``
+   * - C2
+     - At 1,000 symbols/s, A at 8.3 dB beside a 40 dB neighbour on A, so A's gain runs 13 dB below B's, and B noise only: lanes added in raw tap units drop the timing contrast from 2.37 to 1.19, and the burst gets a NO_TIMING record. The early-late detector is swamped the same way.
+     - Serious
+     - The timing search weights each lane's energy by its noise floor from the search hit, and the tracker combines the early and late sums coherently with the combining weights.
+     - ``tsrch_lanes_dead``, ``trk_combine_dead``, ``search_combined_dead``, ``lane_combined_dead``, ``top_dead_b_gain`` (full-size set)
+   * - C3
+     - A combined channel with B_ENABLE clear: cross-weighting by the other lane's floor gives zero power in every bin, so no hit is ever found. The same happens with B's stream stopped, after a commit from A to combined with a stale quantiser scale, and in the tracker where weights scaled by both variances give a zero prompt.
+     - Serious
+     - Each lane is normalised by its own floor or variance, with weight zero for a lane that is absent, zero or below a minimum. Lane 1's quantiser scale restarts with the channel.
+     - ``fft_combined_absent``, ``fft_combined_dead``, ``acqbuf_restart``, ``trk_combine_absent``, ``search_combined_absent``, ``top_antenna_commits``
+   * - C4
+     - B holds its stream for two samples across an A frame end and then delivers them: pairing by arrival inserts two zeros and pairs B's sample n - 2 with A's n from then on, which turns channel 7's B output by 168.75 degrees and loses every combined burst in flight.
+     - Serious
+     - Pairing by sample count, set once when B starts. At A's frame end the channelizer waits a bounded time, takes a missing B sample as zero and drops it when it arrives. The pairing is set again only after B is declared lost. The skew buffer holds 64 samples.
+     - ``chan_pair``, ``top_pairing``
+   * - c1
+     - With the intake jitter of the release a frame can end 585 cycles late and the next on time, so two passes of the channelizer can finish about 1,520 cycles after a frame's end, later than a delay set from the nominal schedule.
+     - Minor
+     - The frame done pulse comes a fixed 1,600 cycles after the frame's last A sample, whatever B does.
+     - ``chan_jitter``, ``chan_jitter_cross``
+   * - c2
+     - A cross-weighted combined power is a fourth-power quantity of up to 64 bits and does not fit the record's 32-bit peak and floor.
+     - Minor
+     - Per-lane normalisation keeps the combined power in units of the lanes' floors, and the specification defines the record's peak, floor and exponent for combined records.
+     - ``fft_combined``, ``top_combined``
+   * - c3
+     - wr_fsync must carry B's share into the frame-complete event, and the timing search's block sums, totals and sum of totals wrap with two full-scale lanes.
+     - Minor
+     - B's share travels with EV_FRAME_COMPLETE and is defined for records without a frame. The sums are each one bit wider.
+     - ``tsrch_lanes_full``, ``fsync_share``
