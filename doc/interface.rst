@@ -365,7 +365,7 @@ Reserved bits are written as 0.
 
 In a combined record the search fields are in units of the antennas' own noise floors.
 Each antenna's power |X_i(k)|^2 is divided by F_i, the mean of |X_i|^2 over every bin in the search range, and P(k) is the sum over the antennas that have weight (an antenna that is absent or whose F_i is 0 has none).
-Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each rounded down and saturating at 0xFFFFFFFF, and the exponent field reads 0.
+Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each within 3 plus 2^-19 of its value of the exact figure and saturating at 0xFFFFFFFF, and the exponent field reads 0.
 With noise alone the floor of a combined record is therefore near 8,192 with both antennas and near 4,096 with one.
 
 B share is round(256 x S_B / (S_A + S_B)), saturating at 255, where S_A and S_B are the tracker's estimates of each antenna's Es/N0 at the end of the frame.

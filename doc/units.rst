@@ -118,7 +118,8 @@ A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
 A first pass over the bins in range forms each lane's floor F_i, the mean of |X_i|^2 over all of them, and the sequential divider forms its reciprocal.
 The second pass forms P(k) as the interface specification defines it for combined records (Records), and the threshold, peak, floor, spread test and interpolation run on P as they run on |X|^2 for one lane, the interpolation on the square root of P.
 A lane with weight in P has its bit of ``lane_weighted`` set.
-``lane_shift`` gives each weighted lane's floor as a power of two relative to the lower one: with L_i = 2 e_i + the position of the leading one of F_i at the lane's block exponent e_i, ``lane_shift[i]`` is L_i - min(L_0, L_1), saturating at 31.
+``lane_shift`` gives each weighted lane's floor as a power of two relative to the lower one: with L_i = 2 e_i + floor(log2(F_i)) at the lane's block exponent e_i, ``lane_shift[i]`` is L_i less the smallest L of the weighted lanes, saturating at 31, and 0 for a lane without weight.
+A kept hit carries the lane fields of the window whose peak and floor it sends.
 A window of a channel in the A or B setting is processed exactly as in the single-antenna design, with ``lane_weighted`` = 01 and both shifts 0.
 ``wr_ctx`` copies ``lane_weighted`` and ``lane_shift`` of the hit into every later token of the burst.
 
