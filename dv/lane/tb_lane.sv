@@ -105,7 +105,6 @@ module tb_lane
     taps.token.cfg.lock_windows = tap_lock_windows;
     taps.token.nco_word         = tap_nco_word;
     taps.token.timing_offset    = tap_timing_offset;
-    taps.token.lane_weighted    = 2'b01;
     taps.stamp                  = tap_stamp;
     taps.search_valid           = 1'b0;
     taps.search_i               = '0;
@@ -113,7 +112,6 @@ module tb_lane
     taps.track_valid            = tap_track_valid;
     taps.track_i                = tap_track_i;
     taps.track_q                = tap_track_q;
-    taps.lane1_valid            = 1'b0;
     taps.gain                   = gain_from_history ? history_tap_gain[tap_channel] : tap_gain;
   end
 
