@@ -61,8 +61,8 @@ The figures are measured by the unit tests named in the last column.
      - Measured
      - Test
    * - ``wr_chan``
-     - One frame (384 MACs, 32-point FFT) per 1,250 cycles
-     - 533 to 537 cycles from the frame's last sample to its outputs
+     - One frame of both antennas (2 x 384 MACs, two 32-point FFTs) per 1,250 cycles, announced exactly 1,600 cycles after its last sample
+     - Every frame announced at 1,600 cycles, at least 248 cycles after both antennas' outputs were written
      - ``chan_flow``
    * - ``wr_ddc``
      - 32 slots of at most 34 cycles within 1,100 cycles
@@ -74,8 +74,8 @@ The figures are measured by the unit tests named in the last column.
      - ``ddc_budget_combined``
    * - ``wr_fft``
      - 32 windows of 2,048 points, each result within 8 ms of its window's end
-     - 13,912 cycles per job, worst result 5.55 ms after its window's end
-     - ``fft_sched``
+     - 13,912 cycles per job, worst result 5.55 ms after its window's end; with every channel combined 16,114 cycles per job, worst 6.43 ms
+     - ``fft_sched``, ``fft_sched_combined``
    * - ``wr_tsrch``, ``wr_trk``
      - One tap sample per slot, context update within 1,088 cycles
      - One tap sample per cycle, context written back after 6 and 11 cycles
@@ -97,6 +97,7 @@ Clock gates and reset
 ---------------------
 
 ``wr_ddc``, ``wr_fft`` and ``wr_vit`` each run from their own clock gate, enabled while the engine has a job queued or in flight and always while reset is asserted.
+Antenna B's ingress in ``wr_ingress_b`` runs from a gate that is open while B_ENABLE is set, while reset is asserted and for 16 cycles after B_ENABLE clears.
 No gate is driven by a channel's enable, so a channel that is switched off never freezes an engine.
 Reset clears every control register.
 Context memories are not cleared by reset, because a unit reinitialises a channel's context on the channel's first slot in a new state.
@@ -117,14 +118,19 @@ Smaller arrays stay in flops.
      - Port type
      - Implementation
    * - ``wr_chan``
-     - Sample history
+     - Sample history, one for each antenna
      - 384 x 32
      - Single-port
      - SRAM macro
    * - ``wr_chan``
      - Output buffer
-     - 64 x 36
+     - 128 x 72
      - Dual-port
+     - SRAM macros
+   * - ``wr_chan``
+     - Antenna B's skew buffer
+     - 64 x 39
+     - Registers
      - Flops
    * - ``wr_ddc``
      - Delay lines
@@ -167,8 +173,18 @@ Smaller arrays stay in flops.
      - Dual-port
      - SRAM macros
    * - ``wr_fft``
+     - Lane 1 work banks 0 and 1
+     - 1,024 x 32 each
+     - Dual-port
+     - SRAM macros
+   * - ``wr_fft``
      - Request fields
      - 32 x 126
+     - Dual-port
+     - Flops
+   * - ``wr_fft``
+     - Combining fields
+     - 32 x 8
      - Dual-port
      - Flops
    * - ``wr_tsrch``
