@@ -10,7 +10,7 @@ It accepts a tap pulse in every cycle, and each pulse does one read-modify-write
 
 A combined channel brings antenna B on lane 1 of the tap bus.
 The unit integrates both lanes at the 16 offsets and adds their energies, each scaled by its noise floor from the search hit, so a dead antenna with a higher gain cannot bury the live one.
-A channel in the A or B setting arrives with ``lane_weighted`` = 01 and both shifts 0, and gives exactly the results of the single-antenna design.
+A channel in the A or B setting searches lane 0 alone with no shift, whatever the token's ``lane_weighted`` and ``lane_shift`` hold, and gives exactly the results of the single-antenna design.
 
 Operation
 ---------
@@ -24,15 +24,19 @@ For every sample the unit forms the 16-sample moving sum y(n) = y(n-1) + x(n) - 
 From n = 16 on, the energy of y(n) is added to the partial sum of offset n mod 16.
 Samples 16 + 64b to 79 + 64b form block b, so each block gives every offset the energy of four symbols.
 
-With two lanes each lane has its own moving sum, and the energy of the sample is
+For a combined channel each lane has its own moving sum, and the energy of the sample is
 
   E(n) = (E_0(n) >> ``lane_shift[0]``) + (E_1(n) >> ``lane_shift[1]``)
 
 where E_i is the energy of lane i's moving sum, formed as for one lane.
 Lane 0 counts while bit 0 of ``lane_weighted`` is set.
 Lane 1 counts in a sample whose slot has ``lane1_valid`` set, while bit 1 of ``lane_weighted`` is set.
-Lane 1's moving sum runs only for a channel whose bit 1 is set, and takes its sample as zero in a slot with ``lane1_valid`` clear.
+Lane 1's moving sum runs only for a combined channel whose bit 1 is set, and takes its sample as zero in a slot with ``lane1_valid`` clear.
 After a gap in B, its moving sum therefore holds fewer than 16 samples of B until 16 samples have arrived again.
+
+The unit decodes the setting from ``cfg.antenna`` of the token.
+In the A and B settings (and the reserved code 3, which acts as A) it takes E(n) = E_0(n), as if ``lane_weighted`` were 01 with both shifts 0.
+The token's lane fields are not read there.
 
 When an offset receives its fourth energy of block b (samples 64 + 64b to 79 + 64b), its block sum is stored and its sliding total is updated.
 The total holds the last B = 2 x (``timing_block`` + 1) block sums, that is 8, 16, 24 or 32 symbols, or all of them while fewer have been formed.
@@ -141,7 +145,7 @@ Pipeline and cycle budget
    * - Cycle after the tap
      - Work
    * - 0
-     - Decode the token. Look up the channel's sample count (flops) and read the channel word, the offset word and the oldest block sum, and lane 1's two words for a channel that weights lane 1.
+     - Decode the token. Look up the channel's sample count (flops) and read the channel word, the offset word and the oldest block sum, and lane 1's two words for a combined channel that weights lane 1.
    * - 1
      - Register the words; a fresh search takes zeros for the channel words.
    * - 2
@@ -196,8 +200,8 @@ Memories
      - ``wr_fifo``
      - Events waiting for ``wr_ctx``.
 
-Lane 1's words sit in memories of their own, which are enabled only for a tap whose ``lane_weighted`` has bit 1 set.
-A channel that does not weight lane 1 never touches them, and lane 1's pipeline registers hold still while such channels pass.
+Lane 1's words sit in memories of their own, which are enabled only for a tap of a combined channel whose ``lane_weighted`` has bit 1 set.
+Any other channel never touches them, and lane 1's pipeline registers hold still while such channels pass.
 Kept apart, the lane 1 offset words fill exactly one 512 x 32 macro, and both channel memories stay below the flop limit of 4,096 bits.
 
 The memories are never cleared.
@@ -232,13 +236,13 @@ Each ends with the cases it reached and fails if one was missed.
    * - ``tsrch_lanes_full``
      - Both lanes at full scale: constant, alternating, and constant until the totals of 8 blocks are full before alternating, so a wrapped block sum, total or sum changes the result. The run must reach energies of 2^26, block sums of 2^28, totals of 2^31 and sums of 2^35.
    * - ``tsrch_lanes_shift``
-     - Antennas A, B and combined, ``lane_weighted`` of 01, 10 and 11, shifts from the lanes' floors and every shift from 0 to 31, lanes with their own gain, phase and Es/N0, and a reset in mid-traffic.
+     - Antennas A, B and combined, ``lane_weighted`` of 01, 10 and 11, shifts from the lanes' floors and every shift from 0 to 31, lanes with their own gain, phase and Es/N0, and a reset in mid-traffic. About 40 % of the A and B bursts send ``lane_weighted`` of 00, 10 or 11 with shifts of 1 to 31 in the token, and the model is given 01 with shifts of 0, so their events must equal the single-lane result. The run must reach 00 on both an A and a B channel, and 10 or 11 on one of them.
    * - ``tsrch_lanes_drop``
      - ``lane1_valid`` clear in single slots, gaps of 2 to 8 slots and losses of 16 to 201 slots, with other values driven on lane 1 meanwhile.
    * - ``tsrch_lanes_dead``
      - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two floors. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
 
-The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel weights lane 1.
+The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
 
 In ``make run-tsrch_lanes_dead`` (seed 4) the weighted pair reported the live lane's boundary in 82 of 82 bursts, and the pair with shifts of 0 in 72.
 The dead lane's shift from the floors was 2, 3 or 4 (3 in 77 of the 92 bursts started), less than the 13 dB alone would give, because the live lane's floor includes its burst.

@@ -74,6 +74,9 @@ struct Channel {
   int antenna = kAntennaA;
   int lane_weighted = 1;
   std::array<int, 2> lane_shift{};
+  bool junk_token = false;
+  int junk_weighted = 0;
+  std::array<int, 2> junk_shift{};
   std::array<LaneSource, 2> lanes;
   uint64_t stream = 0;
   uint64_t timing_start = 0;
@@ -173,8 +176,12 @@ class LanesTest {
         break;
       case Mode::kShift:
         bench_.progress("shifts seen: %llu of 32 values", ull(count_bits(shifts_seen_)));
+        bench_.progress("single-antenna bursts with other lane fields in the token: A %llu and B "
+                        "%llu with lane_weighted 00, %llu with 10 or 11",
+                        ull(junk_none_[kAntennaA]), ull(junk_none_[kAntennaB]), ull(junk_lane1_));
         covered = covered && weighted_[1] > 0 && weighted_[2] > 0 && weighted_[3] > 0 &&
-                  count_bits(shifts_seen_) == 32 && resets_ == 1;
+                  count_bits(shifts_seen_) == 32 && resets_ == 1 && junk_none_[kAntennaA] > 0 &&
+                  junk_none_[kAntennaB] > 0 && junk_lane1_ > 0;
         break;
       case Mode::kDrop:
         bench_.progress("lane 1 dropped in %llu of %llu combined TIMING samples, %llu outages",
@@ -313,6 +320,7 @@ class LanesTest {
     ch.restart_at = random_.uniform() < 0.1 ? random_.range(0, 600) : -1;
     ch.decimation = random_.uniform() < 0.8 ? 1 : 2;
     ch.timing_block = random_.range(0, 3);
+    ch.junk_token = false;
     if (mode_ == Mode::kFull) {
       start_full_scale(ch);
     } else {
@@ -413,6 +421,19 @@ class LanesTest {
       ch.lane_shift = {random_.range(0, 31), random_.range(0, 31)};
     }
     shifts_seen_ |= (1ull << ch.lane_shift[0]) | (1ull << ch.lane_shift[1]);
+
+    // Send other lane fields for a single-antenna channel, which must search lane 0 alone
+    if (mode_ == Mode::kShift && ch.antenna != kAntennaCombined && random_.uniform() < 0.4) {
+      const double weights = random_.uniform();
+      ch.junk_token = true;
+      ch.junk_weighted = weights < 0.6 ? 0 : (weights < 0.8 ? 2 : 3);
+      ch.junk_shift = {random_.range(1, 31), random_.range(1, 31)};
+      if (ch.junk_weighted == 0) {
+        ++junk_none_[size_t(ch.antenna)];
+      } else {
+        ++junk_lane1_;
+      }
+    }
   }
 
   // Mean power of a lane's samples, noise and burst
@@ -455,6 +476,7 @@ class LanesTest {
       ch.epoch = (ch.epoch + 1) & 0xffff;
       ch.decimation = 1;
       ch.restart_at = -1;
+      ch.junk_token = false;
       ch.timing_block = random_.range(0, 3);
       if (role > 0) {
         ch.timing_block = channels_[size_t(3 * trio)].timing_block;
@@ -610,6 +632,11 @@ class LanesTest {
       expected_.push_back(event);
     }
     drive(slot, lane1_sent);
+    if (ch.junk_token) {
+      top_->tap_lane_weighted = uint8_t(ch.junk_weighted);
+      top_->tap_lane_shift0 = uint8_t(ch.junk_shift[0]);
+      top_->tap_lane_shift1 = uint8_t(ch.junk_shift[1]);
+    }
 
     if (slot.state == tsrchref::kTiming && slot.track_valid) {
       if (slot.first || ch.timing_samples == 0) {
@@ -674,6 +701,8 @@ class LanesTest {
   uint64_t trios_equal_ = 0;
   uint64_t trios_unweighted_equal_ = 0;
   std::array<uint64_t, 4> weighted_{};
+  std::array<uint64_t, 2> junk_none_{};
+  uint64_t junk_lane1_ = 0;
   std::array<uint64_t, 8> dead_shift_{};
 };
 

@@ -120,6 +120,7 @@ module wr_tsrch
   logic                                         tap_searching;
   logic                                         tap_fresh;
   logic                                         tap_accept;
+  logic                                         tap_combined;
   logic               [            COUNT_W-1:0] tap_count;
   logic               [            COUNT_W-1:0] tap_relative;
   logic               [             SLOT_W-1:0] tap_oldest_slot;
@@ -277,11 +278,12 @@ module wr_tsrch
   assign offset_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0]};
   assign ring_read_addr = {taps.token.channel, tap_count[OFFSET_W-1:0], tap_oldest_slot};
 
-  // Weigh the lanes, lane 1 only in slots with B present
-  assign tap_weight.lane1_used = taps.token.lane_weighted[1];
-  assign tap_weight.take[0] = taps.token.lane_weighted[0];
-  assign tap_weight.take[1] = taps.token.lane_weighted[1] && taps.lane1_valid;
-  assign tap_weight.shift = taps.token.lane_shift;
+  // Weigh the lanes of a combined channel, lane 1 only in slots with B present
+  assign tap_combined = (taps.token.cfg.antenna == ANTENNA_COMBINED);
+  assign tap_weight.lane1_used = tap_combined && taps.token.lane_weighted[1];
+  assign tap_weight.take[0] = !tap_combined || taps.token.lane_weighted[0];
+  assign tap_weight.take[1] = tap_weight.lane1_used && taps.lane1_valid;
+  assign tap_weight.shift = tap_combined ? taps.token.lane_shift : '0;
 
   // Take an absent lane 1 sample as zero, so no stale tap enters its moving sum
   assign tap_lane1.sample_i = taps.lane1_valid ? taps.lane1_track_i : '0;

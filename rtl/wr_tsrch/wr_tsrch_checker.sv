@@ -8,7 +8,7 @@ module wr_tsrch_checker
     input logic                      tap_accept,
     input logic   [   CHANNEL_W-1:0] tap_channel,
     input logic   [             1:0] tap_antenna,
-    input logic                      tap_lane1_weighted,
+    input logic                      tap_lane1_used,
     input logic                      tap_lane1_valid,
     input logic                      s1_valid,
     input logic   [   CHANNEL_W-1:0] s1_channel,
@@ -63,11 +63,11 @@ module wr_tsrch_checker
       events_valid |-> events_word.code inside {EV_TIMING_DONE, EV_NO_TIMING})
   else $error("%m: unexpected event code %0d", events_word.code);
 
-  // Weight lane 1 only in a combined channel
+  // Use lane 1 only in a combined channel
   a_lane1_combined :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_accept && tap_lane1_weighted |-> tap_antenna == ANTENNA_COMBINED)
-  else $error("%m: channel %0d weights lane 1 in antenna setting %0d", tap_channel, tap_antenna);
+      tap_accept && tap_lane1_used |-> tap_antenna == ANTENNA_COMBINED)
+  else $error("%m: channel %0d uses lane 1 in antenna setting %0d", tap_channel, tap_antenna);
 
   wr_handshake_checker #(
       .WIDTH($bits(event_t))
@@ -85,6 +85,6 @@ module wr_tsrch_checker
 
   c_lane1_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tap_accept && tap_lane1_weighted && !tap_lane1_valid);
+      tap_accept && tap_lane1_used && !tap_lane1_valid);
 
 endmodule
