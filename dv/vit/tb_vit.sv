@@ -60,18 +60,24 @@ module tb_vit
 
   // Tap bus: only the channel and epoch matter to the decoder
   always_comb begin
-    taps.valid         = tap_valid;
-    taps.token         = '0;
-    taps.token.channel = tap_channel;
-    taps.token.epoch   = tap_epoch;
-    taps.stamp         = '0;
-    taps.gain          = GAIN_RESET;
-    taps.search_valid  = 1'b0;
-    taps.search_i      = '0;
-    taps.search_q      = '0;
-    taps.track_valid   = 1'b0;
-    taps.track_i       = '0;
-    taps.track_q       = '0;
+    taps.valid          = tap_valid;
+    taps.token          = '0;
+    taps.token.channel  = tap_channel;
+    taps.token.epoch    = tap_epoch;
+    taps.stamp          = '0;
+    taps.gain           = GAIN_RESET;
+    taps.search_valid   = 1'b0;
+    taps.search_i       = '0;
+    taps.search_q       = '0;
+    taps.track_valid    = 1'b0;
+    taps.track_i        = '0;
+    taps.track_q        = '0;
+    taps.lane1_valid    = 1'b0;
+    taps.lane1_gain     = '0;
+    taps.lane1_search_i = '0;
+    taps.lane1_search_q = '0;
+    taps.lane1_track_i  = '0;
+    taps.lane1_track_q  = '0;
   end
 
   // Jobs and soft buffer
@@ -121,7 +127,8 @@ module tb_vit
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_taps = ^{
     taps.token, taps.stamp, taps.gain, taps.search_valid, taps.search_i, taps.search_q,
-    taps.track_valid, taps.track_i, taps.track_q
+    taps.track_valid, taps.track_i, taps.track_q, taps.lane1_valid, taps.lane1_gain,
+    taps.lane1_search_i, taps.lane1_search_q, taps.lane1_track_i, taps.lane1_track_q
   };
 
   wr_vit u_vit (
