@@ -422,7 +422,8 @@ class LanesTest {
     }
     shifts_seen_ |= (1ull << ch.lane_shift[0]) | (1ull << ch.lane_shift[1]);
 
-    // Send other lane fields for a single-antenna channel, which must search lane 0 alone
+    // Send other lane fields in a single-antenna channel's token. The model keeps 01 and shifts
+    // of 0, so the events must equal the single-lane result.
     if (mode_ == Mode::kShift && ch.antenna != kAntennaCombined && random_.uniform() < 0.4) {
       const double weights = random_.uniform();
       ch.junk_token = true;
