@@ -93,7 +93,7 @@ A fill count since reset marks the slots not yet written, and the pass reads the
 A sample with ``frame_end`` makes its frame wait for a pass.
 A's intake takes such a sample only after the B pass of the previous frame has started (``end_allowed``).
 This bounds the work queued ahead of every frame, so that the frame is always out before its announcement (Cycle budget, below).
-At the nominal rate the B pass of a frame starts long before the next frame ends, so the rule never holds a sample back, and a faster input waits in the ingress queue.
+At the nominal rate the B pass of a frame starts long before the next frame ends, so the rule holds a sample back only when B runs late and the next frame ends early, and the ingress queue takes what arrives meanwhile (peak 7 of 8 in ``make run-chan_jitter_cross``).
 
 Antenna B and pairing
 ---------------------
