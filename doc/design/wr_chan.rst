@@ -319,10 +319,30 @@ Storage
      - 4 x 79 (stamp, both gains, B present)
      - Flops
 
-Synthesized alone at the slow corner (``make synth DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f``), the unit takes 50,363 cells and 1,245,798 um^2, and the estimate meets the 12.5 ns clock with 0.14 ns to spare, on the copy of the branch sums into the FFT words.
+Synthesized alone at the slow corner (``make synth DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f``, RTL of commit 08142be), the unit takes 50,422 cells and 1,247,770 um^2, and the estimate meets the 12.5 ns clock with 0.05 ns to spare.
 The area includes two 512 x 32 history macros (159,440 um^2), five 256 x 16 dual-port macros for the output buffer (287,603 um^2) and 8,131 registers, of which the skew buffer takes about 2,500.
 The unit for antenna A alone took 35,073 cells and 635,052 um^2.
-The new RTL has not been placed and routed.
+
+The same RTL was placed and routed alone (``make pnr DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f NPROC=2``, 342 s) on a die of 3.25 mm^2 at a utilization of 0.42, with no router DRC, antenna or unrouted faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run by
+   * - Setup and hold slack
+     - +2.98 ns and +0.157 ns
+     - ``make pnr``
+   * - Slow corner, setup and hold
+     - +2.79 ns and +0.31 ns
+     - ``DESIGN=wr_chan sta -no_init -exit syn/report_corners.tcl``
+   * - Fast corner, setup and hold
+     - +5.60 ns and +0.14 ns
+     - ``DESIGN=wr_chan sta -no_init -exit syn/report_corners.tcl``
+   * - Routed netlist against the RTL
+     - Equivalent, from a reset of 16 cycles, 124 s
+     - ``make equiv DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f EQUIV_NETLIST=build/pnr/wr_chan/results/ihp-sg13g2/wr_chan/base/6_final.v``
 
 Assertions
 ----------
