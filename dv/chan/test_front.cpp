@@ -24,7 +24,7 @@ constexpr uint64_t kFrameBudget = 1250;
 constexpr uint64_t kFrameDelay = 1600;
 constexpr int kHistoryFrames = 24;
 constexpr uint64_t kIngressLatency = 7;
-constexpr uint64_t kWaitCycles = 600;
+constexpr uint64_t kWaitCycles = 700;
 constexpr int kResetCycles = 16;
 constexpr int kSampleWidth = 18;
 
