@@ -384,7 +384,7 @@ Tests
      - ``wr_ingress`` and ``wr_ingress_b`` feeding ``wr_chan`` with the same samples for 240 frames, each antenna with its own jitter of +/-39 cycles, and every other frame ending with a burst of eight that starts with its last sample, so that a frame ends up to 585 cycles late and the next on time. No overflow on either antenna (queue peaks 6 and 1 of 8), no slip, every ``done`` exactly 1,600 cycles after the frame's end entered, B's outputs bit-identical to A's in every frame, and A's outputs against the ingress and channelizer models.
 
    * - ``chan_jitter_cross``
-     - As ``chan_jitter``, with B's bursts on the frames where A is on time, so that B's frame end comes up to 624 cycles after A's. Every frame whose B frame end reached the unit more than 600 cycles after A's is a slip and absent, and no other (4 of 240 with seed 8), with no overflow and the fixed delay of every frame.
+     - As ``chan_jitter``, with B's bursts on the frames where A is on time, so that B's frame end comes up to 624 cycles after A's. No frame reaches the end of the 700-cycle wait, so no frame slips (0 of 240 with seed 8), with no overflow and the fixed delay of every frame.
 
 Every test checks the fixed delay of every frame, and that B's outputs match the model of B's paired values.
 ``chan_mask``, ``chan_dc`` and ``chan_flow`` give every input sample a gain that changes inside frames as well as between them, and check that every frame carries the gain of its last sample.
