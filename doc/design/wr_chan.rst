@@ -126,7 +126,7 @@ For each A sample that has entered the unit, in order, the pairing hands B's int
      - Nothing yet; the pairing waits.
 
 The wait runs from the cycle in which A's sample with ``frame_end`` entered the unit.
-A B sample of that frame that arrives up to ``B_WAIT_CYCLES`` (600) cycles later is used, and one that arrives later is dropped and its value taken as zero.
+A B sample of that frame that arrives up to ``B_WAIT_CYCLES`` (700) cycles later is used, and one that arrives later is dropped and its value taken as zero.
 Because A's next frame end is taken only after this frame's B pass has started, at most one frame waits for B at a time, and one counter serves.
 Note that the wait does not cover every jitter pattern of the front-end tests: a burst of eight with +/-39 cycles of jitter can bring B's frame end 624 cycles after A's, and that frame is then a slip (``make run-chan_jitter_cross``).
 
@@ -198,7 +198,7 @@ With both passes the unit needs about 800 cycles a frame, against the 1,250 of t
 The fixed delay covers the worst case with margin.
 Let A's frame end enter in cycle t.
 Since it was taken after the previous B pass had started, that pass has read its history by t + 406, and A's pass has read its own by t + 812.
-B's values are all handed on by t + 600 + 16 x 6 + 6 = t + 702, at the latest when the wait runs out and every value of the frame is taken as zero, so B's pass starts by t + 812 and has read by t + 1,218.
+B's values are all handed on by t + 700 + 16 x 6 + 6 = t + 802, at the latest when the wait runs out and every value of the frame is taken as zero, so B's pass starts by t + 812 and has read by t + 1,218.
 Its last output is written 6 + 105 + 32 + 2 cycles later, by about t + 1,363, some 237 cycles before the pulse.
 
 .. list-table::
