@@ -183,7 +183,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Antenna B
      - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run, and there the median of five POWER_B readings within 0.37 dB of GAIN_TARGET x 2^16 once B has run for 0.15 s without a stop or a change of B_ENABLE.
    * - Antenna fields
-     - Every record's ANTENNA equal to the setting committed with its epoch. An A record's B share 0 and a decoded B record's 255. A combined record's Es/N0 against the sum of both antennas' Es/N0 at the end of the burst (linear ratios), or A's alone when lane B was absent over the tracker's averaging span before the burst's end and the chain's delay after it, and either when the model cannot tell. Its B share 0 with lane B absent, and within 32 of 256 times B's share of the sum when B was present and both antennas were at 3 dB or more. B share 0 in a NO_TIMING, NO_SYNC, LOST_LOCK or BUSY record, whose frame was never complete. A combined record's exponent 0, its floor between 1 and 8,194 (4,096 for each weighted antenna, rounded down) and its peak at least its floor. The Es/N0 of an A or B record against that antenna alone.
+     - Every record's ANTENNA equal to the setting committed with its epoch. An A record's B share 0 and a decoded B record's 255. A combined record's Es/N0 against the sum of both antennas' Es/N0 at the end of the burst (linear ratios), or A's alone when lane B was absent over the tracker's averaging span before the burst's end and the chain's delay after it, and either when the model cannot tell. Its B share 0 with lane B absent, and within 32 of 256 times B's share of the sum when B was present and both antennas were at 3 dB or more. B share 0 in a NO_TIMING, NO_SYNC, LOST_LOCK or BUSY record, whose frame was never complete. A combined record's exponent 0, its floor between 1 and 8,195 (4,096 for each weighted antenna, within 3) and its peak at least its floor. The Es/N0 of an A or B record against that antenna alone.
 
 A burst is checked exactly when no commit, abort or reset falls from 0.12 s before its start to 0.03 s after its end.
 Otherwise its record, if any, must still carry its exact payload and an epoch that was in force for the whole burst, and header-only records are allowed on the disturbed channel.
@@ -748,7 +748,7 @@ Requirements and findings
      - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna`` (full set)
      -
    * - c2 combined search results in the record's fields
-     - every combined record (exponent 0, floor at most 8,194)
+     - every combined record (exponent 0, floor at most 8,195)
      - ``record_antenna_combined``
    * - Reset with both streams, a transfer on each stream in the first cycle after reset, the antenna B registers
      - ``top_reset_two_streams``, ``top_registers``

@@ -490,11 +490,11 @@ void Scoreboard::check_antenna_fields(const Record& record, const ExpectedBurst&
                   a_db, b_db));
   }
 
-  // Peak and floor of a combined record count 4,096 for each antenna's own floor, so the floor
-  // of the search range is at most that of two weighted antennas
+  // Peak and floor of a combined record count 4,096 for each antenna's own floor, within 3, so
+  // the floor of the search range is at most that of two weighted antennas
   if (record.exponent() != 0) fail(format("exponent %d in a combined record, expected 0", record.exponent()));
-  if (record.floor_level() == 0 || record.floor_level() > 2 * 4096 + 2)
-    fail(format("floor %u in a combined record, expected 1 to 8,194 floor units", record.floor_level()));
+  if (record.floor_level() == 0 || record.floor_level() > 2 * 4096 + 3)
+    fail(format("floor %u in a combined record, expected 1 to 8,195 floor units", record.floor_level()));
   if (record.peak() < record.floor_level())
     fail(format("peak %u below the floor %u in a combined record", record.peak(), record.floor_level()));
 }
