@@ -38,6 +38,16 @@ Data path
 
 The interfaces between the units are specified in ``units.rst`` and each unit is described in ``design/``.
 
+Two antennas
+------------
+
+A second stream carries antenna B from a receiver on the same sample clock.
+``wr_ingress_b`` is a second ``wr_ingress`` behind its own clock gate, which is closed while B_ENABLE is clear.
+``wr_chan`` pairs B's samples with A's by count in a skew buffer and runs its filter and FFT once for A and once for B in every frame, so the frames and their stamps come from A alone and at a fixed delay.
+From ``wr_ddc`` on every unit has a second datapath lane that runs in lockstep with the first, on the same slot, token and context address, with separate data memories.
+Lane 0 carries a single-antenna channel's antenna and lane 1 carries B for combined channels only, so a single-antenna channel uses exactly the datapath of a receiver with one antenna.
+The FFT search adds the two lanes' powers, each normalised by its own noise floor, the timing search weights the lanes' energies by those floors, and ``wr_trk_combine`` combines the lanes' symbol sums with maximal-ratio weights ahead of the release's loops and estimators.
+
 Cycle budgets
 -------------
 
@@ -51,17 +61,21 @@ The figures are measured by the unit tests named in the last column.
      - Measured
      - Test
    * - ``wr_chan``
-     - One frame (384 MACs, 32-point FFT) per 1,250 cycles
-     - 533 to 537 cycles from the frame's last sample to its outputs
+     - One frame of both antennas (2 x 384 MACs, two 32-point FFTs) per 1,250 cycles, announced exactly 1,600 cycles after its last sample
+     - Every frame announced at 1,600 cycles, at least 248 cycles after both antennas' outputs were written
      - ``chan_flow``
    * - ``wr_ddc``
      - 32 slots of at most 34 cycles within 1,100 cycles
      - Slots of 12 to 28 cycles, 32 all-stage slots in 897 cycles
      - ``ddc_budget``
+   * - ``wr_ddc``, every channel combined
+     - The same
+     - The same, lane 1 in lockstep with lane 0
+     - ``ddc_budget_combined``
    * - ``wr_fft``
      - 32 windows of 2,048 points, each result within 8 ms of its window's end
-     - 13,912 cycles per job, worst result 5.55 ms after its window's end
-     - ``fft_sched``
+     - 13,912 cycles per job, worst result 5.55 ms after its window's end; with every channel combined 16,114 cycles per job, worst 6.43 ms
+     - ``fft_sched``, ``fft_sched_combined``
    * - ``wr_tsrch``, ``wr_trk``
      - One tap sample per slot, context update within 1,088 cycles
      - One tap sample per cycle, context written back after 6 and 11 cycles
@@ -83,6 +97,7 @@ Clock gates and reset
 ---------------------
 
 ``wr_ddc``, ``wr_fft`` and ``wr_vit`` each run from their own clock gate, enabled while the engine has a job queued or in flight and always while reset is asserted.
+Antenna B's ingress in ``wr_ingress_b`` runs from a gate that is open while B_ENABLE is set, while reset is asserted and for 16 cycles after B_ENABLE clears.
 No gate is driven by a channel's enable, so a channel that is switched off never freezes an engine.
 Reset clears every control register.
 Context memories are not cleared by reset, because a unit reinitialises a channel's context on the channel's first slot in a new state.
@@ -103,14 +118,19 @@ Smaller arrays stay in flops.
      - Port type
      - Implementation
    * - ``wr_chan``
-     - Sample history
+     - Sample history, one for each antenna
      - 384 x 32
      - Single-port
      - SRAM macro
    * - ``wr_chan``
      - Output buffer
-     - 64 x 36
+     - 128 x 72
      - Dual-port
+     - SRAM macros
+   * - ``wr_chan``
+     - Antenna B's skew buffer
+     - 64 x 39
+     - Registers
      - Flops
    * - ``wr_ddc``
      - Delay lines
@@ -119,6 +139,16 @@ Smaller arrays stay in flops.
      - SRAM macros in banks
    * - ``wr_ddc``
      - Partial sums
+     - 256 x 48
+     - Single-port
+     - SRAM macro
+   * - ``wr_ddc``
+     - Delay lines, lane 1
+     - 2,048 x 32
+     - Dual-port
+     - SRAM macros in banks
+   * - ``wr_ddc``
+     - Partial sums, lane 1
      - 256 x 48
      - Single-port
      - SRAM macro
@@ -132,14 +162,29 @@ Smaller arrays stay in flops.
      - 24,576 x 32
      - Single-port
      - SRAM macros
+   * - ``wr_acqbuf``
+     - Search rings, lane 1
+     - 24,576 x 32
+     - Single-port
+     - SRAM macros
    * - ``wr_fft``
      - Work banks 0 and 1
      - 1,024 x 32 each
      - Dual-port
      - SRAM macros
    * - ``wr_fft``
+     - Lane 1 work banks 0 and 1
+     - 1,024 x 32 each
+     - Dual-port
+     - SRAM macros
+   * - ``wr_fft``
      - Request fields
      - 32 x 126
+     - Dual-port
+     - Flops
+   * - ``wr_fft``
+     - Combining fields
+     - 32 x 8
      - Dual-port
      - Flops
    * - ``wr_tsrch``

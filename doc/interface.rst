@@ -157,7 +157,7 @@ The front ends of A and B have the same latency, so a B sample accepted at ``s_a
 B's samples wait in a skew buffer of 64 samples.
 A B sample may arrive up to 32 samples ahead of its A sample.
 A sample that arrives further ahead is dropped.
-At the end of each A frame the channelizer waits up to 600 cycles for the B samples paired with the frame's 16 A samples.
+At the end of each A frame the channelizer waits up to 700 cycles for the B samples paired with the frame's 16 A samples.
 A B sample still missing then is taken as zero, and it is dropped when it arrives.
 So a B stream that is late, stalls or runs ahead never moves the pairing.
 A frame in which any of B's 16 samples was taken as zero is a slip, counted in B_SLIPS.
@@ -170,7 +170,7 @@ Slips are not counted while B is lost, before it first starts, or while B_ENABLE
 Lane B is absent in a frame while B_ENABLE is clear, before B first starts, while B is lost, and in a frame that is a slip.
 For a channel in the B setting an absent B gives zero samples, so the channel finds nothing.
 For a combined channel an absent lane has weight zero, so the channel receives as with A alone, and a commit, B_ENABLE or a B outage never silences it.
-A search window of a combined channel uses B only when B was present in every frame of the window.
+A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples.
 
 Nothing that antenna B does changes a sample, state, timing or record of a channel whose ANTENNA setting is A.
 
@@ -365,7 +365,7 @@ Reserved bits are written as 0.
 
 In a combined record the search fields are in units of the antennas' own noise floors.
 Each antenna's power |X_i(k)|^2 is divided by F_i, the mean of |X_i|^2 over every bin in the search range, and P(k) is the sum over the antennas that have weight (an antenna that is absent or whose F_i is 0 has none).
-Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each rounded down and saturating at 0xFFFFFFFF, and the exponent field reads 0.
+Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each within 3 plus 2^-19 of its value of the exact figure and saturating at 0xFFFFFFFF, and the exponent field reads 0.
 With noise alone the floor of a combined record is therefore near 8,192 with both antennas and near 4,096 with one.
 
 B share is round(256 x S_B / (S_A + S_B)), saturating at 255, where S_A and S_B are the tracker's estimates of each antenna's Es/N0 at the end of the frame.
