@@ -280,9 +280,9 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Reference
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
-     - w_i = conj(h_i) u / v_i x 2^7, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about (S_0 + S_1) x 128 at the reference's phase. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+     - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
    * - Amplitude
-     - The amplitude of the weighted sum is in units of S, so no AGC step rescales it. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at (S_0 + S_1) x 128, and on the way back from the symbol's own magnitude.
+     - The weighted sum is in no antenna's units, so no AGC step rescales its amplitude average. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at 2^15, and on the way back from the symbol's own magnitude.
    * - Gain
      - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
    * - B share
@@ -292,7 +292,7 @@ S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
 A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
-The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read more than 1.5 dB below the sum (see the known issues).
+The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read well below the sum (see the known issues).
 
 The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
@@ -538,14 +538,14 @@ With seed 1 (``make run-NAME``) they gave:
    * - Test
      - Result
    * - ``trk_combine``
-     - 11,907 symbols and 24 events equal to the model, 6,863 symbols with both lanes weighted, 45 reference changes, 342 symbols with lane 1 absent, 17 restarts of lane 1, 871 lane updates below the minimum.
+     - 11,911 symbols and 24 events equal to the model, 6,887 symbols with both lanes weighted, 40 reference changes, 342 symbols with lane 1 absent, 17 restarts of lane 1, 851 lane updates below the minimum.
    * - ``trk_combine_switch``
-     - 32 of 32 bursts changed their reference, BER 2.7e-4 over 18,816 symbols, no inverted window, worst Es/N0 error -0.88 dB against lane 1's 8 dB.
+     - 32 of 32 bursts changed their reference, BER 3.2e-4 over 18,816 symbols, no inverted window, worst Es/N0 error +1.02 dB against lane 1's 8 dB.
    * - ``trk_combine_antiphase``
-     - BER 4.3e-4, no inverted window, B share at the end of every frame within 24 of the true 128, worst Es/N0 error -0.72 dB against the sum (8 dB).
+     - BER 4.3e-4, no inverted window, B share at the end of every frame within 24 of the true 128, worst Es/N0 error -0.91 dB against the sum (8 dB).
    * - ``trk_combine_absent``
-     - B share 0 on every symbol with lane 1 absent, 32 restarts of lane 1 and 32 of 32 bursts weighting it again, B share at the end of every frame within 10 of the true 171, BER 1.6e-4, worst Es/N0 error -3.31 dB against the sum (10.8 dB).
+     - B share 0 on every symbol with lane 1 absent, 32 restarts of lane 1 and 32 of 32 bursts weighting it again, B share at the end of every frame within 9 of the true 171, BER 2.1e-4, worst Es/N0 error -1.44 dB against the sum (10.8 dB).
    * - ``trk_combine_dead``
-     - BER 2.1e-4, mean B share 0.8, worst Es/N0 error -1.01 dB against lane 0's 8.3 dB.
+     - BER 1.6e-4, mean B share 0.8, worst Es/N0 error -0.80 dB against lane 0's 8.3 dB.
 
 The tests of the combined targets (BER with each antenna at 4.8 dB, a dead antenna at 8.3 dB, a changing antenna, antiphase and the combined Es/N0) run in the tracking-lane harness.
