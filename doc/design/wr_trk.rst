@@ -438,9 +438,9 @@ The work of the stages is shared with the modules below, which take the types an
    * - ``wr_trk_weigh``
      - 4 to 6
      - Weighted sums of the prompts and boundary sums.
-   * - ``wr_trk_combine``
+   * - ``wr_trk_combine``, ``wr_trk_combine_math``
      - after 6
-     - The combiner: queue, estimates, reference, weights and B share, with four shared multipliers.
+     - The combiner: queue, memories and the steps of an update, and the four shared multipliers, two reciprocals, tables and operand selection that the steps use.
 
 ``wr_trk_accum``, ``wr_trk_accum1``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
 ``wr_trk_loop`` changes no lock field, so ``wr_trk_lock`` takes the loop's next state and adds its own fields to it.

@@ -17,5 +17,6 @@ wr_trk_gain.sv
 wr_trk_accum1.sv
 wr_trk_lane1.sv
 wr_trk_weigh.sv
+wr_trk_combine_math.sv
 wr_trk_combine.sv
 wr_trk.sv

@@ -248,6 +248,69 @@ package wr_trk_pkg;
     logic [NCO_W-1:0]     nco_word;
   } out_tag_t;
 
+  // Combiner datapath: four shared multipliers, two reciprocals
+  localparam int unsigned COMBINE_MUL_A_W = 51;
+  localparam int unsigned COMBINE_MUL_B_W = 26;
+  localparam int unsigned COMBINE_PRODUCT_W = COMBINE_MUL_A_W + COMBINE_MUL_B_W;
+  localparam int unsigned COMBINE_RECIP_W = 48;
+  localparam int unsigned COMBINE_EXP_W = 6;
+  localparam int unsigned COMBINE_MAG_W = ESTIMATE_W + 1;
+  localparam int unsigned COMBINE_ERROR_W = 25;
+  localparam int unsigned COMBINE_SQUARE_W = 2 * (ESTIMATE_W - ESTIMATE_FRACTION);
+  localparam int unsigned COMBINE_NORMAL_W = 17;
+  localparam int unsigned COMBINE_CONJ_W = 18;
+
+  // Steps of one combiner update
+  typedef enum logic [5:0] {
+    STEP_IDLE,
+    STEP_LOAD,
+    STEP_GAIN,
+    STEP_GAIN_TAKE,
+    STEP_POWER,
+    STEP_POWER_TAKE,
+    STEP_ERROR,
+    STEP_ERROR_TAKE,
+    STEP_UPDATE,
+    STEP_ROTATE0,
+    STEP_ROTATE0_TAKE,
+    STEP_ROTATE1,
+    STEP_ROTATE1_TAKE,
+    STEP_SQUARE,
+    STEP_SQUARE_TAKE,
+    STEP_SNR,
+    STEP_SNR_TAKE,
+    STEP_AVERAGE,
+    STEP_DECIDE,
+    STEP_ANGLE,
+    STEP_ANGLE_TAKE,
+    STEP_UNIT_RECIP,
+    STEP_UNIT,
+    STEP_UNIT_TAKE,
+    STEP_CONJ0,
+    STEP_CONJ0_TAKE,
+    STEP_CONJ1,
+    STEP_CONJ1_TAKE,
+    STEP_WEIGHT,
+    STEP_WEIGHT_TAKE,
+    STEP_NORMALISE,
+    STEP_NORMALISE_TAKE,
+    STEP_SHARE,
+    STEP_SHARE_TAKE,
+    STEP_WRITE,
+    STEP_WAIT,
+    STEP_WAIT_PRODUCT
+  } combine_step_e;
+
+  // Position of the leading one, zero for zero
+  function automatic logic [COMBINE_EXP_W-1:0] leading_one(input logic [COMBINE_MAG_W-1:0] value);
+    leading_one = '0;
+    for (int bit_index = 0; bit_index < COMBINE_MAG_W; bit_index++) begin
+      if (value[bit_index]) begin
+        leading_one = COMBINE_EXP_W'(bit_index);
+      end
+    end
+  endfunction
+
   localparam int unsigned OSCILLATOR_W = $bits(oscillator_t);
   localparam int unsigned SYMBOL_CTX_W = $bits(symbol_ctx_t);
   localparam int unsigned MOMENTS_W = $bits(moments_t);
