@@ -435,9 +435,12 @@ The work of the stages is shared with the modules below, which take the types an
    * - ``wr_trk_lane1``, ``wr_trk_accum1``
      - 1 to 8
      - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
+   * - ``wr_trk_join``
+     - 4 to 10
+     - The combiner's word at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
    * - ``wr_trk_weigh``
      - 4 to 6
-     - Weighted sums of the prompts and boundary sums.
+     - Weighted sums of the prompts and boundary sums, inside ``wr_trk_join``.
    * - ``wr_trk_combine``, ``wr_trk_combine_math``
      - after 6
      - The combiner: queue, memories and the steps of an update, and the four shared multipliers, two reciprocals, tables and operand selection that the steps use.

@@ -19,4 +19,5 @@ wr_trk_lane1.sv
 wr_trk_weigh.sv
 wr_trk_combine_math.sv
 wr_trk_combine.sv
+wr_trk_join.sv
 wr_trk.sv

@@ -12,198 +12,181 @@ module wr_trk
 );
 
   // Per-channel flags
-  logic           [ NUM_CHANNELS-1:0] armed;
-  logic           [ NUM_CHANNELS-1:0] fresh;
-  logic           [ NUM_CHANNELS-1:0] retime;
+  logic         [ NUM_CHANNELS-1:0] armed;
+  logic         [ NUM_CHANNELS-1:0] fresh;
+  logic         [ NUM_CHANNELS-1:0] retime;
 
   // Input decode
-  logic                               tap_lane_state;
-  logic                               tap_first_timing;
-  logic                               tap_first_track;
-  logic                               tap_armed;
-  logic                               tap_accept;
-  logic                               tap_combined;
+  logic                             tap_lane_state;
+  logic                             tap_first_timing;
+  logic                             tap_first_track;
+  logic                             tap_armed;
+  logic                             tap_accept;
+  logic                             tap_combined;
 
   // Stages 1 to 4: derotation
-  logic                               s1_valid;
-  logic                               s1_fresh;
-  logic                               s1_retime;
-  logic           [              3:0] s1_timing_offset;
-  tag_t                               s1_tag;
-  logic signed    [        TAP_W-1:0] s1_sample_i;
-  logic signed    [        TAP_W-1:0] s1_sample_q;
-  logic           [       GAIN_W-1:0] sample_gain          [ 1:7];
-  oscillator_t                        oscillator_read;
-  oscillator_t                        s1_oscillator;
+  logic                             s1_valid;
+  logic                             s1_fresh;
+  logic                             s1_retime;
+  logic         [              3:0] s1_timing_offset;
+  tag_t                             s1_tag;
+  logic signed  [        TAP_W-1:0] s1_sample_i;
+  logic signed  [        TAP_W-1:0] s1_sample_q;
+  logic         [       GAIN_W-1:0] sample_gain          [1:7];
+  oscillator_t                      oscillator_read;
+  oscillator_t                      s1_oscillator;
 
-  logic                               s2_valid;
-  logic                               s2_fresh;
-  logic                               s2_retime;
-  logic           [              3:0] s2_timing_offset;
-  tag_t                               s2_tag;
-  oscillator_t                        s2_oscillator;
+  logic                             s2_valid;
+  logic                             s2_fresh;
+  logic                             s2_retime;
+  logic         [              3:0] s2_timing_offset;
+  tag_t                             s2_tag;
+  oscillator_t                      s2_oscillator;
 
-  logic                               s3_valid;
-  logic                               s3_fresh;
-  logic                               s3_retime;
-  logic           [              3:0] s3_timing_offset;
-  tag_t                               s3_tag;
-  oscillator_t                        s3_oscillator;
+  logic                             s3_valid;
+  logic                             s3_fresh;
+  logic                             s3_retime;
+  logic         [              3:0] s3_timing_offset;
+  tag_t                             s3_tag;
+  oscillator_t                      s3_oscillator;
 
-  logic                               s4_valid;
-  tag_t                               s4_tag;
-  oscillator_t                        s4_oscillator;
-  logic signed    [    ROTATED_W-1:0] rotated_i;
-  logic signed    [    ROTATED_W-1:0] rotated_q;
-  symbol_ctx_t                        symbol_read;
-  moments_t                           moments_read;
-  symbol_ctx_t                        s3_ctx;
-  moments_t                           s3_moments;
-  symbol_ctx_t                        s4_symbol;
-  moments_t                           s4_moments_read;
+  logic                             s4_valid;
+  tag_t                             s4_tag;
+  oscillator_t                      s4_oscillator;
+  logic signed  [    ROTATED_W-1:0] rotated_i;
+  logic signed  [    ROTATED_W-1:0] rotated_q;
+  symbol_ctx_t                      symbol_read;
+  moments_t                         moments_read;
+  symbol_ctx_t                      s3_ctx;
+  moments_t                         s3_moments;
+  symbol_ctx_t                      s4_symbol;
+  moments_t                         s4_moments_read;
 
   // Stage 4 accumulation
-  symbol_ctx_t                        s4_ctx;
-  work_t                              s4_work;
-  logic           [        AMP_W-1:0] s4_amp_use;
+  symbol_ctx_t                      s4_ctx;
+  work_t                            s4_work;
+  logic         [        AMP_W-1:0] s4_amp_use;
 
   // Lane 1 and the combiner
-  logic signed    [     PROMPT_W-1:0] s4_prompt1_i;
-  logic signed    [     PROMPT_W-1:0] s4_prompt1_q;
-  logic signed    [       EDGE_W-1:0] s4_boundary0_q;
-  logic signed    [       EDGE_W-1:0] s4_boundary1_i;
-  logic signed    [       EDGE_W-1:0] s4_boundary1_q;
-  logic                               s4_absent;
-  weights_t                           weights_read;
-  weights_t                           s4_weights;
-  combine_tag_t                       combine_stage        [4:10];
-  symbol_ctx_t                        s4_ctx_combined;
-  logic           [        AMP_W-1:0] s4_amp_use_combined;
-  logic signed    [   COMBINED_W-1:0] s6_sum_i;
-  logic signed    [   COMBINED_W-1:0] s6_sum_q;
-  logic signed    [   COMBINED_W-1:0] s6_sum_boundary;
-  logic           [     OFFSET_W-1:0] s6_sum_offset;
-  logic signed    [   COMBINED_W-1:0] s6_value_i;
-  logic signed    [   COMBINED_W-1:0] s6_value_q;
-  logic signed    [   COMBINED_W-1:0] s6_value_boundary;
-  logic           [     OFFSET_W-1:0] s6_value_offset;
-  logic           [        AMP_W-1:0] s6_abs_i;
-  logic           [        AMP_W-1:0] s6_magnitude;
-  logic signed    [     PROMPT_W-1:0] s6_prompt1_i;
-  logic signed    [     PROMPT_W-1:0] s6_prompt1_q;
-  logic           [       GAIN_W-1:0] s6_gain1;
-  combine_entry_t                     combine_entry;
-  logic                               combine_push;
-  oscillator_t                        s9_oscillator_turned;
+  logic signed  [     PROMPT_W-1:0] s4_prompt1_i;
+  logic signed  [     PROMPT_W-1:0] s4_prompt1_q;
+  logic signed  [       EDGE_W-1:0] s4_boundary0_q;
+  logic signed  [       EDGE_W-1:0] s4_boundary1_i;
+  logic signed  [       EDGE_W-1:0] s4_boundary1_q;
+  logic                             s4_absent;
+  symbol_ctx_t                      s4_ctx_combined;
+  logic         [        AMP_W-1:0] s4_amp_use_combined;
+  logic signed  [   COMBINED_W-1:0] s6_value_i;
+  logic signed  [   COMBINED_W-1:0] s6_value_q;
+  logic signed  [   COMBINED_W-1:0] s6_value_boundary;
+  logic         [     OFFSET_W-1:0] s6_value_offset;
+  logic         [        AMP_W-1:0] s6_abs_i;
+  logic         [        AMP_W-1:0] s6_magnitude;
+  logic signed  [     PROMPT_W-1:0] s6_prompt1_i;
+  logic signed  [     PROMPT_W-1:0] s6_prompt1_q;
+  logic         [       GAIN_W-1:0] s6_gain1;
+  logic                             s9_rotate;
+  logic         [      ANGLE_W-1:0] s9_delta;
+  logic         [      SHARE_W-1:0] s10_b_share;
+  oscillator_t                      s9_oscillator_turned;
   // verilator lint_off UNUSEDSIGNAL
   // The combiner's queue and status feed only the checker.
-  logic                               combine_ready;
-  logic                               combine_busy;
-  logic                               cover_both_weighted;
-  logic                               cover_switch;
-  logic                               cover_absent;
-  logic                               cover_below_minimum;
-  logic                               unused_tag;
+  logic                             combine_push;
+  logic                             combine_ready;
+  logic                             cover_both_weighted;
+  logic                             cover_switch;
+  logic                             cover_absent;
+  logic                             cover_below_minimum;
+  logic                             unused_tag;
   // verilator lint_on UNUSEDSIGNAL
 
   // Stages 5 to 9: normalisation and Es/N0
-  logic                               s5_valid;
-  tag_t                               s5_tag;
-  oscillator_t                        s5_oscillator;
-  symbol_ctx_t                        s5_ctx;
-  moments_t                           s5_moments;
-  work_t                              s5_work;
-  logic           [        AMP_W-1:0] s5_amp_use;
+  logic                             s5_valid;
+  tag_t                             s5_tag;
+  oscillator_t                      s5_oscillator;
+  symbol_ctx_t                      s5_ctx;
+  moments_t                         s5_moments;
+  work_t                            s5_work;
+  logic         [        AMP_W-1:0] s5_amp_use;
 
-  logic                               s6_valid;
-  tag_t                               s6_tag;
-  oscillator_t                        s6_oscillator;
-  symbol_ctx_t                        s6_ctx;
-  moments_t                           s6_moments;
-  work_t                              s6_work;
-  logic           [             15:0] amp_mantissa;
-  logic           [    AMP_EXP_W-1:0] amp_exponent;
+  logic                             s6_valid;
+  tag_t                             s6_tag;
+  oscillator_t                      s6_oscillator;
+  symbol_ctx_t                      s6_ctx;
+  moments_t                         s6_moments;
+  work_t                            s6_work;
+  logic         [             15:0] amp_mantissa;
+  logic         [    AMP_EXP_W-1:0] amp_exponent;
 
-  logic                               s7_valid;
-  tag_t                               s7_tag;
-  oscillator_t                        s7_oscillator;
-  symbol_ctx_t                        s7_ctx;
-  symbol_ctx_t                        s7_ctx_gained;
-  logic signed    [     PROMPT_W-1:0] s7_gained_prompt_i;
-  logic signed    [     PROMPT_W-1:0] s7_gained_prompt_q;
-  logic           [        AMP_W-1:0] s7_gained_amp;
-  logic           [       GAIN_W-1:0] s7_gained_gain;
-  moments_t                           s7_moments;
-  late_work_t                         s7_work;
+  logic                             s7_valid;
+  tag_t                             s7_tag;
+  oscillator_t                      s7_oscillator;
+  symbol_ctx_t                      s7_ctx;
+  symbol_ctx_t                      s7_ctx_gained;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
+  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
+  logic         [        AMP_W-1:0] s7_gained_amp;
+  logic         [       GAIN_W-1:0] s7_gained_gain;
+  moments_t                         s7_moments;
+  late_work_t                       s7_work;
 
-  logic                               s8_valid;
-  tag_t                               s8_tag;
-  oscillator_t                        s8_oscillator;
-  symbol_ctx_t                        s8_ctx;
-  moments_t                           s8_moments;
-  late_work_t                         s8_work;
-  logic signed    [       NORM_W-1:0] norm_i;
-  logic signed    [       NORM_W-1:0] norm_q;
-  logic signed    [       NORM_W-1:0] norm_boundary;
+  logic                             s8_valid;
+  tag_t                             s8_tag;
+  oscillator_t                      s8_oscillator;
+  symbol_ctx_t                      s8_ctx;
+  moments_t                         s8_moments;
+  late_work_t                       s8_work;
+  logic signed  [       NORM_W-1:0] norm_i;
+  logic signed  [       NORM_W-1:0] norm_q;
+  logic signed  [       NORM_W-1:0] norm_boundary;
 
-  logic                               s9_valid;
-  tag_t                               s9_tag;
-  oscillator_t                        s9_oscillator;
-  symbol_ctx_t                        s9_ctx;
-  moments_t                           s9_moments;
-  late_work_t                         s9_work;
-  logic signed    [       NORM_W-1:0] s9_norm_i;
-  logic signed    [       NORM_W-1:0] s9_norm_q;
-  logic signed    [       NORM_W-1:0] s9_norm_boundary;
+  logic                             s9_valid;
+  tag_t                             s9_tag;
+  oscillator_t                      s9_oscillator;
+  symbol_ctx_t                      s9_ctx;
+  moments_t                         s9_moments;
+  late_work_t                       s9_work;
+  logic signed  [       NORM_W-1:0] s9_norm_i;
+  logic signed  [       NORM_W-1:0] s9_norm_q;
+  logic signed  [       NORM_W-1:0] s9_norm_boundary;
 
   // Stage 9 symbol step
-  oscillator_t                        s9_oscillator_next;
-  symbol_ctx_t                        s9_loop_ctx;
-  symbol_ctx_t                        s9_ctx_next;
-  logic                               s9_negative;
-  logic           [       NORM_W-1:0] abs_norm_i;
-  logic           [       NORM_W-1:0] abs_norm_q;
-  logic           [       SOFT_W-1:0] s9_soft;
-  logic                               s9_loss_of_lock;
+  oscillator_t                      s9_oscillator_next;
+  symbol_ctx_t                      s9_loop_ctx;
+  symbol_ctx_t                      s9_ctx_next;
+  logic                             s9_negative;
+  logic         [       NORM_W-1:0] abs_norm_i;
+  logic         [       NORM_W-1:0] abs_norm_q;
+  logic         [       SOFT_W-1:0] s9_soft;
+  logic                             s9_loss_of_lock;
 
   // Stages 10 and 11: write-back and output
-  logic                               s10_valid;
-  logic                               s10_process;
-  out_tag_t                           s10_tag;
-  oscillator_t                        s10_oscillator;
-  symbol_ctx_t                        s10_ctx;
-  logic           [       SOFT_W-1:0] s10_soft;
-  logic           [       ESN0_W-1:0] s10_esn0;
-  logic                               s10_loss_of_lock;
-  logic                               s11_valid;
-  logic           [    CHANNEL_W-1:0] s11_channel;
-  moments_t                           s11_moments_next;
+  logic                             s10_valid;
+  logic                             s10_process;
+  out_tag_t                         s10_tag;
+  oscillator_t                      s10_oscillator;
+  symbol_ctx_t                      s10_ctx;
+  logic         [       SOFT_W-1:0] s10_soft;
+  logic         [       ESN0_W-1:0] s10_esn0;
+  logic                             s10_loss_of_lock;
+  logic                             s11_valid;
+  logic         [    CHANNEL_W-1:0] s11_channel;
+  moments_t                         s11_moments_next;
 
-  logic signed    [        NCO_W-1:0] loop_offset;
-  event_entry_t                       event_entry;
-  event_entry_t                       event_head;
-  logic                               event_push;
+  logic signed  [        NCO_W-1:0] loop_offset;
+  event_entry_t                     event_entry;
+  event_entry_t                     event_head;
+  logic                             event_push;
   // verilator lint_off UNUSEDSIGNAL
   // The event queue cannot fill, which the checker asserts, and the write ports never read.
-  logic                               event_ready;
-  logic           [EVENT_COUNT_W-1:0] event_count;
-  logic           [ OSCILLATOR_W-1:0] oscillator_unused;
-  logic           [ SYMBOL_CTX_W-1:0] symbol_unused;
-  logic           [    MOMENTS_W-1:0] moments_unused;
+  logic                             event_ready;
+  logic         [EVENT_COUNT_W-1:0] event_count;
+  logic         [ OSCILLATOR_W-1:0] oscillator_unused;
+  logic         [ SYMBOL_CTX_W-1:0] symbol_unused;
+  logic         [    MOMENTS_W-1:0] moments_unused;
   // verilator lint_on UNUSEDSIGNAL
 
 
-  // The prompt holds the weighted sum within +/-(2^21 - 1)
-  function automatic logic signed [PROMPT_W-1:0] saturate_prompt(
-      input logic signed [COMBINED_W+3:0] value);
-    if (value > (COMBINED_W + 4)'((1 << (PROMPT_W - 1)) - 1)) begin
-      saturate_prompt = PROMPT_W'((1 << (PROMPT_W - 1)) - 1);
-    end else if (value < -(COMBINED_W + 4)'((1 << (PROMPT_W - 1)) - 1)) begin
-      saturate_prompt = -PROMPT_W'((1 << (PROMPT_W - 1)) - 1);
-    end else begin
-      saturate_prompt = PROMPT_W'(value);
-    end
-  endfunction
 
   // Decode the tap
   assign tap_lane_state = (taps.token.state == ST_TIMING) || (taps.token.state == ST_TRACK) ||
@@ -452,135 +435,58 @@ module wr_trk
       .s6_gain1      (s6_gain1)
   );
 
-  // Stage 4: the combiner's word of the last symbol, used from the channel's second symbol on
-  always_ff @(posedge clk) begin
-    s4_weights <= weights_read;
-  end
-
-  always_comb begin
-    combine_stage[4].use_weights = s4_tag.combined && s4_symbol.amp_valid && s4_work.process;
-    combine_stage[4].weigh = combine_stage[4].use_weights && s4_weights.combining;
-    combine_stage[4].absent = s4_tag.combined && s4_absent;
-    combine_stage[4].rotate = combine_stage[4].use_weights && s4_weights.rotate;
-    combine_stage[4].delta = s4_weights.delta;
-    if (s4_tag.antenna_b) begin
-      combine_stage[4].b_share = '1;
-    end else if (combine_stage[4].use_weights && !s4_absent) begin
-      combine_stage[4].b_share = s4_weights.b_share;
-    end else begin
-      combine_stage[4].b_share = '0;
-    end
-  end
-
-  // A change between lane 0 alone and the weighted sum changes the scale, so the amplitude
-  // restarts, from the combiner's S or on the way back from the symbol. A rotation of the loop
-  // mixes two phases in the next boundary sum, so that sum is skipped.
-  always_comb begin
-    s4_ctx_combined = s4_ctx;
-    s4_amp_use_combined = s4_amp_use;
-    if (s4_symbol.count == COUNT_W'(2)) begin
-      s4_ctx_combined.rotated = 1'b0;
-      if (s4_tag.combined && s4_symbol.rotated) begin
-        s4_ctx_combined.boundary_valid = 1'b0;
-      end
-    end
-    if (s4_tag.combined && s4_work.process) begin
-      s4_ctx_combined.amp_combined = combine_stage[4].weigh;
-      s4_ctx_combined.rotated = combine_stage[4].rotate;
-      if (combine_stage[4].weigh && !s4_symbol.amp_combined) begin
-        s4_ctx_combined.amp = s4_weights.amplitude;
-        s4_amp_use_combined = s4_weights.amplitude;
-      end else if (!combine_stage[4].weigh && s4_symbol.amp_combined) begin
-        s4_ctx_combined.amp_valid = 1'b0;
-        s4_amp_use_combined = s4_work.magnitude;
-      end
-    end
-  end
-
-  // Stages 4 to 6: weigh the lanes
-  wr_trk_weigh u_weigh (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s4_enable     (combine_stage[4].weigh),
-      .s4_weight0_i  (s4_weights.weight0_i),
-      .s4_weight0_q  (s4_weights.weight0_q),
-      .s4_weight1_i  (s4_weights.weight1_i),
-      .s4_weight1_q  (s4_weights.weight1_q),
-      .s4_offset     (s4_weights.offset),
-      .s4_absent     (s4_absent),
-      .s4_prompt0_i  (s4_work.prompt_i),
-      .s4_prompt0_q  (s4_work.prompt_q),
-      .s4_prompt1_i  (s4_prompt1_i),
-      .s4_prompt1_q  (s4_prompt1_q),
-      .s4_boundary0_i(s4_work.boundary),
-      .s4_boundary0_q(s4_boundary0_q),
-      .s4_boundary1_i(s4_boundary1_i),
-      .s4_boundary1_q(s4_boundary1_q),
-      .s6_sum_i      (s6_sum_i),
-      .s6_sum_q      (s6_sum_q),
-      .s6_boundary   (s6_sum_boundary),
-      .s6_offset     (s6_sum_offset)
-  );
-
-  // Stage 6: normalise the weighted sums with their offset, and bring them to the prompt's
-  // scale for the amplitude
-  always_comb begin
-    logic signed [COMBINED_W+3:0] shifted_i;
-    logic signed [COMBINED_W+3:0] shifted_q;
-    logic signed [PROMPT_W-1:0] prompt_i;
-    logic signed [PROMPT_W-1:0] prompt_q;
-    logic [AMP_W-1:0] abs_i;
-    logic [AMP_W-1:0] abs_q;
-    shifted_i = ((COMBINED_W + 4)'(s6_sum_i) <<< 4) >>> s6_sum_offset;
-    shifted_q = ((COMBINED_W + 4)'(s6_sum_q) <<< 4) >>> s6_sum_offset;
-    prompt_i = saturate_prompt(shifted_i);
-    prompt_q = saturate_prompt(shifted_q);
-    abs_i = AMP_W'(prompt_i < 0 ? -prompt_i : prompt_i);
-    abs_q = AMP_W'(prompt_q < 0 ? -prompt_q : prompt_q);
-    if (combine_stage[6].weigh) begin
-      s6_value_i = s6_sum_i;
-      s6_value_q = s6_sum_q;
-      s6_value_boundary = s6_sum_boundary;
-      s6_value_offset = s6_sum_offset;
-      s6_abs_i = abs_i;
-      s6_magnitude = (abs_i > abs_q) ? abs_i + (abs_q >> 1) : abs_q + (abs_i >> 1);
-    end else begin
-      s6_value_i = COMBINED_W'(s6_work.prompt_i);
-      s6_value_q = COMBINED_W'(s6_work.prompt_q);
-      s6_value_boundary = COMBINED_W'(s6_work.boundary);
-      s6_value_offset = OFFSET_W'(4);
-      s6_abs_i = s6_work.abs_i;
-      s6_magnitude = s6_work.magnitude;
-    end
-  end
-
-  // Hand each symbol end of a combined channel to the combiner
-  assign combine_push = s6_valid && s6_tag.combined && s6_work.process;
-
-  always_comb begin
-    combine_entry.channel = s6_tag.channel;
-    combine_entry.prompt0_i = s6_work.prompt_i;
-    combine_entry.prompt0_q = s6_work.prompt_q;
-    combine_entry.prompt1_i = s6_prompt1_i;
-    combine_entry.prompt1_q = s6_prompt1_q;
-    combine_entry.negative = s6_value_i < 0;
-    combine_entry.gain0 = s6_ctx.gain;
-    combine_entry.gain1 = s6_gain1;
-    combine_entry.first = !combine_stage[6].use_weights;
-    combine_entry.absent = combine_stage[6].absent;
-    combine_entry.span = s6_tag.span;
-  end
-
-  wr_trk_combine u_combine (
+  // Weigh the lanes at a symbol end and run the combiner
+  wr_trk_join u_join (
       .clk                (clk),
       .rst_n              (rst_n),
-      .entry_valid        (combine_push),
-      .entry              (combine_entry),
-      .entry_ready        (combine_ready),
-      .read_enable        (s2_valid && s2_tag.combined),
-      .read_channel       (s2_tag.channel),
-      .read_word          (weights_read),
-      .busy               (combine_busy),
+      .s2_read            (s2_valid && s2_tag.combined),
+      .s2_channel         (s2_tag.channel),
+      .s4_combined        (s4_tag.combined),
+      .s4_antenna_b       (s4_tag.antenna_b),
+      .s4_amp_valid       (s4_symbol.amp_valid),
+      .s4_amp_combined    (s4_symbol.amp_combined),
+      .s4_rotated         (s4_symbol.rotated),
+      .s4_count           (s4_symbol.count),
+      .s4_ctx             (s4_ctx),
+      .s4_amp_use         (s4_amp_use),
+      .s4_process         (s4_work.process),
+      .s4_prompt0_i       (s4_work.prompt_i),
+      .s4_prompt0_q       (s4_work.prompt_q),
+      .s4_boundary0_i     (s4_work.boundary),
+      .s4_magnitude       (s4_work.magnitude),
+      .s4_absent          (s4_absent),
+      .s4_prompt1_i       (s4_prompt1_i),
+      .s4_prompt1_q       (s4_prompt1_q),
+      .s4_boundary0_q     (s4_boundary0_q),
+      .s4_boundary1_i     (s4_boundary1_i),
+      .s4_boundary1_q     (s4_boundary1_q),
+      .s6_valid           (s6_valid),
+      .s6_channel         (s6_tag.channel),
+      .s6_combined        (s6_tag.combined),
+      .s6_span            (s6_tag.span),
+      .s6_process         (s6_work.process),
+      .s6_prompt0_i       (s6_work.prompt_i),
+      .s6_prompt0_q       (s6_work.prompt_q),
+      .s6_boundary0_i     (s6_work.boundary),
+      .s6_abs_i0          (s6_work.abs_i),
+      .s6_magnitude0      (s6_work.magnitude),
+      .s6_gain0           (s6_ctx.gain),
+      .s6_prompt1_i       (s6_prompt1_i),
+      .s6_prompt1_q       (s6_prompt1_q),
+      .s6_gain1           (s6_gain1),
+      .s4_ctx_combined    (s4_ctx_combined),
+      .s4_amp_use_combined(s4_amp_use_combined),
+      .s6_value_i         (s6_value_i),
+      .s6_value_q         (s6_value_q),
+      .s6_value_boundary  (s6_value_boundary),
+      .s6_value_offset    (s6_value_offset),
+      .s6_abs_i           (s6_abs_i),
+      .s6_magnitude       (s6_magnitude),
+      .s9_rotate          (s9_rotate),
+      .s9_delta           (s9_delta),
+      .s10_b_share        (s10_b_share),
+      .combine_push       (combine_push),
+      .combine_ready      (combine_ready),
       .cover_both_weighted(cover_both_weighted),
       .cover_switch       (cover_switch),
       .cover_absent       (cover_absent),
@@ -643,7 +549,6 @@ module wr_trk
   // Stages 4 to 7: bring the prompt and the amplitude to a new AGC gain
   always_ff @(posedge clk) begin
     sample_gain[2:7] <= sample_gain[1:6];
-    combine_stage[5:10] <= combine_stage[4:9];
   end
 
   wr_trk_gain u_gain (
@@ -775,9 +680,9 @@ module wr_trk
   // Turn the loop by the angle between the old and the new reference lane
   always_comb begin
     s9_oscillator_turned = s9_oscillator_next;
-    if (s9_work.process && combine_stage[9].rotate) begin
+    if (s9_work.process && s9_rotate) begin
       s9_oscillator_turned.phase = s9_oscillator_next.phase +
-          {combine_stage[9].delta, {(NCO_W - ANGLE_W) {1'b0}}};
+          {s9_delta, {(NCO_W - ANGLE_W) {1'b0}}};
     end
   end
 
@@ -841,7 +746,7 @@ module wr_trk
       symbols.symbol.loop_word  <= s10_tag.nco_word + loop_offset;
       symbols.symbol.esn0       <= s10_esn0;
       symbols.symbol.locked     <= s10_ctx.locked;
-      symbols.symbol.b_share    <= combine_stage[10].b_share;
+      symbols.symbol.b_share    <= s10_b_share;
     end
   end
 
