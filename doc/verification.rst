@@ -73,6 +73,7 @@ A frame is a slip when one of its paired B samples was not accepted within the w
 After B_LOSS_FRAMES slips in a row B is lost until its next sample.
 Because the front ends' latency is not given to the cycle, a sample within 120 cycles of the wait's end, or one sample from the lead limit, leaves its frame undecided, and the model counts such a slip as possible but not certain.
 The model also gives lane B's presence frame by frame, which decides the true Es/N0 and B share of a combined record.
+A change of B_ENABLE and a stop of B's stream count as disturbances of every channel in the B setting, whose bursts then have no exact expectation.
 
 The AXI memory answers each channel independently: AWREADY and WREADY are low with the case's stall probability on every cycle, and each response waits 1 to 7 cycles and then, with the same probability, one more cycle at a time.
 

@@ -198,6 +198,7 @@ class Env {
   void pairing_summary();
   wr::LaneB lane_b_at_end(const wr::ExpectedBurst& burst) const;
   bool receivable(int channel, const wr::BurstSpec& burst) const;
+  void disturb_b_channels(double time);
   void antenna_summary();
 
   // Host actions timed by a channel's state
@@ -1254,6 +1255,13 @@ bool Env::receivable(int channel, const wr::BurstSpec& burst) const {
   }
 }
 
+// B_ENABLE cleared or B's stream stopped leaves a channel in the B setting without its samples, so a
+// burst there has no expected record
+void Env::disturb_b_channels(double time) {
+  for (int channel : configured_)
+    if (wr::antenna_acts_as(initial_[channel].antenna) == wr::kAntennaB) scoreboard_.plan_disturbance(channel, time);
+}
+
 // Records by setting, and the combined bursts whose antennas pass through antiphase or swap levels
 void Env::antenna_summary() {
   int by_setting[4] = {};
@@ -2008,6 +2016,7 @@ bool Env::plan() {
         const bool enable = directive.integer("value", 1) != 0;
         if (directive.has("at")) {
           b_events_ = true;
+          disturb_b_channels(directive.number("at", 0.1));
           add_event(directive.number("at", 0.1), name, false, [this, enable] { set_b_enable(enable); }, true);
         } else {
           b_enable_initial_ = enable;
@@ -2031,6 +2040,8 @@ bool Env::plan() {
         const double at = directive.number("at", 0.1);
         const double length = directive.number("for", 0.001);
         b_events_ = true;
+        disturb_b_channels(at);
+        disturb_b_channels(at + length);
         add_event(at, name, false, [this] {
           source_b_.set_muted(true);
           bench_.progress("antenna B's stream stops at %.6f s", air());
