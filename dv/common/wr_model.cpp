@@ -356,12 +356,13 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
     const uint16_t expected = epoch_at(channel, spec.start);
     if (record.epoch() != expected) fail(format("epoch %u, expected %u", record.epoch(), expected));
   } else {
+    // Epochs restart at a reset, so only the actions since the last reset before the burst count
     bool plausible = record.epoch() == epoch_at(channel, spec.start - 1.0);
     for (const ChannelAction& action : actions_[channel])
-      if (action.epoch == record.epoch() && action.time < burst.sync_end) plausible = true;
+      if (action.stage == burst.stage && action.epoch == record.epoch() && action.time < burst.sync_end) plausible = true;
     uint16_t floor = 0;
     for (const ChannelAction& action : actions_[channel])
-      if (action.abort && action.time <= spec.start) floor = action.epoch;
+      if (action.stage == burst.stage && action.abort && action.time <= spec.start) floor = action.epoch;
     if (!plausible || static_cast<uint16_t>(record.epoch() - floor) > 0x8000u)
       fail(format("epoch %u was not active for the whole burst", record.epoch()));
   }
