@@ -829,7 +829,7 @@ void PairingModel::advance(uint64_t cycle) {
 }
 
 bool PairingModel::settled(uint64_t cycle) const {
-  return cycle > last_change_ + 4000 && !start_unsure_ && (lost_ || consecutive_ == 0);
+  return cycle > last_change_ + 4000 && (lost_ || consecutive_ == 0);
 }
 
 LaneB PairingModel::lane_over(double from, double to) const {
