@@ -421,6 +421,38 @@ A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can r
      - A reset of 1,994 cycles (drawn from 16 to 4,000) at 0.45 s while channels at 31.25 to 500 symbols/s are inside bursts, a commit at 125 symbols/s is held pending and channels 24 to 27 have just been aborted, with a record write on the bus. Register reset values after it, and new bursts at 250 to 1,000 symbols/s beside the rest of the slow bursts. Channel 16 is aborted in TIMING on the rest of its 31.25 symbols/s burst, and channel 17 takes a commit in TIMING at 62.5 symbols/s.
      - PASS (seed 1, 170,000,819 cycles): 36 of 36 bursts decoded, 364 registers at their reset values, In progress set on the abort in TIMING, the commit held pending for 0.3 s. The rests of the cut bursts gave two NO_TIMING records (channels 18 and 20) and one LOST_LOCK record (channel 5).
 
+Antenna B cases
+~~~~~~~~~~~~~~~
+
+The four antenna B cases of the CI set ran once each with seed 1 on the RTL of the combining merge (commit 8875ed4), built at -O2 without link-time optimisation on a machine shared with other jobs.
+A decoded 8-byte burst at 1,000 symbols/s is 0.364 s on the air, so each case needs about 0.5 s of air, or 40 million cycles.
+At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 270 s of processor time a case, and ``top_pairing`` runs its reference beside it, so the four add about 20 minutes of processor time to ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 16 14
+
+   * - Case
+     - Result
+     - Cycles
+     - Wall time
+   * - ``top_combined``
+     - FAIL (known issue): all nine bursts decoded with their frequency and stamp in tolerance, and every cover point of the case was hit. Four of the seven combined records read their Es/N0 1.55 to 1.66 dB below the sum of the antennas', and one B share was 34.5 from the truth.
+     - 40,001,913
+     - 487 s
+   * - ``top_pairing``
+     - FAIL (known issue): every pairing check passed (B_STATUS and B_SLIPS compared 1,964 times, 17 to 19 slips allowed and in range, one loss with its B lost bit, paired again), all 11 bursts decoded, and the six A channels' records were bit-identical to the run with B quiet. The five combined records read 1.6 to 4.4 dB below the sum, and in the reference run two combined channels read about 2 dB below A alone.
+     - 40,001,922 and 39,601,095
+     - 488 s
+   * - ``top_antenna_commits``
+     - FAIL (known issue): the commit from A to combined, the abort at the end of channel 11's frame, the B_ENABLE clear and set and both AGCs checked out. Four combined records read 2.1 to 3.7 dB below the sum.
+     - 40,001,921
+     - 468 s
+   * - ``top_reset_two_streams``
+     - PASS: 370 registers at their reset values after the reset, a transfer on each stream and the APB access in the first cycle, the five bursts after the reset decoded (two combined, two A, one B), and the cut bursts gave four NO_TIMING records and one NO_SYNC record, which the rules allow.
+     - 44,001,800
+     - 493 s
+
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
