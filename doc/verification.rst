@@ -450,8 +450,25 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
      - 468 s
    * - ``top_reset_two_streams``
      - PASS: 370 registers at their reset values after the reset, a transfer on each stream and the APB access in the first cycle, the five bursts after the reset decoded (two combined, two A, one B), and the cut bursts gave four NO_TIMING records and one NO_SYNC record, which the rules allow.
-     - 44,001,800
+     - 44,001,923
      - 493 s
+
+``top_reset_two_streams`` was run a second time after a fix to the harness, which had left B_STATUS uncompared after a start close to the B_ENABLE write. It passed again with B_STATUS and B_SLIPS compared 2,166 times.
+
+Of the full set, these ran once each with seed 1 on the same RTL and build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 16 14
+
+   * - Case
+     - Result
+     - Cycles
+     - Wall time
+   * - ``top_strong_antenna``
+     - FAIL (known issue): all 17 combined bursts decoded with their frequency and stamp in tolerance and B shares within 17 of the truth, and B's AGC settled with the strong antenna and the carrier on B. The Es/N0 of 16 records read 3.2 to 14.6 dB where the sum was 46 to 49 dB.
+     - 42,401,908
+     - 495 s
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
