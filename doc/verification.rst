@@ -441,11 +441,11 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
      - 40,001,913
      - 487 s
    * - ``top_pairing``
-     - FAIL (known issue): every pairing check passed (B_STATUS and B_SLIPS compared 1,964 times, 17 to 19 slips allowed and in range, one loss with its B lost bit, paired again), all 11 bursts decoded, and the six A channels' records were bit-identical to the run with B quiet. The five combined records read 1.6 to 4.4 dB below the sum, and in the reference run two combined channels read about 2 dB below A alone.
+     - FAIL (known issue): every pairing check passed (B_STATUS and B_SLIPS compared 1,964 times, 17 to 19 slips allowed and in range, one loss with its B lost bit, paired again), all 11 bursts decoded, and the six A channels' records were bit-identical to the run with B quiet. The five combined records read 1.7 to 4.4 dB below the sum, and in the reference run two combined channels read about 2 dB below A alone.
      - 40,001,922 and 39,601,095
      - 488 s
    * - ``top_antenna_commits``
-     - FAIL (known issue): the commit from A to combined, the abort at the end of channel 11's frame, the B_ENABLE clear and set and both AGCs checked out. Four combined records read 2.1 to 3.7 dB below the sum.
+     - FAIL (known issue): the commit from A to combined, the abort at the end of channel 11's frame, the B_ENABLE clear and set and both AGCs checked out. Four combined records read 2.7 to 3.7 dB below the sum.
      - 40,001,921
      - 468 s
    * - ``top_reset_two_streams``
