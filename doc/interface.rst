@@ -283,8 +283,8 @@ For a combined channel the search is designed to detect a burst at Es/N0 = 1.5 d
    * - 1
      - 62.5
      - 16.0 (0x1000)
-     - not yet measured
-     - not yet measured
+     - 0.996 (255 of 256)
+     - 0 in 2,003 windows
      - ``make run-search_combined_detect``, ``make run-search_combined_false``
 
 Records

@@ -584,6 +584,207 @@ A change to the estimator alone cannot remove the floor, because the sides swap 
 It would take a timing loop that holds its sample at high Es/N0 and, after it, moments that learn the loss of each side from the burst.
 Neither has been tried in the RTL.
 
+Combined channels in the lane harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search-lane and tracking-lane harnesses drive antenna B on lane 1 of the tap bus for a channel whose ANTENNA setting is combined, with ``lane1_valid`` set in its slots while B is present.
+Both antennas carry the same burst, carrier and symbol clock, each at its own random phase and with its own noise.
+The search harness observes ``combined`` and ``lane1_present`` of every window request and ``lane_weighted`` and ``lane_shift`` of every result.
+In the tracking harness the token carries ``lane_weighted`` = 11 and each lane's ``lane_shift``, which the testbench works out from the floors that the search would see in the detecting window.
+The search's NCO word there comes from a carrier anywhere within +/-1.5 kHz, a quarter of them at the edges, with a residual carrier of 0.25 bin RMS and a clock within +/-20 ppm as for one antenna.
+COMBINE_SPAN is 0, its reset value, and ``+span=N`` changes it.
+
+The tests are declared in ``dv/search/test.mk`` and ``dv/lane/test.mk`` and stay outside CI.
+``COMBINED=1`` or ``FULL=1`` declares them, and so does a goal that names one, such as ``make run-lane_combined_ber``.
+``make test-search-combined`` and ``make test-lane-combined`` run each group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``search_combined_detect``
+     - 256 bursts at 62.5 symbols/s with Es/N0 = 1.5 dB on each antenna, THRESHOLD 16.0, placed as in ``search_detect``. Fails below a detection probability of 0.9, above 0.25 bin RMS frequency error of the first hit (over all bursts and over those at +/-1.5 kHz), on a missed window, or when a request lacks ``combined`` and ``lane1_present`` or a result lacks both lanes' weights.
+   * - ``search_combined_false``
+     - Noise alone on both antennas of 32 combined channels until 2,000 windows are answered. Fails above 1e-3 false detections a window, when the mean floor of the results is more than 10 % from 8,192, or on the lane fields as above.
+   * - ``search_combined_dead``
+     - B with noise alone, 13 dB above A's, and 256 bursts at 3 dB on A, then 2,000 noise-only windows. Fails below 0.9 detection, above 0.25 bin RMS, above 1e-3 false detections a window, or when ``lane_shift`` does not give B's floor 4 or 5 powers of two above A's.
+   * - ``search_combined_absent``
+     - Channels 0 to 15 in the A setting and 16 to 31 combined, each pair on the same samples of A with the same bursts at 3 dB. Three phases: ``lane1_valid`` clear with a 20 dB carrier on lane 1, ``lane1_valid`` set with lane 1 all zeros, and B's noise for 16 hops and then ``lane1_valid`` clear. Every combined window must read ``lane1_present`` as B was present over it and weight lane 0 alone whenever B was absent or zero, and its hit and peak frequency must match its twin's in at least 99 % of the windows. Then 2,000 noise-only windows of combined channels with B absent, at most 1e-3 false detections a window and a mean floor within 10 % of 4,096.
+   * - ``lane_combined_ber``
+     - Both antennas at 4.8 dB, at 62.5 and 1,000 symbols/s, bursts of 8 to 64 bytes until each rate has 50,000 symbols. A lost burst counts half its symbols wrong. Fails above an uncoded BER of 1e-3 at either rate.
+   * - ``lane_combined_dead``
+     - A at 8.3 dB and B with noise alone, at A's level and 13 dB above it, and a third case with ``lane1_valid`` clear while lane 1 carries a burst at 20 dB with another frame. 20,000 symbols in each case at each rate. Fails above an uncoded BER of 1e-3 in any case.
+   * - ``lane_combined_fading``
+     - Both antennas at 6 dB, B's phase turning against A's at up to 0.5 Hz (a quarter at exactly +/-0.5 Hz) and its amplitude falling by 10 dB, linear in dB, over the burst. 16 bursts at each rate. Fails when a burst is lost.
+   * - ``lane_combined_antiphase``
+     - Both antennas at 6 dB, 16 bursts at each rate with B at 170 to 190 degrees from A (one at exactly 180), and 8 at each rate with the relative phase turning from 90 to 270 degrees over the frame. Fails when a burst is lost, when a frame holds 8 or more wrong decisions in a row (an inverted stretch), or when an Es/N0 misses the sum of the antennas' by more than 1.5 dB.
+   * - ``lane_combined_esn0``
+     - Nine pairs of Es/N0 (0 and 0, 3 and 3, 4.8 and 4.8, 3 and 10, 10 and 3, 9 and 9, 12 and 12, 6 and 16, 17 and 17 dB), 8 bursts each at each rate, shaped by the DDC's halfbands. Fails when the Es/N0 of the frame's last symbol misses the sum by more than 1.5 dB, or B share misses 256 x the true share by more than 32 where both antennas are at 3 dB or more. ``+alone=1`` sends each burst to A alone at the sum's Es/N0 instead.
+
+Each test ran once with seed 1 on commit 805195e under the default simulator, two tests at a time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 36 12
+
+   * - Test
+     - Target
+     - Result
+     - Run time
+   * - ``search_combined_detect``
+     - at least 0.9 at 1.5 dB each, at most 0.25 bin RMS
+     - PASS: 255 of 256 (0.996), 0.164 bin RMS, 0.206 bin RMS over the 71 at +/-1.5 kHz
+     - 95 s
+   * - ``search_combined_false``
+     - at most 1e-3 a window at 16.0
+     - PASS: 0 in 2,003 windows, mean floor 8,168
+     - 80 s
+   * - ``search_combined_dead``
+     - at least 0.9 at 3 dB on A, at most 1e-3 a window
+     - PASS: 248 of 256 (0.969), 0.185 bin RMS, 0 false detections in 2,003 windows
+     - 264 s
+   * - ``search_combined_absent``
+     - the search as with A alone
+     - PASS: 1 hit decision and 3 peak frequencies different from the twin in 636 windows with B absent, 2 frequencies in 637 with B zero, none in 256 after B stopped, 0 false detections in 2,003 windows with B absent (mean floor 4,077)
+     - 272 s
+   * - ``lane_combined_ber``
+     - at most 1e-3 at 4.8 dB each
+     - PASS: 3.9e-4 over 50,716 symbols at 62.5 symbols/s, 4.2e-4 over 50,112 at 1,000 symbols/s, no burst lost
+     - 131 s
+   * - ``lane_combined_dead``
+     - at most 1e-3 with A at 8.3 dB
+     - PASS: 4.5e-4 and 0 with B at A's level, 1.5e-4 and 2.5e-4 with B 13 dB above, 5e-5 and 2.4e-4 with ``lane1_valid`` clear (62.5 and 1,000 symbols/s), no burst lost
+     - 147 s
+   * - ``lane_combined_fading``
+     - no burst lost
+     - PASS: 32 of 32 decoded, uncoded BER 1.3e-3 at 62.5 and 8.8e-4 at 1,000 symbols/s
+     - 40 s
+   * - ``lane_combined_antiphase``
+     - every burst decoded, no inverted stretch
+     - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 1.29 dB from the sum
+     - 55 s
+   * - ``lane_combined_esn0``
+     - within 1.5 dB of the sum, B share within 32
+     - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB, and 4 of 128 B shares miss, the worst by 53
+     - 145 s
+
+The seven single-antenna search tests and the seven single-antenna lane tests of the CI set passed on the same commit, with the figures and cycle counts of the release.
+
+Combined Es/N0 by pair, mean error against the sum at 62.5 and 1,000 symbols/s, from ``make run-lane_combined_esn0`` (each cell 8 bursts):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 20 20 20
+
+   * - A and B
+     - Sum
+     - 62.5 symbols/s
+     - 1,000 symbols/s
+     - A alone at the sum, 62.5 and 1,000 symbols/s
+   * - 0 and 0 dB
+     - 3.0 dB
+     - -0.07 dB
+     - -0.16 dB
+     - +0.19 and +0.06 dB
+   * - 3 and 3 dB
+     - 6.0 dB
+     - -0.38 dB
+     - -0.49 dB
+     - -0.25 and -0.04 dB
+   * - 4.8 and 4.8 dB
+     - 7.8 dB
+     - -0.61 dB
+     - -0.41 dB
+     - -0.01 and -0.14 dB
+   * - 3 and 10 dB
+     - 10.8 dB
+     - -1.28 dB
+     - -1.17 dB
+     - -0.14 and -0.14 dB
+   * - 10 and 3 dB
+     - 10.8 dB
+     - -1.14 dB
+     - -1.38 dB
+     - -0.10 and +0.06 dB
+   * - 9 and 9 dB
+     - 12.0 dB
+     - -1.18 dB
+     - -1.12 dB
+     - -0.13 and -0.17 dB
+   * - 12 and 12 dB
+     - 15.0 dB
+     - -2.37 dB
+     - -1.90 dB
+     - -0.06 and -0.21 dB
+   * - 6 and 16 dB
+     - 16.4 dB
+     - -3.81 dB
+     - -3.43 dB
+     - -0.20 and -0.29 dB
+   * - 17 and 17 dB
+     - 20.0 dB
+     - -4.79 dB
+     - -4.81 dB
+     - -0.56 and -0.44 dB
+
+The last column comes from the same run with ``+alone=1``.
+Without the halfbands (``+ddc=0``) the combined errors are within 0.45 dB of these, so the low reading comes from the combined estimate and not from the filters.
+At 0 and 0 dB two of the eight bursts at 62.5 symbols/s held an inverted stretch (up to 141 wrong decisions in a row), and two of eight at 1,000 symbols/s reached TRACK less than 4 symbols before the sync word, where A alone at 3 dB decoded all sixteen with at most 2 wrong decisions in a row.
+The specification sets no target at a sum of 3 dB with each antenna at 0 dB.
+
+Threshold of combined channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With 16.0 the combined search detects far more than 0.9 of the bursts at 1.5 dB each, so the false rate was measured at other thresholds as well.
+Each result carries its peak and floor, and a window counts at a threshold T when its peak exceeds T times its floor, whether or not the FFT held it back for a spread peak.
+``dv/search/threshold.py`` gives the expected rate for noise, and ``make search-combined-model`` runs a floating-point model of the combined statistic (``dv/search/combined_detect.py``, 1,000 bursts a case, no quantiser or held hits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - T
+     - Noise windows over T, both lanes (2,003)
+     - Expected, both lanes
+     - Noise windows over T, B absent (2,003)
+     - Expected, one lane
+     - Bursts at 1.5 dB each with a window over T (256)
+   * - 8
+     - 3
+     - 3.1e-3 a window
+     - 837
+     - 5.3e-1
+     - 1.000
+   * - 12
+     - 0
+     - 1.6e-6
+     - 16
+     - 9.9e-3
+     - 1.000
+   * - 14
+     - 0
+     - 3.5e-8
+     - 1
+     - 1.4e-3
+     - 1.000
+   * - 16
+     - 0
+     - 7.5e-10
+     - 0
+     - 1.9e-4
+     - 0.996
+   * - 24
+     - 0
+     - 1.5e-16
+     - 0
+     - 7.0e-8
+     - 0.934
+
+A combined channel whose B is absent or zero tests lane 0 alone against the same threshold, so the threshold cannot go below 14.31 at 2,048 points without missing 1e-3 false detections a window in that case.
+The dead antenna sets the detection margin: with B's noise 13 dB above A's and A at 3 dB, a window crossed 14 for 0.996 of the bursts, 16 for 0.969, 18 for 0.926 and 20 for 0.871, where the model gives 0.994, 0.968, 0.907 and 0.836.
+
 Requirements and findings
 -------------------------
 

@@ -1252,13 +1252,14 @@ class LaneTest {
       ++t.inverted;
     }
     const double truth_db = 10.0 * std::log10(ch.true_esn0);
-    const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - truth_db;
+    const double reading_db = wr::esn0_field_db(uint32_t(std::lround(ch.last_esn0 * 256.0)));
+    const double error_db = reading_db - wr::esn0_expected_db(truth_db);
     t.sum_db += error_db;
     t.square_db += error_db * error_db;
     if (std::fabs(error_db) > std::fabs(t.worst_db)) {
       t.worst_db = error_db;
     }
-    if (truth_db >= 3.0 && truth_db <= 20.0 && std::fabs(error_db) > kEsn0Tolerance) {
+    if (truth_db >= wr::kEsn0LowestCheckedDb && !wr::esn0_within(truth_db, reading_db)) {
       ++t.esn0_misses;
     }
     if (ch.job.b_signal && ch.job.esn0_db >= 3.0 && ch.job.esn0_b_db >= 3.0 &&
@@ -1366,9 +1367,11 @@ class LaneTest {
     }
   }
 
-  // Es/N0 of combined bursts against the sum of the antennas', and B's share
+  // Es/N0 of combined bursts against the sum of the antennas', and B's share. With +alone=1
+  // every burst goes to antenna A alone at the sum's Es/N0, for comparison.
   void run_combined_esn0() {
     const int bursts = int(plusarg(context_, "bursts", 8));
+    const bool alone = plusarg(context_, "alone", 0) != 0;
     struct Point {
       double a;
       double b;
@@ -1381,6 +1384,11 @@ class LaneTest {
       for (size_t point = 0; point < points.size(); ++point) {
         for (int i = 0; i < bursts; ++i) {
           Job job = combined_job(rate, points[point].a, points[point].b);
+          if (alone) {
+            job.combined = false;
+            job.esn0_db = 10.0 * std::log10(std::pow(10.0, points[point].a / 10.0) +
+                                            std::pow(10.0, points[point].b / 10.0));
+          }
           job.cell = int((rate == 1 ? 0 : points.size()) + point);
           limit_noise(job);
           jobs.push_back(job);
@@ -1398,6 +1406,10 @@ class LaneTest {
                     cell < points.size() ? 62.5 : 1000.0, point.a, point.b, sum_db);
       const BurstTally& t = tallies[cell];
       report_tally(name, t);
+      if (t.inverted > 0) {
+        bench_.progress("%s: %d bursts with an inverted stretch of %d symbols or more", name,
+                        t.inverted, kInvertedRun);
+      }
       bench_.check(t.decoded > 0 && t.esn0_misses == 0,
                    "%s: every Es/N0 within %.1f dB of the sum (%d of %d outside)", name,
                    kEsn0Tolerance, t.esn0_misses, t.decoded);
