@@ -876,6 +876,21 @@ Requirements and findings
    * - The second lane of the search buffer: lane 1's ring and scales bit for bit, lane 1's scale restarting with the channel after a stale scale (C3), and ``lane1_present`` cleared by one absent slot in the window
      - ``acqbuf_lanes``, ``acqbuf_restart``, ``acqbuf_present``
      -
+   * - Combined search at 1.5 dB on each antenna with THRESHOLD 16.0: detection at least 0.9, at most 1e-3 false detections a window, at most 0.25 bin RMS. Outside CI.
+     - ``search_combined_detect``, ``search_combined_false``
+     -
+   * - A dead antenna with its gain 13 dB above the other's costs sensitivity but hides no burst, in the search and in the tracker (C2). Outside CI.
+     - ``search_combined_dead``, ``lane_combined_dead``
+     -
+   * - An absent or all-zero lane 1 has no weight, and a combined channel without B searches and tracks as with A alone (C3). Outside CI.
+     - ``search_combined_absent``, ``lane_combined_dead``
+     -
+   * - Combined uncoded BER at 4.8 dB on each antenna over the carrier and clock ranges, antennas in antiphase or turning through it (C1), B turning at up to 0.5 Hz and fading by 10 dB. Outside CI.
+     - ``lane_combined_ber``, ``lane_combined_antiphase``, ``lane_combined_fading``
+     -
+   * - Es/N0 of a combined burst within 1.5 dB of the sum of the antennas', and B share within 32. Outside CI. Fails, see the known issues.
+     - ``lane_combined_esn0``
+     -
    * - R2 DC and channels 0 and 31
      - ``top_dc_edges``
      -
