@@ -93,7 +93,7 @@ A fill count since reset marks the slots not yet written, and the pass reads the
 A sample with ``frame_end`` makes its frame wait for a pass.
 A's intake takes such a sample only after the B pass of the previous frame has started (``end_allowed``).
 This bounds the work queued ahead of every frame, so that the frame is always out before its announcement (Cycle budget, below).
-At the nominal rate the B pass of a frame starts long before the next frame ends, so the rule never holds a sample back, and a faster input waits in the ingress queue.
+At the nominal rate the B pass of a frame starts long before the next frame ends, so the rule holds a sample back only when B runs late and the next frame ends early, and the ingress queue takes what arrives meanwhile (peak 7 of 8 in ``make run-chan_jitter_cross``).
 
 Antenna B and pairing
 ---------------------
@@ -126,7 +126,7 @@ For each A sample that has entered the unit, in order, the pairing hands B's int
      - Nothing yet; the pairing waits.
 
 The wait runs from the cycle in which A's sample with ``frame_end`` entered the unit.
-A B sample of that frame that arrives up to ``B_WAIT_CYCLES`` (600) cycles later is used, and one that arrives later is dropped and its value taken as zero.
+A B sample of that frame that arrives up to ``B_WAIT_CYCLES`` (700) cycles later is used, and one that arrives later is dropped and its value taken as zero.
 Because A's next frame end is taken only after this frame's B pass has started, at most one frame waits for B at a time, and one counter serves.
 Note that the wait does not cover every jitter pattern of the front-end tests: a burst of eight with +/-39 cycles of jitter can bring B's frame end 624 cycles after A's, and that frame is then a slip (``make run-chan_jitter_cross``).
 
@@ -198,7 +198,7 @@ With both passes the unit needs about 800 cycles a frame, against the 1,250 of t
 The fixed delay covers the worst case with margin.
 Let A's frame end enter in cycle t.
 Since it was taken after the previous B pass had started, that pass has read its history by t + 406, and A's pass has read its own by t + 812.
-B's values are all handed on by t + 600 + 16 x 6 + 6 = t + 702, at the latest when the wait runs out and every value of the frame is taken as zero, so B's pass starts by t + 812 and has read by t + 1,218.
+B's values are all handed on by t + 700 + 16 x 6 + 6 = t + 802, at the latest when the wait runs out and every value of the frame is taken as zero, so B's pass starts by t + 812 and has read by t + 1,218.
 Its last output is written 6 + 105 + 32 + 2 cycles later, by about t + 1,363, some 237 cycles before the pulse.
 
 .. list-table::
@@ -319,10 +319,30 @@ Storage
      - 4 x 79 (stamp, both gains, B present)
      - Flops
 
-Synthesized alone at the slow corner (``make synth DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f``), the unit takes 50,363 cells and 1,245,798 um^2, and the estimate meets the 12.5 ns clock with 0.14 ns to spare, on the copy of the branch sums into the FFT words.
+Synthesized alone at the slow corner (``make synth DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f``, RTL of commit 08142be), the unit takes 50,422 cells and 1,247,770 um^2, and the estimate meets the 12.5 ns clock with 0.05 ns to spare.
 The area includes two 512 x 32 history macros (159,440 um^2), five 256 x 16 dual-port macros for the output buffer (287,603 um^2) and 8,131 registers, of which the skew buffer takes about 2,500.
 The unit for antenna A alone took 35,073 cells and 635,052 um^2.
-The new RTL has not been placed and routed.
+
+The same RTL was placed and routed alone (``make pnr DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f NPROC=2``, 342 s) on a die of 3.25 mm^2 at a utilization of 0.42, with no router DRC, antenna or unrouted faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run by
+   * - Setup and hold slack
+     - +2.98 ns and +0.157 ns
+     - ``make pnr``
+   * - Slow corner, setup and hold
+     - +2.79 ns and +0.31 ns
+     - ``DESIGN=wr_chan sta -no_init -exit syn/report_corners.tcl``
+   * - Fast corner, setup and hold
+     - +5.60 ns and +0.14 ns
+     - ``DESIGN=wr_chan sta -no_init -exit syn/report_corners.tcl``
+   * - Routed netlist against the RTL
+     - Equivalent, from a reset of 16 cycles, 124 s
+     - ``make equiv DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f EQUIV_NETLIST=build/pnr/wr_chan/results/ihp-sg13g2/wr_chan/base/6_final.v``
 
 Assertions
 ----------
@@ -364,7 +384,7 @@ Tests
      - ``wr_ingress`` and ``wr_ingress_b`` feeding ``wr_chan`` with the same samples for 240 frames, each antenna with its own jitter of +/-39 cycles, and every other frame ending with a burst of eight that starts with its last sample, so that a frame ends up to 585 cycles late and the next on time. No overflow on either antenna (queue peaks 6 and 1 of 8), no slip, every ``done`` exactly 1,600 cycles after the frame's end entered, B's outputs bit-identical to A's in every frame, and A's outputs against the ingress and channelizer models.
 
    * - ``chan_jitter_cross``
-     - As ``chan_jitter``, with B's bursts on the frames where A is on time, so that B's frame end comes up to 624 cycles after A's. Every frame whose B frame end reached the unit more than 600 cycles after A's is a slip and absent, and no other (4 of 240 with seed 8), with no overflow and the fixed delay of every frame.
+     - As ``chan_jitter``, with B's bursts on the frames where A is on time, so that B's frame end comes up to 624 cycles after A's. No frame reaches the end of the 700-cycle wait, so no frame slips (0 of 240 with seed 8), with no overflow and the fixed delay of every frame.
 
 Every test checks the fixed delay of every frame, and that B's outputs match the model of B's paired values.
 ``chan_mask``, ``chan_dc`` and ``chan_flow`` give every input sample a gain that changes inside frames as well as between them, and check that every frame carries the gain of its last sample.
