@@ -623,7 +623,8 @@ The tests are declared in ``dv/search/test.mk`` and ``dv/lane/test.mk`` and stay
    * - ``lane_combined_esn0``
      - Nine pairs of Es/N0 (0 and 0, 3 and 3, 4.8 and 4.8, 3 and 10, 10 and 3, 9 and 9, 12 and 12, 6 and 16, 17 and 17 dB), 8 bursts each at each rate, shaped by the DDC's halfbands. Fails when the Es/N0 of the frame's last symbol misses the sum by more than 1.5 dB, or B share misses 256 x the true share by more than 32 where both antennas are at 3 dB or more. ``+alone=1`` sends each burst to A alone at the sum's Es/N0 instead.
 
-Each test ran once with seed 1 on commit 805195e under the default simulator, two tests at a time on the shared machine.
+Each test ran once with seed 1 under the default simulator, two tests at a time on the shared machine.
+The lane tests ran on commit c17749b and the search tests on commit 805195e, whose ``wr_acqbuf``, ``wr_fft`` and shared definitions are the same as those of c17749b.
 
 .. list-table::
    :header-rows: 1
@@ -652,23 +653,23 @@ Each test ran once with seed 1 on commit 805195e under the default simulator, tw
    * - ``lane_combined_ber``
      - at most 1e-3 at 4.8 dB each
      - PASS: 3.9e-4 over 50,716 symbols at 62.5 symbols/s, 4.2e-4 over 50,112 at 1,000 symbols/s, no burst lost
-     - 131 s
+     - 102 s
    * - ``lane_combined_dead``
      - at most 1e-3 with A at 8.3 dB
      - PASS: 4.5e-4 and 0 with B at A's level, 1.5e-4 and 2.5e-4 with B 13 dB above, 5e-5 and 2.4e-4 with ``lane1_valid`` clear (62.5 and 1,000 symbols/s), no burst lost
-     - 147 s
+     - 120 s
    * - ``lane_combined_fading``
      - no burst lost
      - PASS: 32 of 32 decoded, uncoded BER 1.3e-3 at 62.5 and 8.8e-4 at 1,000 symbols/s
-     - 40 s
+     - 31 s
    * - ``lane_combined_antiphase``
      - every burst decoded, no inverted stretch
-     - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 1.29 dB from the sum
-     - 55 s
+     - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 1.29 dB from the sum, B share at most 10 from the truth
+     - 44 s
    * - ``lane_combined_esn0``
      - within 1.5 dB of the sum, B share within 32
-     - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB, and 4 of 128 B shares miss, the worst by 53
-     - 145 s
+     - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB. Every B share within 32 (worst 18 in 128).
+     - 123 s
 
 The seven single-antenna search tests and the seven single-antenna lane tests of the CI set passed on the same commit, with the figures and cycle counts of the release.
 
@@ -676,62 +677,73 @@ Combined Es/N0 by pair, mean error against the sum at 62.5 and 1,000 symbols/s, 
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 20 20 20
+   :widths: 16 10 16 16 21 21
 
    * - A and B
      - Sum
      - 62.5 symbols/s
      - 1,000 symbols/s
+     - COMBINE_SPAN 3, 62.5 and 1,000 symbols/s
      - A alone at the sum, 62.5 and 1,000 symbols/s
    * - 0 and 0 dB
      - 3.0 dB
      - -0.07 dB
      - -0.16 dB
+     - +0.13 and +0.20 dB
      - +0.19 and +0.06 dB
    * - 3 and 3 dB
      - 6.0 dB
      - -0.38 dB
      - -0.49 dB
+     - -0.06 and -0.08 dB
      - -0.25 and -0.04 dB
    * - 4.8 and 4.8 dB
      - 7.8 dB
      - -0.61 dB
      - -0.41 dB
+     - -0.14 and +0.06 dB
      - -0.01 and -0.14 dB
    * - 3 and 10 dB
      - 10.8 dB
      - -1.28 dB
      - -1.17 dB
+     - -0.15 and -0.14 dB
      - -0.14 and -0.14 dB
    * - 10 and 3 dB
      - 10.8 dB
      - -1.14 dB
      - -1.38 dB
+     - -0.09 and -0.25 dB
      - -0.10 and +0.06 dB
    * - 9 and 9 dB
      - 12.0 dB
      - -1.18 dB
      - -1.12 dB
+     - -0.29 and -0.08 dB
      - -0.13 and -0.17 dB
    * - 12 and 12 dB
      - 15.0 dB
      - -2.37 dB
      - -1.90 dB
+     - -0.45 and -0.34 dB
      - -0.06 and -0.21 dB
    * - 6 and 16 dB
      - 16.4 dB
      - -3.81 dB
      - -3.43 dB
+     - -0.68 and -0.76 dB
      - -0.20 and -0.29 dB
    * - 17 and 17 dB
      - 20.0 dB
      - -4.79 dB
      - -4.81 dB
+     - -1.38 and -1.22 dB
      - -0.56 and -0.44 dB
 
-The last column comes from the same run with ``+alone=1``.
+The last two columns come from the same test with ``+span=3`` (an averaging span of 128 symbols) and with ``+alone=1``.
+With the longer span the combined reading is within 0.5 dB of the sum up to 15 dB and 1.2 to 1.4 dB low at 20 dB, with 5 of 142 bursts outside 1.5 dB, so the low reading grows as the span shortens.
 Without the halfbands (``+ddc=0``) the combined errors are within 0.45 dB of these, so the low reading comes from the combined estimate and not from the filters.
-At 0 and 0 dB two of the eight bursts at 62.5 symbols/s held an inverted stretch (up to 141 wrong decisions in a row), and two of eight at 1,000 symbols/s reached TRACK less than 4 symbols before the sync word, where A alone at 3 dB decoded all sixteen with at most 2 wrong decisions in a row.
+At 0 and 0 dB two of the eight bursts at 62.5 symbols/s held an inverted stretch (up to 141 wrong decisions in a row, one burst with COMBINE_SPAN 3), and two of eight at 1,000 symbols/s reached TRACK less than 4 symbols before the sync word, where A alone at 3 dB decoded all sixteen with at most 2 wrong decisions in a row.
 The specification sets no target at a sum of 3 dB with each antenna at 0 dB.
 
 Threshold of combined channels
