@@ -630,43 +630,43 @@ The lane tests ran on commit c17749b and the search tests on commit 805195e, who
    :header-rows: 1
    :widths: 22 30 36 12
 
-   * - Test
+   * - Make target
      - Target
      - Result
      - Run time
-   * - ``search_combined_detect``
+   * - ``make run-search_combined_detect``
      - at least 0.9 at 1.5 dB each, at most 0.25 bin RMS
      - PASS: 255 of 256 (0.996), 0.164 bin RMS, 0.206 bin RMS over the 71 at +/-1.5 kHz
      - 95 s
-   * - ``search_combined_false``
+   * - ``make run-search_combined_false``
      - at most 1e-3 a window at 16.0
      - PASS: 0 in 2,003 windows, mean floor 8,168
      - 80 s
-   * - ``search_combined_dead``
+   * - ``make run-search_combined_dead``
      - at least 0.9 at 3 dB on A, at most 1e-3 a window
      - PASS: 248 of 256 (0.969), 0.185 bin RMS, 0 false detections in 2,003 windows
      - 264 s
-   * - ``search_combined_absent``
+   * - ``make run-search_combined_absent``
      - the search as with A alone
      - PASS: 1 hit decision and 3 peak frequencies different from the twin in 636 windows with B absent, 2 frequencies in 637 with B zero, none in 256 after B stopped, 0 false detections in 2,003 windows with B absent (mean floor 4,077)
      - 272 s
-   * - ``lane_combined_ber``
+   * - ``make run-lane_combined_ber``
      - at most 1e-3 at 4.8 dB each
      - PASS: 3.9e-4 over 50,716 symbols at 62.5 symbols/s, 4.2e-4 over 50,112 at 1,000 symbols/s, no burst lost
      - 102 s
-   * - ``lane_combined_dead``
+   * - ``make run-lane_combined_dead``
      - at most 1e-3 with A at 8.3 dB
      - PASS: 4.5e-4 and 0 with B at A's level, 1.5e-4 and 2.5e-4 with B 13 dB above, 5e-5 and 2.4e-4 with ``lane1_valid`` clear (62.5 and 1,000 symbols/s), no burst lost
      - 120 s
-   * - ``lane_combined_fading``
+   * - ``make run-lane_combined_fading``
      - no burst lost
      - PASS: 32 of 32 decoded, uncoded BER 1.3e-3 at 62.5 and 8.8e-4 at 1,000 symbols/s
      - 31 s
-   * - ``lane_combined_antiphase``
+   * - ``make run-lane_combined_antiphase``
      - every burst decoded, no inverted stretch
      - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 1.29 dB from the sum, B share at most 10 from the truth
      - 44 s
-   * - ``lane_combined_esn0``
+   * - ``make run-lane_combined_esn0``
      - within 1.5 dB of the sum, B share within 32
      - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB. Every B share within 32 (worst 18 in 128).
      - 123 s
@@ -749,7 +749,7 @@ The specification sets no target at a sum of 3 dB with each antenna at 0 dB.
 Threshold of combined channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With 16.0 the combined search detects far more than 0.9 of the bursts at 1.5 dB each, so the false rate was measured at other thresholds as well.
+With 16.0 the combined search detects far more than 0.9 of the bursts at 1.5 dB each, so the false rate was measured at other thresholds as well, by ``make run-search_combined_false``, ``make run-search_combined_absent`` and ``make run-search_combined_detect``.
 Each result carries its peak and floor, and a window counts at a threshold T when its peak exceeds T times its floor, whether or not the FFT held it back for a spread peak.
 ``dv/search/threshold.py`` gives the expected rate for noise, and ``make search-combined-model`` runs a floating-point model of the combined statistic (``dv/search/combined_detect.py``, 1,000 bursts a case, no quantiser or held hits).
 
