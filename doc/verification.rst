@@ -671,7 +671,7 @@ The lane tests ran on commit c17749b and the search tests on commit 805195e, who
      - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB. Every B share within 32 (worst 18 in 128).
      - 123 s
 
-The seven single-antenna search tests and the seven single-antenna lane tests of the CI set passed on the same commit, with the figures and cycle counts of the release.
+The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit c17749b, each with the figures and cycle counts of the release.
 
 Combined Es/N0 by pair, mean error against the sum at 62.5 and 1,000 symbols/s, from ``make run-lane_combined_esn0`` (each cell 8 bursts):
 
