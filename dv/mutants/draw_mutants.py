@@ -33,18 +33,19 @@ CONTROL_WORDS = re.compile(
 
 # Tests that each unit's mutants run against
 UNIT_TESTS = {
-    "ingress": "ingress_model,ingress_flow",
-    "chan": "chan_flow,chan_dc",
-    "ddc": "ddc_tones,ddc_isolation,ddc_first",
-    "acqbuf": "search_agc",
-    "fft": "fft_sqnr,fft_detect,fft_sched",
-    "tsrch": "tsrch_unit",
-    "trk": "trk_unit",
-    "fsync": "fsync_sync,fsync_frame",
+    "ingress": "ingress_model,ingress_flow,ingress_b_enable",
+    "chan": "chan_flow,chan_dc,chan_same,chan_pair,chan_jitter",
+    "ddc": "ddc_tones,ddc_isolation,ddc_first,ddc_antenna,ddc_budget_combined",
+    "acqbuf": "search_agc,acqbuf_lanes,acqbuf_restart,acqbuf_present",
+    "fft": "fft_sqnr,fft_detect,fft_sched,fft_combined,fft_combined_absent,fft_combined_dead",
+    "tsrch": "tsrch_unit,tsrch_lanes_full,tsrch_lanes_shift,tsrch_lanes_drop,tsrch_lanes_dead",
+    "trk": "trk_unit,trk_combine,trk_combine_switch,trk_combine_antiphase,trk_combine_absent,"
+           "trk_combine_dead",
+    "fsync": "fsync_sync,fsync_frame,fsync_share",
     "vit": "vit_decode,vit_control",
-    "ctx": "ctx_random,ctx_collisions,ctx_fixed_counts",
-    "dma": "dma_basic,dma_stall,dma_switch,dma_error",
-    "regs": "regs_map,regs_lock,regs_irq,regs_timebase",
+    "ctx": "ctx_random,ctx_collisions,ctx_fixed_counts,ctx_antenna",
+    "dma": "dma_basic,dma_stall,dma_switch,dma_error,dma_fields",
+    "regs": "regs_map,regs_lock,regs_irq,regs_timebase,regs_antenna_b",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|logic|"
