@@ -674,7 +674,7 @@ The tests are declared in ``dv/search/test.mk`` and ``dv/lane/test.mk`` and stay
      - Nine pairs of Es/N0 (0 and 0, 3 and 3, 4.8 and 4.8, 3 and 10, 10 and 3, 9 and 9, 12 and 12, 6 and 16, 17 and 17 dB), 8 bursts each at each rate, shaped by the DDC's halfbands. Fails when the Es/N0 of the frame's last symbol misses the sum by more than 1.5 dB, or B share misses 256 x the true share by more than 32 where both antennas are at 3 dB or more. ``+alone=1`` sends each burst to A alone at the sum's Es/N0 instead.
 
 Each test ran once with seed 1 under the default simulator, two tests at a time on the shared machine.
-The lane tests ran on commit c17749b and the search tests on commit 805195e, whose ``wr_acqbuf``, ``wr_fft`` and shared definitions are the same as those of c17749b.
+The lane tests ran on commit 7888faf and the search tests on commit 805195e, whose ``wr_acqbuf``, ``wr_fft`` and shared definitions are the same as those of 7888faf.
 
 .. list-table::
    :header-rows: 1
@@ -702,99 +702,80 @@ The lane tests ran on commit c17749b and the search tests on commit 805195e, who
      - 272 s
    * - ``make run-lane_combined_ber``
      - at most 1e-3 at 4.8 dB each
-     - PASS: 3.9e-4 over 50,716 symbols at 62.5 symbols/s, 4.2e-4 over 50,112 at 1,000 symbols/s, no burst lost
-     - 102 s
+     - PASS: 3.5e-4 over 50,716 symbols at 62.5 symbols/s, 4.0e-4 over 50,112 at 1,000 symbols/s, no burst lost
+     - 128 s
    * - ``make run-lane_combined_dead``
      - at most 1e-3 with A at 8.3 dB
-     - PASS: 4.5e-4 and 0 with B at A's level, 1.5e-4 and 2.5e-4 with B 13 dB above, 5e-5 and 2.4e-4 with ``lane1_valid`` clear (62.5 and 1,000 symbols/s), no burst lost
-     - 120 s
+     - PASS: 4.0e-4 and 0 with B at A's level, 1.5e-4 and 2.5e-4 with B 13 dB above, 5e-5 and 1.9e-4 with ``lane1_valid`` clear (62.5 and 1,000 symbols/s), no burst lost
+     - 157 s
    * - ``make run-lane_combined_fading``
      - no burst lost
-     - PASS: 32 of 32 decoded, uncoded BER 1.3e-3 at 62.5 and 8.8e-4 at 1,000 symbols/s
-     - 31 s
+     - PASS: 32 of 32 decoded, uncoded BER 1.3e-3 at 62.5 and 6.9e-4 at 1,000 symbols/s
+     - 41 s
    * - ``make run-lane_combined_antiphase``
      - every burst decoded, no inverted stretch
-     - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 1.29 dB from the sum, B share at most 10 from the truth
-     - 44 s
+     - PASS: 48 of 48 decoded, longest run of wrong decisions 1, Es/N0 at most 0.96 dB from the sum, B share at most 10 from the truth
+     - 59 s
    * - ``make run-lane_combined_esn0``
      - within 1.5 dB of the sum, B share within 32
-     - FAIL: the estimate reads low, the more so the higher the sum (below), with 51 of 142 decoded bursts outside 1.5 dB. Every B share within 32 (worst 18 in 128).
-     - 123 s
+     - PASS: every one of 141 decoded bursts within 1.5 dB (worst -1.42 dB), every B share within 32 (worst 17 in 128)
+     - 134 s
 
-The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit c17749b, each with the figures and cycle counts of the release.
+The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
-Combined Es/N0 by pair, mean error against the sum at 62.5 and 1,000 symbols/s, from ``make run-lane_combined_esn0`` (each cell 8 bursts):
+Combined Es/N0 by pair, from ``make run-lane_combined_esn0`` with 8 bursts a cell:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 16 16 21 21
+   :widths: 22 14 32 32
 
    * - A and B
      - Sum
-     - 62.5 symbols/s
-     - 1,000 symbols/s
-     - COMBINE_SPAN 3, 62.5 and 1,000 symbols/s
-     - A alone at the sum, 62.5 and 1,000 symbols/s
+     - Mean and worst error, 62.5 symbols/s
+     - Mean and worst error, 1,000 symbols/s
    * - 0 and 0 dB
      - 3.0 dB
-     - -0.07 dB
-     - -0.16 dB
-     - +0.13 and +0.20 dB
-     - +0.19 and +0.06 dB
+     - -0.16 and -0.85 dB
+     - -0.14 and -0.79 dB (5 of 8 decoded)
    * - 3 and 3 dB
      - 6.0 dB
-     - -0.38 dB
-     - -0.49 dB
-     - -0.06 and -0.08 dB
-     - -0.25 and -0.04 dB
+     - -0.40 and -0.85 dB
+     - -0.48 and -0.90 dB
    * - 4.8 and 4.8 dB
      - 7.8 dB
-     - -0.61 dB
-     - -0.41 dB
-     - -0.14 and +0.06 dB
-     - -0.01 and -0.14 dB
+     - -0.45 and -0.82 dB
+     - -0.25 and -0.63 dB
    * - 3 and 10 dB
      - 10.8 dB
-     - -1.28 dB
-     - -1.17 dB
-     - -0.15 and -0.14 dB
-     - -0.14 and -0.14 dB
+     - -0.35 and -0.59 dB
+     - -0.37 and -0.69 dB
    * - 10 and 3 dB
      - 10.8 dB
-     - -1.14 dB
-     - -1.38 dB
-     - -0.09 and -0.25 dB
-     - -0.10 and +0.06 dB
+     - -0.39 and -0.76 dB
+     - -0.45 and -0.77 dB
    * - 9 and 9 dB
      - 12.0 dB
-     - -1.18 dB
-     - -1.12 dB
-     - -0.29 and -0.08 dB
-     - -0.13 and -0.17 dB
+     - -0.51 and -0.70 dB
+     - -0.35 and -0.81 dB
    * - 12 and 12 dB
      - 15.0 dB
-     - -2.37 dB
-     - -1.90 dB
-     - -0.45 and -0.34 dB
-     - -0.06 and -0.21 dB
+     - -0.58 and -1.24 dB
+     - -0.48 and -0.75 dB
    * - 6 and 16 dB
      - 16.4 dB
-     - -3.81 dB
-     - -3.43 dB
-     - -0.68 and -0.76 dB
-     - -0.20 and -0.29 dB
+     - -0.55 and -1.42 dB
+     - -0.65 and -1.00 dB
    * - 17 and 17 dB
      - 20.0 dB
-     - -4.79 dB
-     - -4.81 dB
-     - -1.38 and -1.22 dB
-     - -0.56 and -0.44 dB
+     - -0.78 and -1.21 dB
+     - -0.76 and -1.06 dB
 
-The last two columns come from the same test with ``+span=3`` (an averaging span of 128 symbols) and with ``+alone=1``.
-With the longer span the combined reading is within 0.5 dB of the sum up to 15 dB and 1.2 to 1.4 dB low at 20 dB, with 5 of 142 bursts outside 1.5 dB, so the low reading grows as the span shortens.
-Without the halfbands (``+ddc=0``) the combined errors are within 0.45 dB of these, so the low reading comes from the combined estimate and not from the filters.
-At 0 and 0 dB two of the eight bursts at 62.5 symbols/s held an inverted stretch (up to 141 wrong decisions in a row, one burst with COMBINE_SPAN 3), and two of eight at 1,000 symbols/s reached TRACK less than 4 symbols before the sync word, where A alone at 3 dB decoded all sixteen with at most 2 wrong decisions in a row.
-The specification sets no target at a sum of 3 dB with each antenna at 0 dB.
+On commit c17749b, before the combiner divided its weights by the lanes' summed S, the same test failed.
+There the reading fell further below the sum the higher the sum was, from -1.2 dB at 12 dB to -4.8 dB at 20 dB, with 51 of 142 bursts outside 1.5 dB, while A alone at the sum's Es/N0 (``+alone=1``) read within 0.6 dB and COMBINE_SPAN 3 (``+span=3``) brought the combined reading within 1.4 dB at the mean.
+
+At 0 and 0 dB one of the eight frames at 62.5 symbols/s held an inverted stretch of 141 wrong decisions, and three of the eight bursts at 1,000 symbols/s did not find the sync word in time (one reached TRACK late, one found no sync word and one found it at the wrong symbol).
+A alone at 3 dB, run on commit c17749b, decoded all sixteen with at most 2 wrong decisions in a row.
+The specification sets no target at a sum of 3 dB with each antenna at 0 dB (see the known issues).
 
 Threshold of combined channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -953,7 +934,7 @@ Requirements and findings
    * - Combined uncoded BER at 4.8 dB on each antenna over the carrier and clock ranges, antennas in antiphase or turning through it (C1), B turning at up to 0.5 Hz and fading by 10 dB. Outside CI.
      - ``lane_combined_ber``, ``lane_combined_antiphase``, ``lane_combined_fading``
      -
-   * - Es/N0 of a combined burst within 1.5 dB of the sum of the antennas', and B share within 32. Outside CI. Fails, see the known issues.
+   * - Es/N0 of a combined burst within 1.5 dB of the sum of the antennas', and B share within 32. Outside CI.
      - ``lane_combined_esn0``
      -
    * - R2 DC and channels 0 and 31
