@@ -19,13 +19,10 @@ module wr_trk_combine
     output logic                           cover_below_minimum
 );
 
-  localparam int unsigned MUL_A_W = COMBINE_MUL_A_W;
   localparam int unsigned MUL_P_W = COMBINE_PRODUCT_W;
-  localparam int unsigned RECIP_W = COMBINE_RECIP_W;
   localparam int unsigned RECIP_EXP_W = COMBINE_EXP_W;
   localparam int unsigned SQUARE_W = COMBINE_SQUARE_W;
   localparam int unsigned CONJ_W = COMBINE_CONJ_W;
-  localparam int unsigned NORMAL_W = COMBINE_NORMAL_W;
   localparam int unsigned ENTRY_W = $bits(combine_entry_t);
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam int unsigned MAG_W = COMBINE_MAG_W;
