@@ -513,7 +513,7 @@ Both estimate tests check every burst against the 1.5 dB tolerance and, at every
 ``lane_gain_steps`` runs AGC steps in the middle of the frame, as described under AGC gain steps.
 
 The combiner's tests run ``tb_trk_comb``, which adds lane 1's tap fields, the ANTENNA setting and ``combine_span`` to the flat ports, and check every symbol, B share and event against ``dv/trk/trk_combine_model.h``, a C++ model of this page with the combiner.
-Each takes about 20 s of one core.
+Each takes 10 to 25 s of one core, and their shared build a few seconds.
 
 .. list-table::
    :header-rows: 1
