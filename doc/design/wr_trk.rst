@@ -497,7 +497,7 @@ Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
 A channel has at most one symbol end in the combiner's queue, so that queue never overflows either, which the checker asserts.
 
-With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 189,888 cells, 24,586 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.26 ns on the path from lane 0's rotator through the accumulation into the weighted sums' first stage.
+With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 190,064 cells, 24,586 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.27 ns on a path of the combiner into its reciprocal.
 Lane 1's state and the combiner's state take 20 of the macros, and the combiner's word and queue most of the new registers.
 The layout and the equivalence check have not been run on this RTL.
 
@@ -513,7 +513,7 @@ Both estimate tests check every burst against the 1.5 dB tolerance and, at every
 ``lane_gain_steps`` runs AGC steps in the middle of the frame, as described under AGC gain steps.
 
 The combiner's tests run ``tb_trk_comb``, which adds lane 1's tap fields, the ANTENNA setting and ``combine_span`` to the flat ports, and check every symbol, B share and event against ``dv/trk/trk_combine_model.h``, a C++ model of this page with the combiner.
-Each takes about 20 s of one core.
+Each takes 10 to 25 s of one core, and their shared build a few seconds.
 
 .. list-table::
    :header-rows: 1
