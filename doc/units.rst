@@ -129,6 +129,7 @@ For a channel in the A or B setting it takes lane 0 alone with no shift, whateve
 The block sums, totals and sum of totals are one bit wider than for one lane, so two full-scale lanes never wrap.
 
 ``wr_trk`` derotates both lanes with the channel's one carrier oscillator and combines them in ``wr_trk_combine``, described with the unit.
+The combiner runs once per symbol from a queue and may write a channel's estimates up to about 2,100 cycles after the symbol's end, because they are next read at the channel's next symbol end, at least 14 tap samples later. Every other part of the tracker's context keeps the 1,088-cycle rule.
 Lane 1 has weight zero in every tap sample whose slot has ``lane1_valid`` clear, and its estimates restart when it returns.
 ``b_share`` on the symbol interface is B's share as the record defines it, from the estimates at that symbol.
 ``wr_fsync`` sends ``b_share`` of the frame's last coded symbol in ``aux[23:16]`` of ``EV_FRAME_COMPLETE``, and ``wr_ctx`` writes it into the record.
