@@ -341,7 +341,7 @@ Record header, as four little-endian 64-bit words:
      - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete. It saturates at 0xFFFF (24.08 dB) and never wraps.
    * - 2
      - 55:48
-     - B share: antenna B's share of the combined signal-to-noise ratio at the end of the frame, in 1/256 (below). 0 if the frame was never complete.
+     - B share: antenna B's share of the combined signal-to-noise ratio over the burst, in 1/256 (below). 0 if the frame was never complete.
    * - 2
      - 56
      - Inverted: the sync word was received inverted.
@@ -368,7 +368,7 @@ Each antenna's power |X_i(k)|^2 is divided by F_i, the mean of |X_i|^2 over ever
 Peak and floor are then 4,096 x P at the peak and 4,096 x the mean of P over the floor bins, each within 3 plus 2^-19 of its value of the exact figure and saturating at 0xFFFFFFFF, and the exponent field reads 0.
 With noise alone the floor of a combined record is therefore near 8,192 with both antennas and near 4,096 with one.
 
-B share is round(256 x S_B / (S_A + S_B)), saturating at 255, where S_A and S_B are the tracker's estimates of each antenna's Es/N0 at the end of the frame.
+B share is round(256 x S_B / (S_A + S_B)), saturating at 255, where S_A and S_B are the tracker's estimates of each antenna's Es/N0, each averaged over the symbols since B last took weight in the burst (a running mean that weighs every symbol by at least 1/256), as they stand at the end of the frame.
 It reads 0 in an A record and 255 in a B record whose frame was complete.
 A combined record with B absent at the end of the frame reads 0.
 
@@ -411,7 +411,7 @@ Payload, node, length, status, channel, epoch and sequence number must match exa
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
 For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios), or A's alone where B was absent at the end of the frame.
-The B share of a combined burst whose two antennas are each at 3 dB or more must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum.
+The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.
 The sync stamp must be within 1/8 symbol of the time at which the last sample of the sync word's last symbol entered ``s_axis_tdata``, as stamped by the timebase.
