@@ -469,6 +469,16 @@ Of the full set, these ran once each with seed 1 on the same RTL and build.
      - FAIL (known issue): all 17 combined bursts decoded with their frequency and stamp in tolerance and B shares within 17 of the truth, and B's AGC settled with the strong antenna and the carrier on B. The Es/N0 of 16 records read 3.2 to 14.6 dB where the sum was 46 to 49 dB.
      - 42,401,908
      - 495 s
+   * - ``top_dead_b_gain``
+     - FAIL (known issue): all 32 bursts decoded, B's AGC took its 13 dB of extra noise, and the 16 B shares checked were within 29 of the truth. Eleven records read their Es/N0 1.6 to 2.6 dB low, seven of them bursts on A alone beside the dead B.
+     - 76,801,923
+     - 1,286 s
+   * - ``top_isolation_antenna``
+     - No result: the main run and its reference each stopped at the harness's limit of 20 errors, all of them low combined Es/N0 readings, at 65,598,870 and 64,498,818 cycles (about 0.8 s of the 1.36 s of air). The A channels' records could only be compared up to those points, and three of the eight channels had a record more in the main run because it stopped later.
+     - 65,598,870 and 64,498,818
+     - 1,206 s
+
+``top_capacity_combined`` was not run for lack of time. Its 64 combined bursts would also reach the limit of 20 errors while the combined Es/N0 reads low.
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
