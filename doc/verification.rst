@@ -379,6 +379,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Capacity with all 32 channels combined: two 16-byte bursts on each, at 1,000 symbols/s on both antennas, AXI stalled on half the cycles.
      - 1.45
      - full
+   * - ``top_combine_span``
+     - The same combined bursts at COMBINE_SPAN 0 and 3, with B at A's level (11 and 15 dB) or noise alone on B.
+     - 0.49
+     - full
 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
 ``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
@@ -477,6 +481,11 @@ Of the full set, these ran once each with seed 1 on the same RTL and build.
      - No result: the main run and its reference each stopped at the harness's limit of 20 errors, all of them low combined Es/N0 readings, at 65,598,870 and 64,498,818 cycles (about 0.8 s of the 1.36 s of air). The A channels' records could only be compared up to those points, and three of the eight channels had a record more in the main run because it stopped later.
      - 65,598,870 and 64,498,818
      - 1,206 s
+
+   * - ``top_combine_span``
+     - FAIL (known issue): all nine bursts decoded. The four channels at COMBINE_SPAN 3 read their Es/N0 within tolerance, and the four at COMBINE_SPAN 0 read low: 11.17 and 14.70 dB with both antennas at 11 and 15 dB (sums of 14.01 and 18.01 dB), and 9.39 and 11.69 dB with noise alone on B (A at 11 and 15 dB).
+     - 40,001,916
+     - 404 s
 
 ``top_capacity_combined`` was not run for lack of time. Its 64 combined bursts would also reach the limit of 20 errors while the combined Es/N0 reads low.
 
