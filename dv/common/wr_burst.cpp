@@ -52,6 +52,18 @@ double esn0_b_at(const BurstSpec& burst, double time) {
   return burst.esn0_b_db + burst.fade_db * fraction;
 }
 
+double esn0_b_mean_db(const BurstSpec& burst, double time) {
+  // Average the linear Es/N0 of a fading antenna from the burst's start to the time
+  constexpr int kPoints = 64;
+  if (time <= burst.start || burst.fade_db == 0.0) return esn0_b_at(burst, time);
+  double sum = 0.0;
+  for (int point = 0; point < kPoints; ++point) {
+    const double at = burst.start + (time - burst.start) * (point + 0.5) / kPoints;
+    sum += std::pow(10.0, esn0_b_at(burst, at) / 10.0);
+  }
+  return 10.0 * std::log10(sum / kPoints);
+}
+
 BurstGenerator::BurstGenerator(uint64_t seed, double noise_rms, int antenna)
     : noise_rng_(seed ^ 0x6e6f697365ULL), seed_(seed), antenna_(antenna), noise_rms_(noise_rms) {}
 

@@ -56,6 +56,8 @@ struct BurstSpec {
 
 // B's Es/N0 at an air time inside the burst, fade included
 double esn0_b_at(const BurstSpec& burst, double time);
+// B's Es/N0 as the linear mean over the burst up to a time, in dB
+double esn0_b_mean_db(const BurstSpec& burst, double time);
 
 // Es/N0 of two antennas combined by maximal ratio, as linear ratios added
 inline double combined_esn0_db(double a_db, double b_db) {

@@ -399,7 +399,7 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   const int setting = antenna_acts_as(antenna_of(channel, record.epoch()));
   const LaneB lane_b = setting == kAntennaCombined && lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
   const double a_db = spec.on_a ? spec.esn0_db : -99.0;
-  const double b_db = spec.on_b ? esn0_b_at(spec, burst.end) : -99.0;
+  const double b_db = spec.on_b ? esn0_b_mean_db(spec, burst.end) : -99.0;
   std::vector<double> truths;
   if (setting == kAntennaA) truths = {a_db};
   if (setting == kAntennaB) truths = {b_db};
@@ -475,7 +475,7 @@ void Scoreboard::check_antenna_fields(const Record& record, const ExpectedBurst&
   ++combined_checked_;
   const LaneB lane_b = lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
   const double a_db = spec.on_a ? spec.esn0_db : -99.0;
-  const double b_db = spec.on_b ? esn0_b_at(spec, burst.end) : -99.0;
+  const double b_db = spec.on_b ? esn0_b_mean_db(spec, burst.end) : -99.0;
   if (lane_b == LaneB::kAbsent) ++combined_absent_;
   if (lane_b == LaneB::kAbsent && record.b_share() != 0)
     fail(format("B share %d with lane B absent at the end of the frame, expected 0", record.b_share()));
@@ -487,7 +487,7 @@ void Scoreboard::check_antenna_fields(const Record& record, const ExpectedBurst&
     ++shares_checked_;
     share_worst_ = std::max(share_worst_, std::fabs(error));
     if (std::fabs(error) > 32.0)
-      fail(format("B share %d, expected %.1f within 32 (A %.1f dB, B %.1f dB at the end)", record.b_share(), expected,
+      fail(format("B share %d, expected %.1f within 32 (A %.1f dB, B %.1f dB over the burst)", record.b_share(), expected,
                   a_db, b_db));
   }
 
