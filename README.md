@@ -3,14 +3,17 @@
 Wallowa-RX is a 32-channel burst receiver for BPSK at 31.25 to 1,000 symbols/s, written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 It channelizes a 1.024 MS/s IQ stream, finds bursts by an FFT search, recovers symbol timing and carrier, decodes a K = 7 rate-1/2 frame and writes time-stamped records to memory over AXI4.
 The host retunes channels through an APB shadow bank with commit and abort, and a retune never touches another channel's packet.
-This is release 1.0.
+This is release 1.0 with two-antenna maximal-ratio combining added.
+Combining is built and tested at unit, lane and top level; its closure for release 1.1 (the layout of the whole block and the full-size runs on its RTL) is not finished, as the known issues say.
 
 ```
-AXIS -> wr_ingress -> wr_chan -> wr_ddc -+- search tap --> wr_acqbuf -> wr_fft ----------+
- IQ      DC, power,   32-channel  NCO and |                                                |
-         AGC, stamp   polyphase   halfband+- tracking tap -> wr_tsrch -> wr_trk -> wr_fsync|
-                                                                                 |        |
-APB <--> wr_regs (registers, timebase, PPS) <--> wr_ctx (states, scheduler) <----+--------+
+AXIS A -> wr_ingress ---+
+                        +-> wr_chan --> wr_ddc -+- search tap --> wr_acqbuf -> wr_fft ----------+
+AXIS B -> wr_ingress_b -+   pairing,    NCO and |                                                |
+          DC, power,        32-channel  halfband+- tracking tap -> wr_tsrch -> wr_trk -> wr_fsync|
+          AGC, stamp        polyphase   (two lanes from wr_ddc on)                  |        |
+                                                                                    |        |
+APB <--> wr_regs (registers, timebase, PPS) <--> wr_ctx (states, scheduler) <-------+--------+
                                                     |                 ^
 AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Viterbi, CRC)
 ```
@@ -25,7 +28,14 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - Records with a per-channel sequence number, the epoch of the settings, a sync stamp to 1/16 symbol, frequency, Es/N0, peak and floor, in four rings with interrupt coalescing.
 - Shadow configuration with commit and abort per channel, adopted at each channel's next idle point.
 - Global settings (gain target, timebase step, coalescing, ring addresses) that change while channels hold lock.
-- An AGC with a fast attack of up to 8 dB a power block and a dead band judged on 16-block windows, whose every gain step travels with the samples to the trackers, so a burst keeps its lock while the gain moves, and its Es/N0 estimate while the gain moves by at most 16 steps (8 dB) within one tracking sample (see the known issues).
+- An AGC with a fast attack of up to 8 dB a power block and a dead band judged on 16-block windows, whose every gain step travels with the samples to the trackers, so a burst keeps its lock and its Es/N0 estimate while the gain moves.
+
+## Two-antenna combining
+
+- A second IQ stream for antenna B with its own DC remover, power meter, AGC and overflow flag, enabled by B_ENABLE and clock-gated while it is clear, when the block behaves as with antenna A alone.
+- Pairing of B's samples with A's by count in a 64-sample skew buffer, with a bounded wait and zero fill at each frame end, slips counted, a declared loss of B with its interrupt, and a fresh pairing when B returns, so a late, stalled or runaway B never moves the pairing.
+- A per-channel ANTENNA setting (A, B or combined) in the shadow bank, adopted under the epoch rules, and records that carry the setting and B's share of the combined signal.
+- A second datapath lane in lockstep from the DDC on, used only by combined channels: a combined FFT search on the sum of each antenna's power over its own noise floor, a timing search that weights each antenna by its floor, and a maximal-ratio combiner in the tracker with a reference antenna that keeps the phase continuous through antiphase.
 
 The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
@@ -60,13 +70,24 @@ Each figure names the make target that measured it.
 | Frequency error of the first hit at 20, 25 and 30 dB, 288 bursts | at most 0.25 bin RMS | 0.124 bin | `make run-search_strong` |
 | Es/N0 error from 3 to 20 dB, bursts shaped by the DDC filters, 32 a point | within 1.5 dB | mean plus 3 deviations at most 1.31 dB | `make run-lane_estimates_ddc` |
 | Es/N0 error with AGC steps of +6, -6 and -20 dB and back in mid-frame, 62.5 and 1,000 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst 1.15 dB, every burst decoded | `make run-lane_gain_steps` |
-| Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | missed: worst -6.44 dB at 20 dB, every burst decoded with no loss of lock (known issue) | `make FULL=1 run-lane_gain_attack` |
+| Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst -1.03 dB, every burst decoded with no loss of lock | `make FULL=1 run-lane_gain_attack` |
 | Es/N0 of strong bursts, 20 to 40 dB, 62.5 and 1,000 symbols/s, 16 a point | within 1.5 dB of the true value or of 24.08 dB, whichever is lower | missed: 3 of 288 bursts outside, at 24 and 25 dB (known issue) | `make run-lane_estimates_strong` |
 | FFT SQNR against NumPy at 2,048 points | at least 50 dB | 58.2 dB | `make run-fft_sqnr` |
 | Worst search result after its window, 32 channels at 2,048 points | at most 8 ms | 5.55 ms | `make run-fft_sched` |
 | Channelizer passband ripple and stopband | 0.5 dB, 60 dB | 0.0009 dB, 74.4 dB | `make run-chan_mask` |
 | Bursts reaching the sync word in TRACK, every block length and detection phase, 3 dB | the design review's R1 case | 0.973 to 1.000 | `make run-lane_r1` |
 | Decode of a 128-byte frame | at most 8,000 cycles | 5,572 cycles | `make run-vit_control` |
+| Combined: uncoded BER at 4.8 dB on each antenna, random antenna phases, 62.5 and 1,000 symbols/s, at least 50,000 symbols each | at most 1e-3 | 3.5e-4 and 4.0e-4 | `make run-lane_combined_ber` |
+| Combined: BER with B noise only (also at 13 dB more gain, and absent) and A at 8.3 dB | at most 1e-3 | at most 4.0e-4 in every cell | `make run-lane_combined_dead` |
+| Combined: B's relative phase turning at up to 0.5 Hz and its level falling 10 dB during the burst, 6 dB each | no burst lost | 32 of 32 decoded | `make run-lane_combined_fading` |
+| Combined: static phase differences of 170 to 190 degrees and a relative phase turning through 180 degrees | every burst decoded, no inverted stretch | 48 of 48 decoded, longest run of wrong decisions 1 | `make run-lane_combined_antiphase` |
+| Combined: Es/N0 of combined bursts, 3 to 20 dB, against the sum of the antennas' Es/N0 | within 1.5 dB | 141 of 141 within, worst -1.42 dB | `make run-lane_combined_esn0` |
+| Combined: detection probability at 1.5 dB on each antenna, 62.5 symbols/s, threshold 16.0, 256 bursts | at least 0.9 | 0.996 | `make run-search_combined_detect` |
+| Combined: false detections over 2,003 noise-only windows, threshold 16.0 | at most 1e-3 per window | 0 | `make run-search_combined_false` |
+| Combined: frequency error of the first hit at 1.5 dB on each antenna | at most 0.25 bin RMS | 0.164 bin (0.206 at +/-1.5 kHz) | `make run-search_combined_detect` |
+| Combined: detection with B noise only at 13 dB more gain than A, A at 3 dB | at least 0.9 | 0.969, 0 false detections in 2,003 windows | `make run-search_combined_dead` |
+| Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.43 ms | `make run-fft_sched_combined` |
+| Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.6 % of branches | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 28 killed, 3 proved equivalent, none waived | `make mutants` |
 
