@@ -128,7 +128,8 @@ At the time of writing it holds these:
 - The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
 - Above 20 dB the Es/N0 estimate reads further below the true value as the Es/N0 rises (about 1.1 dB low at 24 dB on bursts through the DDC's filters), so a few bursts at 21 to 25 dB miss the tolerance (`lane_estimates_strong`). The cause is the symbol timing's slip loop and the halfbands' transition loss, not the estimator's arithmetic. No top-level case sends bursts at 20 to 25 dB.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
-- When the AGC's attack puts more than 16 gain steps into one tracking sample (62.5 symbols/s and below), the tracker applies 8 dB at once and the Es/N0 estimate of a burst in progress can read up to 6.4 dB low, while the burst still decodes (`lane_gain_attack`). With power blocks shorter than 1,024 samples the DDC can also apply some gain steps early to channels below 250 symbols/s (`lane_gain_short_blocks`). A tracker change that mends the first was tried and is not in the release RTL.
+- With power blocks shorter than 1,024 samples the DDC can apply some gain steps early to channels below 250 symbols/s, and one seed of `lane_gain_short_blocks` reads an Es/N0 1.56 dB low in its -20 dB dip.
+- Combining: with each antenna at 0 dB (3 dB combined) some frames hold long runs of wrong decisions, where antenna A alone at 3 dB decodes (`combined_low_esn0_slips`, no target at that level). A dead antenna with 13 dB more gain still adds part of its noise to the timing search, because the weights are powers of two. `lane1_valid` follows B's presence in the slot's own frame and not the filters' memory, a kept combined hit can be compared with a window of the other lane set, lane 0's quantiser keeps the other antenna's scale after a change between A and B, and an AGC step of one antenna inside a symbol leaves that symbol weighted for the old gain. Each is listed with its cause.
 - The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
 - The full-size runs are outside CI and ran once each, one seed each.
