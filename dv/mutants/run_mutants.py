@@ -22,6 +22,9 @@ RUN_MARGIN = 120
 MAX_WAIVERS = 2
 PROOFS = ROOT / "dv/mutants/equiv"
 
+# Testbench and file list of each declared test
+BENCHES = {}
+
 # Variables of an outer make must not reach the copies
 MAKE_ENVIRONMENT = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES", "MAKE_TERMOUT", "MAKE_TERMERR")
 
@@ -96,6 +99,7 @@ def declared_tests():
         words = text.split()
         if len(words) == 4 and words[3].isdigit():
             tests[words[0]] = int(words[3])
+            BENCHES[words[0]] = (words[1], words[2])
     return tests
 
 
@@ -296,9 +300,17 @@ def run_baseline(names, tests, options):
         label = "pass " if verdict == "passed" else "FAIL "
         say(f"{label} baseline {test}" + ("" if verdict == "passed" else f": {verdict}, {detail}"))
 
-    # Build each test once, one at a time per test, in parallel across tests
+    # Run the tests of one testbench in turn, because they may share one build folder
+    groups = {}
+    for test in names:
+        groups.setdefault(BENCHES.get(test, test), []).append(test)
+
+    def chain(group):
+        for test in group:
+            one(test)
+
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        list(pool.map(one, names))
+        list(pool.map(chain, groups.values()))
     return results
 
 
