@@ -1045,6 +1045,117 @@ The first three need a reset or an abort around decoded bursts, and the next fou
 ``make coverage`` leaves them to ``top_reset_traffic`` and ``top_global_settings`` in ``make test``, whose case files name them in ``expect_cover`` lines, so a case fails if one of its points is not hit.
 The last two need the rest of an aborted burst to be decoded, which only ``top_abort_rest`` of the full set reaches (``make FULL=1 run-top_abort_rest``, outside CI), and its case file names them in an ``expect_cover`` line.
 
+Mutants of two-antenna combining
+--------------------------------
+
+Sixteen rows of the mutant table, M32 to M47, were drawn once by ``draw_mutants.py --changed-since main`` from the lines that two-antenna combining added or changed.
+Each row names the CI tests of its unit, and ``make mutants`` runs them in that order until one kills the mutant.
+The table below gives the outcome of a run of the whole table by ``run_mutants.py --jobs 3`` on the default simulator and six cores, with the wall-clock time of each row and, for a proved row, of its first proof.
+A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for M41) on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 14 28 16
+
+   * - Row
+     - Line
+     - Verdict
+     - Killed by or proved in
+     - Time (s)
+   * - M32
+     - ``wr_chan_pair.sv``, clearing ``end_pending``
+     - killed
+     - ``chan_flow``, assertion
+     - 4
+   * - M33
+     - ``wr_trk_combine.sv``, ``busy``
+     - equivalent
+     - ``dv/mutants/equiv/M33``
+     - 81, proof 601
+   * - M34
+     - ``wr_chan.sv``, frame ends taken
+     - killed
+     - ``chan_flow``, assertion
+     - 4
+   * - M35
+     - ``wr_trk_lane1.sv``, lane 1 rescale
+     - killed
+     - ``trk_combine``, check
+     - 20
+   * - M36
+     - ``wr_fft_engine.sv``, load write
+     - killed
+     - ``fft_sqnr``, assertion
+     - 6
+   * - M37
+     - ``wr_trk_combine_math.sv``, lane presence
+     - killed
+     - ``trk_combine``, check
+     - 21
+   * - M38
+     - ``wr_chan.sv``, frame due time
+     - waived
+     - equivalent by reasoning
+     - 38
+   * - M39
+     - ``wr_fft_weight.sv``, done
+     - killed
+     - ``fft_combined``, check
+     - 26
+   * - M40
+     - ``wr_chan_pair.sv``, ``frame_absent`` in reset
+     - killed
+     - ``chan_same``, check
+     - 20
+   * - M41
+     - ``wr_fft_lane.sv``, bank generate loop
+     - equivalent
+     - ``dv/mutants/equiv/M41``
+     - 35, proof 459
+   * - M42
+     - ``wr_chan.sv``, ``frames.bank`` in reset
+     - equivalent
+     - ``dv/mutants/equiv/M42``
+     - 38, proof 672
+   * - M43
+     - ``wr_trk.sv``, combined tap
+     - killed
+     - ``trk_unit``, check
+     - 6
+   * - M44
+     - ``wr_fft_weight.sv``, lane level
+     - killed
+     - ``fft_combined``, check
+     - 27
+   * - M45
+     - ``wr_chan.sv``, ``frames.b_present`` in reset
+     - equivalent
+     - ``dv/mutants/equiv/M45``
+     - 39, proof 654
+   * - M46
+     - ``wr_acqbuf.sv``, ``lane1_read_hit_held`` in reset
+     - waived
+     - equivalent by reasoning
+     - 44
+   * - M47
+     - ``wr_fft_engine.sv``, port B write enable
+     - killed
+     - ``fft_sqnr``, assertion
+     - 6
+
+Every survivor changes logic that no specified output depends on, so no test can kill it, and each got a proof or a waiver instead of a test.
+M33 inverts the combiner's ``busy`` flag, which the tracker leaves open.
+M41 adds a third bank to ``wr_fft_lane`` whose port signals index past their arrays, so it reads nothing defined and drives nothing.
+M42 and M45 change the reset value of ``frames.bank`` and ``frames.b_present``, which carry a meaning only with ``frames.done``, and the proofs compare ``wr_chan`` with the fields passed on only with the pulse.
+Together the four new proofs took about 40 minutes of wall-clock time at two or three jobs each, which ``make mutants`` spends whenever it finds no passing proof of the same inputs, as in a fresh CI run.
+M38 and M46 are waived with their reasons in ``dv/mutants/waivers.txt``.
+M38 could change a frame's due time only with four frames pending, which the intake does not allow, and the proof would need that bound on the pass schedule.
+M46 differs only in lane 1's read data in the first cycle after reset, while ``rd_valid`` is low, and a proof would have to map both rings of ``wr_acqbuf`` into flops.
+
+On the same RTL, rows M00 to M31 kept the verdicts of the release: 28 killed and M10, M20 and M28 proved equivalent (277 s with ``--jobs 3``, the proof of M28 reused from a run just before).
+Ten of them were given the new line numbers of their unchanged text (M03, M09, M12, M17, M25, M26, M27, M29, M30 and M31).
+The whole table of 47 rows gives 38 killed, 7 proved equivalent and 2 waived, in 430 s with every proof reused.
+
 Open points in the specification
 --------------------------------
 
