@@ -99,7 +99,9 @@ TEST_FILTER ?= %
 TEST_NAMES   = $(filter $(TEST_FILTER),$(TESTS))
 KNOWN_ISSUES ?= dv/known_issues.txt
 
-# Each test goes to the runner as NAME:TIME_LIMIT, with :BUILD for a shared build.
+# Each test goes to the runner as NAME:TIME_LIMIT, with :BUILD for a shared build. A build is
+# shared when another test names it, which includes the test whose own folder others borrow.
+SHARED_BUILDS = $(sort $(foreach test,$(TESTS),$($(test)_BUILD)))
 # The runner writes its verdicts to TEST_RESULTS if given, and takes those of TAKEN_TESTS from TAKE_RESULTS of an earlier run.
 test:
 	@test -n "$(TEST_NAMES)" || { echo "error: no test matches $(TEST_FILTER)"; exit 1; }
@@ -107,7 +109,7 @@ test:
 		--known-issues $(KNOWN_ISSUES) --run-root $(RUN_ROOT) \
 		$(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
 		$(if $(TAKE_RESULTS),--take $(TAKE_RESULTS) --taken $(subst $(space),$(comma),$(strip $(TAKEN_TESTS)))) \
-		$(foreach test,$(TEST_NAMES),$(test):$(call test_timeout,$(test))$(if $($(test)_BUILD),:$($(test)_BUILD)))
+		$(foreach test,$(TEST_NAMES),$(test):$(call test_timeout,$(test))$(if $(filter $(call test_build,$(test)),$(SHARED_BUILDS)),:$(call test_build,$(test))))
 
 list-tests:
 	@$(foreach test,$(TESTS),echo "$(test) $($(test)_TOP) $($(test)_F) $(call test_timeout,$(test))";)

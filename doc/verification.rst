@@ -1049,6 +1049,7 @@ Mutants of two-antenna combining
 --------------------------------
 
 Sixteen rows of the mutant table, M32 to M47, were drawn once by ``draw_mutants.py --changed-since main`` from the lines that two-antenna combining added or changed.
+M33 inverted the combiner's ``busy`` flag, which fed nothing. It survived and was proved equivalent (601 s), and then the flag was taken out of the design as unused logic, so its line is gone and its row left the table as the rules say.
 Each row names the CI tests of its unit, and ``make mutants`` runs them in that order until one kills the mutant.
 The table below gives the outcome of a run of the whole table by ``run_mutants.py --jobs 3`` on the default simulator and six cores, with the wall-clock time of each row and, for a proved row, of its first proof.
 A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for M41) on a machine shared with other runs.
@@ -1067,11 +1068,6 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
      - killed
      - ``chan_flow``, assertion
      - 4
-   * - M33
-     - ``wr_trk_combine.sv``, ``busy``
-     - equivalent
-     - ``dv/mutants/equiv/M33``
-     - 81, proof 601
    * - M34
      - ``wr_chan.sv``, frame ends taken
      - killed
@@ -1144,17 +1140,16 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
      - 6
 
 Every survivor changes logic that no specified output depends on, so no test can kill it, and each got a proof or a waiver instead of a test.
-M33 inverts the combiner's ``busy`` flag, which the tracker leaves open.
 M41 adds a third bank to ``wr_fft_lane`` whose port signals index past their arrays, so it reads nothing defined and drives nothing.
 M42 and M45 change the reset value of ``frames.bank`` and ``frames.b_present``, which carry a meaning only with ``frames.done``, and the proofs compare ``wr_chan`` with the fields passed on only with the pulse.
-Together the four new proofs took about 40 minutes of wall-clock time at two or three jobs each, which ``make mutants`` spends whenever it finds no passing proof of the same inputs, as in a fresh CI run.
+Together the new proofs (with M33's) took about 40 minutes of wall-clock time at two or three jobs each, which ``make mutants`` spends whenever it finds no passing proof of the same inputs, as in a fresh CI run.
 M38 and M46 are waived with their reasons in ``dv/mutants/waivers.txt``.
 M38 could change a frame's due time only with four frames pending, which the intake does not allow, and the proof would need that bound on the pass schedule.
 M46 differs only in lane 1's read data in the first cycle after reset, while ``rd_valid`` is low, and a proof would have to map both rings of ``wr_acqbuf`` into flops.
 
 On the same RTL, rows M00 to M31 kept the verdicts of the release: 28 killed and M10, M20 and M28 proved equivalent (277 s with ``--jobs 3``, the proof of M28 reused from a run just before).
 Ten of them were given the new line numbers of their unchanged text (M03, M09, M12, M17, M25, M26, M27, M29, M30 and M31).
-The whole table of 47 rows gives 38 killed, 7 proved equivalent and 2 waived, in 430 s with every proof reused.
+The whole table of 47 rows gave 38 killed, 7 proved equivalent and 2 waived, in 430 s with every proof reused, and without M33 the 46 rows give 38 killed, 6 proved equivalent and 2 waived.
 
 Open points in the specification
 --------------------------------

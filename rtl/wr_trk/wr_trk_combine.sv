@@ -12,7 +12,6 @@ module wr_trk_combine
     input  logic                           read_enable,
     input  logic           [CHANNEL_W-1:0] read_channel,
     output weights_t                       read_word,
-    output logic                           busy,
     output logic                           cover_both_weighted,
     output logic                           cover_switch,
     output logic                           cover_absent,
@@ -151,7 +150,6 @@ module wr_trk_combine
   );
 
   assign queue_pop = (step == STEP_IDLE) && queue_valid;
-  assign busy = (step != STEP_IDLE) || queue_valid;
 
   wr_ram_2p #(
       .WIDTH(ESTIMATES_W),

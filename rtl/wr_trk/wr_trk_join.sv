@@ -68,10 +68,6 @@ module wr_trk_join
   logic signed    [COMBINED_W-1:0] s6_sum_boundary;
   logic           [  OFFSET_W-1:0] s6_sum_offset;
   combine_entry_t                  combine_entry;
-  // verilator lint_off UNUSEDSIGNAL
-  // The combiner's busy flag and the stages' unused fields feed nothing.
-  logic                            combine_busy;
-  // verilator lint_on UNUSEDSIGNAL
 
   // The prompt holds the weighted sum within +/-(2^21 - 1)
   function automatic logic signed [PROMPT_W-1:0] saturate_prompt(
@@ -213,7 +209,6 @@ module wr_trk_join
       .read_enable        (s2_read),
       .read_channel       (s2_channel),
       .read_word          (weights_read),
-      .busy               (combine_busy),
       .cover_both_weighted(cover_both_weighted),
       .cover_switch       (cover_switch),
       .cover_absent       (cover_absent),
