@@ -1010,18 +1010,18 @@ Requirements and findings
    * - Reset while slow-rate channels are inside bursts and a commit is held pending, with the rest of the slow bursts on the air after it
      - ``top_slow_reset`` (full set)
      - ``reset_in_traffic``, ``reset_with_write_in_flight``
-   * - Each ANTENNA setting in the records (A, B, combined)
-     - ``top_combined``, ``top_antenna_commits``, ``top_reset_two_streams``; ``top_isolation_antenna`` (full set) also reaches setting 3
-     - ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``, ``record_antenna_3``
+   * - Each ANTENNA setting in the records (A, B, combined). The reserved code 3 reaches the records only in ``top_isolation_antenna`` (full set), and the cover point of ``wr_ctx``'s checker for each adopted code is hit by ``ctx_antenna``.
+     - ``top_combined``, ``top_antenna_commits``, ``top_reset_two_streams``, ``ctx_antenna``
+     - ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``
    * - C1 combining through antiphase and a change of the stronger antenna (the stimulus of a reference lane switch)
      - ``top_combined``, ``top_pairing``, ``top_antenna_commits``
      - ``combined_antiphase``, ``combined_level_crossing``
    * - C2 a dead antenna with the higher gain, and one antenna 40 dB stronger
      - ``top_dead_b_gain``, ``top_strong_antenna`` (full set); noise alone on one antenna of a channel in ``top_combined``
      -
-   * - C3 an absent or zero lane in a combined channel
-     - ``top_combined`` (noise alone on A or B), ``top_pairing`` (B lost), ``top_antenna_commits`` (B_ENABLE cleared)
-     - ``combined_lane_b_absent``, ``b_enable_cleared``
+   * - C3 an absent or zero lane in a combined channel. No combined record of a case in ``make test`` ends its frame with B absent, so the harness's point for that (``combined_lane_b_absent``) is not in this plan. The tracker's checker has a cover point for an absent lane 1, hit by ``trk_combine_absent``.
+     - ``top_combined`` (noise alone on A or B), ``top_pairing`` (B lost), ``top_antenna_commits`` (B_ENABLE cleared), ``trk_combine_absent``
+     - ``b_enable_cleared``
    * - C4 pairing by count: B late within and past the wait, B lost after B_LOSS_FRAMES slips and paired again
      - ``top_pairing``, ``top_selftest`` (the pairing model on hand-made arrival times)
      - ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired``
@@ -1044,6 +1044,9 @@ Measured outside the coverage run: ``reset_with_write_in_flight``, ``decoded_aft
 The first three need a reset or an abort around decoded bursts, and the next four a change of a global setting while channels hold lock, which only the long cases reach.
 ``make coverage`` leaves them to ``top_reset_traffic`` and ``top_global_settings`` in ``make test``, whose case files name them in ``expect_cover`` lines, so a case fails if one of its points is not hit.
 The last two need the rest of an aborted burst to be decoded, which only ``top_abort_rest`` of the full set reaches (``make FULL=1 run-top_abort_rest``, outside CI), and its case file names them in an ``expect_cover`` line.
+
+Measured outside the coverage run: ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``, ``combined_antiphase``, ``combined_level_crossing``, ``b_enable_cleared``, ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired`` and ``stream_b_first_cycle_after_reset``.
+These are the points of two-antenna combining, which only the cases with antenna B reach: ``top_combined``, ``top_pairing``, ``top_antenna_commits`` and ``top_reset_two_streams`` in ``make test``, whose case files name them in ``expect_cover`` lines.
 
 Mutants of two-antenna combining
 --------------------------------
