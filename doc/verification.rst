@@ -428,66 +428,41 @@ A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can r
 Antenna B cases
 ~~~~~~~~~~~~~~~
 
-The four antenna B cases of the CI set ran once each with seed 1 on the RTL of the combining merge (commit 8875ed4), built at -O2 without link-time optimisation on a machine shared with other jobs.
+The four antenna B cases of the CI set and three of the full set ran once each with seed 1 on commit c741c57, built with the CI options on a machine shared with other jobs.
 A decoded 8-byte burst at 1,000 symbols/s is 0.364 s on the air, so each case needs about 0.5 s of air, or 40 million cycles.
 At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 270 s of processor time a case, and ``top_pairing`` runs its reference beside it, so the four add about 20 minutes of processor time to ``make test``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 16 14
+   :widths: 22 58 20
 
    * - Case
      - Result
      - Cycles
-     - Wall time
    * - ``top_combined``
-     - FAIL (known issue): all nine bursts decoded with their frequency and stamp in tolerance, and every cover point of the case was hit. Four of the seven combined records read their Es/N0 1.55 to 1.66 dB below the sum of the antennas', and one B share was 34.5 from the truth.
+     - PASS: all nine bursts decoded, Es/N0 within 1.40 dB of the truth, frequency within 2.08 Hz and stamps within 0.093 symbol, every cover point of the case hit.
      - 40,001,913
-     - 487 s
    * - ``top_pairing``
-     - FAIL (known issue): every pairing check passed (B_STATUS and B_SLIPS compared 1,964 times, 17 to 19 slips allowed and in range, one loss with its B lost bit, paired again), all 11 bursts decoded, and the six A channels' records were bit-identical to the run with B quiet. The five combined records read 1.7 to 4.4 dB below the sum, and in the reference run two combined channels read about 2 dB below A alone.
-     - 40,001,922 and 39,601,095
-     - 488 s
+     - PASS: every pairing check (B_STATUS and B_SLIPS at each host service, slips in range, one loss with its B lost bit, paired again), all 11 bursts decoded, Es/N0 within 0.97 dB, and the six A channels' records bit-identical to the run with B quiet.
+     - 40,001,922 and its reference
    * - ``top_antenna_commits``
-     - FAIL (known issue): the commit from A to combined, the abort at the end of channel 11's frame, the B_ENABLE clear and set and both AGCs checked out. Four combined records read 2.7 to 3.7 dB below the sum.
+     - PASS: the commit from A to combined, the abort at the end of channel 11's frame, the B_ENABLE clear and set and both AGCs, five bursts decoded with Es/N0 within 1.09 dB.
      - 40,001,921
-     - 468 s
    * - ``top_reset_two_streams``
-     - PASS: 370 registers at their reset values after the reset, a transfer on each stream and the APB access in the first cycle, the five bursts after the reset decoded (two combined, two A, one B), and the cut bursts gave four NO_TIMING records and one NO_SYNC record, which the rules allow.
+     - PASS: registers at their reset values after the reset, a transfer on each stream and the APB access in the first cycle, the five bursts after the reset decoded (two combined, two A, one B) with Es/N0 within 0.93 dB, and the cut bursts' NO_TIMING and NO_SYNC records, which the rules allow.
      - 44,001,923
-     - 493 s
-
-``top_reset_two_streams`` was run a second time after a fix to the harness, which had left B_STATUS uncompared after a start close to the B_ENABLE write. It passed again with B_STATUS and B_SLIPS compared 2,166 times.
-
-Of the full set, these ran once each with seed 1 on the same RTL and build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 48 16 14
-
-   * - Case
-     - Result
-     - Cycles
-     - Wall time
-   * - ``top_strong_antenna``
-     - FAIL (known issue): all 17 combined bursts decoded with their frequency and stamp in tolerance and B shares within 17 of the truth, and B's AGC settled with the strong antenna and the carrier on B. The Es/N0 of 16 records read 3.2 to 14.6 dB where the sum was 46 to 49 dB.
-     - 42,401,908
-     - 495 s
-   * - ``top_dead_b_gain``
-     - FAIL (known issue): all 32 bursts decoded, B's AGC took its 13 dB of extra noise, and the 16 B shares checked were within 29 of the truth. Eleven records read their Es/N0 1.6 to 2.6 dB low, seven of them bursts on A alone beside the dead B.
+   * - ``top_dead_b_gain`` (full set)
+     - PASS: all 32 bursts decoded with B dead and its noise 13 dB above A's.
      - 76,801,923
-     - 1,286 s
-   * - ``top_isolation_antenna``
-     - No result: the main run and its reference each stopped at the harness's limit of 20 errors, all of them low combined Es/N0 readings, at 65,598,870 and 64,498,818 cycles (about 0.8 s of the 1.36 s of air). The A channels' records could only be compared up to those points, and three of the eight channels had a record more in the main run because it stopped later.
-     - 65,598,870 and 64,498,818
-     - 1,206 s
-
-   * - ``top_combine_span``
-     - FAIL (known issue): all nine bursts decoded. The four channels at COMBINE_SPAN 3 read their Es/N0 within tolerance, and the four at COMBINE_SPAN 0 read low: 11.17 and 14.70 dB with both antennas at 11 and 15 dB (sums of 14.01 and 18.01 dB), and 9.39 and 11.69 dB with noise alone on B (A at 11 and 15 dB).
+   * - ``top_combine_span`` (full set)
+     - PASS: all nine bursts decoded, with COMBINE_SPAN 0 and 3 each within the Es/N0 tolerance.
      - 40,001,916
-     - 404 s
+   * - ``top_strong_antenna`` (full set)
+     - FAIL (known issue): the 16 bursts with one antenna 40 dB stronger than the other pass, and channel 20, with both antennas at 12 dB and a carrier 40 dB above the bursts next to it on B alone, reads its Es/N0 2.07 dB below the sum.
+     - 42,401,908
 
-``top_capacity_combined`` was not run for lack of time. Its 64 combined bursts would also reach the limit of 20 errors while the combined Es/N0 reads low.
+``top_isolation_antenna`` and ``top_capacity_combined`` have not run on this RTL (see the known issues).
+An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
