@@ -10,6 +10,332 @@ The routed netlist of every unit is proved equal to its RTL, and the synthesized
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
 The tools behind each make target are listed in ``tools/README.rst``.
 
+Two-antenna combining
+---------------------
+
+The RTL with antenna B and the combining lanes was synthesized whole and laid out unit by unit, with the same layout configuration, constraints and make targets as the release.
+The sections after this one give the figures of the release RTL.
+Every figure in this section was measured on commit 7888faf, whose RTL differs from that of commit d0d0e11 only by three unused local parameters of ``wr_trk_combine``, or on d0d0e11 itself.
+The runs used ``NPROC=3`` on six of the eight cores of a machine shared with other jobs, at a load average of 10 to 22, so run times are wall-clock times under that load.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` of ``wr_top`` took 418 s.
+The clock is met by the estimate, with less to spare than on the release RTL.
+The latest path lies inside the first multiplier of the tracker's combiner, whose operands and partial products are registered.
+
+.. list-table:: ``make synth`` on ``wr_top``, slow corner
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Release (661dea7)
+     - Combining (7888faf)
+   * - Cells
+     - 413,351
+     - 627,071
+   * - Registers
+     - 78,464
+     - 101,482
+   * - SRAM macros
+     - 44
+     - 88
+   * - Area
+     - 15.78 mm^2
+     - 25.37 mm^2 (macros 15.54 mm^2, standard cells 9.84 mm^2)
+   * - Worst setup slack, by the synthesis estimate of the layout
+     - +0.11 ns
+     - +0.02 ns, from ``u_trk.u_join.u_combine.u_math.g_mult[0].u_mult.partial_low[13]`` to ``u_trk.u_join.u_combine.u_math.g_mult[0].u_mult.product[76]``
+   * - Integrated clock gates
+     - 3
+     - 4 (the fourth is that of ``wr_ingress_b``)
+
+The reset check of the synthesized netlist (``make gls-reset``) passed in 9 s.
+
+Units
+~~~~~
+
+Each unit that the feature changed was laid out with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f NPROC=3``.
+The front end of antenna B is the module ``wr_ingress_b``, which holds a second ``wr_ingress`` behind its own clock gate.
+It has no list of its own, and you lay it out with the list of ``wr_ingress``::
+
+    make pnr DESIGN=wr_ingress_b DESIGN_LIST=syn/blocks/wr_ingress.f
+
+Cells and registers are those of the unit's own synthesis.
+Slack is the worst over both corners, as ``make pnr`` reports it, and run times include synthesis.
+
+.. list-table:: Unit layouts on the combining RTL (``make pnr``)
+   :header-rows: 1
+   :widths: 13 10 9 8 10 8 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Die (mm^2)
+     - Utilization
+     - Setup slack (ns)
+     - Hold slack (ns)
+     - DRC, antenna, unrouted
+     - Run time (s)
+   * - ``wr_ingress_b``
+     - 14,581
+     - 1,481
+     - 0
+     - 0.54
+     - 0.42
+     - 2.30
+     - 0.186
+     - 0, 0, 0
+     - 227
+   * - ``wr_ingress``
+     - 16,067
+     - 2,052
+     - 0
+     - 0.64
+     - 0.42
+     - 2.56
+     - 0.194
+     - 0, 0, 0
+     - 162
+   * - ``wr_acqbuf``
+     - 20,136
+     - 4,344
+     - 24
+     - 16.64
+     - 0.40
+     - 1.73
+     - 0.115
+     - 0, 0, 0
+     - 360
+   * - ``wr_regs``
+     - 24,574
+     - 4,477
+     - 0
+     - 1.07
+     - 0.44
+     - 1.30
+     - 0.150
+     - 0, 0, 0
+     - 355
+   * - ``wr_vit``
+     - 35,509
+     - 7,677
+     - 1
+     - 2.93
+     - 0.41
+     - 3.72
+     - 0.176
+     - 0, 0, 0
+     - 308
+   * - ``wr_fsync``
+     - 36,160
+     - 8,308
+     - 5
+     - 4.72
+     - 0.41
+     - 3.04
+     - 0.195
+     - 0, 0, 0
+     - 245
+   * - ``wr_ddc``
+     - 39,935
+     - 4,798
+     - 6
+     - 4.56
+     - 0.41
+     - 3.99
+     - 0.148
+     - 0, 0, 0
+     - 326
+   * - ``wr_tsrch``
+     - 44,493
+     - 8,926
+     - 8
+     - 6.22
+     - 0.41
+     - 3.83
+     - 0.127
+     - 0, 0, 0
+     - 366
+   * - ``wr_chan``
+     - 50,389
+     - 8,131
+     - 7
+     - 3.24
+     - 0.42
+     - 3.10
+     - 0.158
+     - 0, 0, 0
+     - 336
+   * - ``wr_ctx``
+     - 56,484
+     - 11,588
+     - 4
+     - 3.04
+     - 0.43
+     - 2.43
+     - 0.157
+     - 0, 0, 0
+     - 578
+   * - ``wr_fft``
+     - 90,420
+     - 13,894
+     - 4
+     - 6.30
+     - 0.41
+     - 1.93
+     - 0.172
+     - 0, 0, 0
+     - 437
+   * - ``wr_trk``
+     - 190,064
+     - 24,586
+     - 27
+     - 13.64
+     - 0.42
+     - 2.01
+     - 0.118
+     - 0, 0, 0
+     - 1,141
+
+The layouts of ``wr_trk`` and ``wr_acqbuf`` routed without a fault, but their final reports stopped when the disk of the machine filled, while they wrote the parasitics and the DEF.
+Only the final report step of the layout flow was then run again, on the same routed database, and the layout check passed on it.
+Their times in the table are those of the first run up to the failure plus the final report (116 s and 53 s).
+
+``wr_trk`` has grown from 64,272 to 190,064 cells and from 7 to 27 SRAM macros with the second lane and the combiner, and its die from 4.58 to 13.64 mm^2.
+``wr_ingress_b`` has fewer registers than ``wr_ingress`` because it ties the timebase of its instance to zero, so synthesis removes antenna B's frame stamps.
+``wr_vit`` and ``wr_fsync`` changed only a little (a renamed parameter, and the B share carried to the frame event), and their figures are close to those of the release.
+
+The open timer, run on each routed netlist with its parasitics, gives the slack by corner below.
+Every slack is positive at both corners.
+The hold slack of ``wr_acqbuf`` (0.03 ns slow, 0.05 ns fast) and of ``wr_trk`` (0.09 ns slow, 0.07 ns fast) is the smallest of the units, against 0.35 and 0.15 ns, and 0.21 and 0.14 ns, on the release RTL.
+The latest endpoints at the slow corner are ``prdata[1]`` of ``wr_regs`` (1.20 ns, the combinational APB read), the read data of the window port of ``wr_acqbuf`` after its ring macros (1.61 ns), and the mantissa of the second reciprocal in the combiner of ``wr_trk`` (1.64 ns, ``u_join.u_combine.u_math.g_recip[1].u_recip.mantissa``).
+
+.. list-table:: Slack by corner on the combining RTL (``syn/report_corners.tcl``), in ns
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+   * - ``wr_ingress_b``
+     - 1.87
+     - 0.46
+     - 6.08
+     - 0.18
+   * - ``wr_ingress``
+     - 2.16
+     - 0.37
+     - 5.71
+     - 0.16
+   * - ``wr_acqbuf``
+     - 1.61
+     - 0.03
+     - 6.63
+     - 0.05
+   * - ``wr_regs``
+     - 1.20
+     - 0.41
+     - 4.25
+     - 0.11
+   * - ``wr_vit``
+     - 3.71
+     - 0.32
+     - 5.77
+     - 0.15
+   * - ``wr_fsync``
+     - 3.04
+     - 0.41
+     - 7.15
+     - 0.18
+   * - ``wr_ddc``
+     - 3.54
+     - 0.22
+     - 5.37
+     - 0.12
+   * - ``wr_tsrch``
+     - 3.46
+     - 0.21
+     - 7.16
+     - 0.10
+   * - ``wr_chan``
+     - 2.79
+     - 0.34
+     - 5.51
+     - 0.14
+   * - ``wr_ctx``
+     - 2.23
+     - 0.25
+     - 4.78
+     - 0.13
+   * - ``wr_fft``
+     - 1.70
+     - 0.18
+     - 7.07
+     - 0.15
+   * - ``wr_trk``
+     - 1.64
+     - 0.09
+     - 6.47
+     - 0.07
+
+Each routed unit was compared with its RTL by ``make equiv`` with ``EQUIV_NETLIST`` set to its routed netlist, holding ``rst_n`` low for the first 16 cycles.
+Times are wall-clock times, reference included.
+
+.. list-table:: Equivalence of the routed netlists on the combining RTL (``make equiv``)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Design
+     - Result
+     - Design
+     - Result
+   * - ``wr_ingress``
+     - Equal, 46 s
+     - ``wr_chan``
+     - Equal, 130 s
+   * - ``wr_ingress_b``
+     - Equal, 51 s
+     - ``wr_fsync``
+     - Equal, 19 s
+   * - ``wr_acqbuf``
+     - Equal, 13 s
+     - ``wr_vit``
+     - Equal, 43 s
+   * - ``wr_regs``
+     - Equal, 32 s
+     - ``wr_ctx``
+     - Equal, 202 s
+   * - ``wr_ddc``
+     - Equal, 340 s
+     - ``wr_fft``
+     - Equal, 225 s
+   * - ``wr_tsrch``
+     - Equal, 69 s
+     - ``wr_trk``
+     - No answer (failed)
+
+Every unit but ``wr_trk`` was proved equal to its RTL.
+The proof of ``wr_trk`` has no answer, which counts as a failure.
+Its first run ended after 775 s (exit status 2) because the disk of the machine had filled and left no room for the proof's certificate.
+The same job file was then run again from a folder in memory, with the same reference, netlist and stages, and ran out its 1,800 s budget (exit status 2) with 1,601 compare points undecided and 1,259 registers of the RTL without a partner in the netlist.
+It had 1,882 s of processor time on its 3 threads at a peak of 4.0 GB, where the proof of the release layout of ``wr_trk`` had taken 402 s.
+The undecided points and unpartnered registers are not known to be differences, and a longer budget has not been tried.
+
+Not run on this RTL
+~~~~~~~~~~~~~~~~~~~
+
+* Layout of ``wr_top`` whole, and ``make gls-routed`` on it. The block now synthesizes to 627,071 cells against the 413,351 of the release, whose layout took 1,909 s with the same settings, and a run of that length did not fit in the time left after the unit runs. The disk was also full twice during the unit runs. The paths between units are therefore budgeted by the unit runs and not timed.
+* ``wr_dma``, whose RTL has not changed since the release. Its rows in the release tables stand.
+* Equivalence of ``wr_top`` as a whole, which had no answer on the release RTL (``equiv_wr_top`` among the known issues).
+* Top-level cases on the synthesized netlist (``top_registers`` and ``top_axi_error`` on the release RTL).
+* KLayout DRC and LVS of any layout of this RTL.
+* The merged GDS of ``wr_trk`` and ``wr_acqbuf``, whose final reports were run again after the disk had filled (see Units). The layout check does not read the GDS.
+
 Release RTL
 -----------
 
