@@ -8,7 +8,7 @@ No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
-The RTL with two-antenna combining synthesizes to 627,071 cells. Its units have been laid out and proved equal to their RTL, except ``wr_trk``, whose proof has no answer, and it has not been laid out whole (next section).
+The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit that it changed has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and the block has not been laid out whole (next section).
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Two-antenna combining
