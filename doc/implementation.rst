@@ -8,7 +8,7 @@ No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
-The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit that it changed has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and the block has not been laid out whole (next section).
+The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and the block has not been laid out whole (next section).
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Two-antenna combining
@@ -57,7 +57,7 @@ The reset check of the synthesized netlist (``make gls-reset``) passed in 9 s.
 Units
 ~~~~~
 
-Each unit that the feature changed was laid out with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f NPROC=3``.
+Each unit was laid out with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f NPROC=3``.
 The front end of antenna B is the module ``wr_ingress_b``, which holds a second ``wr_ingress`` behind its own clock gate.
 It has no list of its own, and you lay it out with the list of ``wr_ingress``::
 
@@ -100,6 +100,16 @@ Slack is the worst over both corners, as ``make pnr`` reports it, and run times 
      - 0.194
      - 0, 0, 0
      - 162
+   * - ``wr_dma``
+     - 20,070
+     - 4,319
+     - 2
+     - 2.32
+     - 0.42
+     - 2.64
+     - 0.172
+     - 0, 0, 0
+     - 263
    * - ``wr_acqbuf``
      - 20,136
      - 4,344
@@ -208,6 +218,7 @@ Their times in the table are those of the first run up to the failure plus the f
 ``wr_trk`` has grown from 64,272 to 190,064 cells and from 7 to 27 SRAM macros with the second lane and the combiner, and its die from 4.58 to 13.64 mm^2.
 ``wr_ingress_b`` has fewer registers than ``wr_ingress`` because it ties the timebase of its instance to zero, so synthesis removes antenna B's frame stamps.
 ``wr_vit`` and ``wr_fsync`` changed only a little (a renamed parameter, and the B share carried to the frame event), and their figures are close to those of the release.
+``wr_dma`` has not changed, and it was laid out again because the shared package has changed. It gave the figures of the release.
 
 The open timer, run on each routed netlist with its parasitics, gives the slack by corner below.
 Every slack is positive at both corners.
@@ -233,6 +244,11 @@ The latest endpoints at the slow corner are ``prdata[1]`` of ``wr_regs`` (1.20 n
      - 0.37
      - 5.71
      - 0.16
+   * - ``wr_dma``
+     - 2.31
+     - 0.30
+     - 5.42
+     - 0.14
    * - ``wr_acqbuf``
      - 1.61
      - 0.03
@@ -319,6 +335,10 @@ Times are wall-clock times, reference included.
      - Equal, 69 s
      - ``wr_trk``
      - No answer (failed)
+   * - ``wr_dma``
+     - Equal, 17 s
+     -
+     -
 
 Every unit but ``wr_trk`` was proved equal to its RTL.
 The proof of ``wr_trk`` has no answer, which counts as a failure.
@@ -331,7 +351,6 @@ Not run on this RTL
 ~~~~~~~~~~~~~~~~~~~
 
 * Layout of ``wr_top`` whole, and ``make gls-routed`` on it. The block now synthesizes to 627,071 cells against the 413,351 of the release, whose layout took 1,909 s with the same settings, and a run of that length did not fit in the time left after the unit runs. The disk was also full twice during the unit runs. The paths between units are therefore budgeted by the unit runs and not timed.
-* ``wr_dma``, whose RTL has not changed since the release. Its rows in the release tables stand.
 * Equivalence of ``wr_top`` as a whole, which had no answer on the release RTL (``equiv_wr_top`` among the known issues).
 * Top-level cases on the synthesized netlist (``top_registers`` and ``top_axi_error`` on the release RTL).
 * KLayout DRC and LVS of any layout of this RTL.
