@@ -402,28 +402,33 @@ module wr_chan
   // Announce the frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_count      <= '0;
-      bank_map[0]      <= BANK_W'(0);
-      bank_map[1]      <= BANK_W'(1);
-      frames.done      <= 1'b0;
-      frames.bank      <= 1'b0;
-      frames.frame     <= '0;
-      frames.stamp     <= '0;
-      frames.gain      <= '0;
-      frames.gain_b    <= GAIN_RESET;
-      frames.b_present <= 1'b0;
+      frame_count   <= '0;
+      bank_map[0]   <= BANK_W'(0);
+      bank_map[1]   <= BANK_W'(1);
+      frames.done   <= 1'b0;
+      frames.frame  <= '0;
+      frames.stamp  <= '0;
+      frames.gain   <= '0;
+      frames.gain_b <= GAIN_RESET;
     end else begin
       frames.done <= frame_due;
       if (frame_due) begin
         frame_count              <= frame_count + 1'b1;
         bank_map[frame_count[0]] <= frame_count[BANK_W-1:0];
-        frames.bank              <= frame_count[0];
         frames.frame             <= frame_count;
         frames.stamp             <= meta_stamp[frame_count[BANK_W-1:0]];
         frames.gain              <= meta_gain[frame_count[BANK_W-1:0]];
         frames.gain_b            <= meta_gain_b[frame_count[BANK_W-1:0]];
-        frames.b_present         <= meta_present[frame_count[BANK_W-1:0]];
       end
+    end
+  end
+
+  // Keep the bank and B's presence unreset, because every unit reads them only with the pulse,
+  // while the gain histories read the frame number and gains between pulses
+  always_ff @(posedge clk) begin
+    if (frame_due) begin
+      frames.bank      <= frame_count[0];
+      frames.b_present <= meta_present[frame_count[BANK_W-1:0]];
     end
   end
 
