@@ -221,7 +221,7 @@ Without the statistical lane and search tests (see Repeated trials), the same st
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 46 one-line faults across the units.
+The mutant table ``dv/mutants/mutants.tsv`` holds 44 one-line faults across the units.
 ``dv/mutants/draw_mutants.py`` draws the lines once with ``shuf`` from a fixed random source, half of them in control logic, and gives each line the first operator of a fixed list that applies to it.
 The table is committed before any run.
 Later draws only add rows, and a row leaves the table only if it does not build or its line is gone.
@@ -229,7 +229,7 @@ Later draws only add rows, and a row leaves the table only if it does not build 
 The first draw gave M00 to M29 over every unit.
 M05 left the table when the AGC's window rule replaced the per-block comparison on its line.
 A second draw over the units that carry the gain to the tracker (``draw_mutants.py --count 2 --units wr_ingress wr_chan wr_ddc wr_trk --seed gain-path``) added M30 and M31, which ``trk_unit`` kills.
-A third draw over the lines that two-antenna combining added or changed (``draw_mutants.py --count 16 --changed-since main`` over every unit but ``wr_vit``, whose only change was a renamed constant) added M32 to M47, and M33 left the table when the combiner's unused busy flag was taken out. The draw skips lines that an earlier draw took, so a line is drawn at most once.
+A third draw over the lines that two-antenna combining added or changed (``draw_mutants.py --count 16 --changed-since main`` over every unit but ``wr_vit``, whose only change was a renamed constant) added M32 to M47, and M33, M42 and M45 left the table when the combiner's unused busy flag and the reset of two frame fields that need none were taken out. The draw skips lines that an earlier draw took, so a line is drawn at most once.
 
 .. list-table::
    :header-rows: 1

@@ -89,7 +89,7 @@ Each figure names the make target that measured it.
 | Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.43 ms | `make run-fft_sched_combined` |
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.6 % of branches | `make coverage` |
-| Mutants (46 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 6 proved equivalent, 2 waived | `make mutants` |
+| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 4 proved equivalent, 2 waived | `make mutants` |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
