@@ -43,7 +43,10 @@ SIM_OPTIONS += --coverage-line --coverage-user
 SIM_VARIANT := verilator-coverage
 
 # Every coverage build keeps -O2, because link-time optimisation of the instrumented model
-# lengthens its build by more than the few coverage runs can save.
+# lengthens its build by more than the few coverage runs can save. The model's run-once code
+# (OPT_SLOW) builds without optimisation: at -O2 its coverage tables took over 20 minutes a file
+# for the whole block.
+SIM_CXX_OPTIONS  := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 SIM_FAST_OPTIONS := $(SIM_CXX_OPTIONS)
 else
 SIM_VARIANT := $(SIM)
