@@ -10,7 +10,7 @@ import sys
 import threading
 import time
 
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 CHECK_MARGIN = 120
 CYCLES = re.compile(r"([0-9][0-9,]*) cycles")
 
