@@ -371,11 +371,11 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20.
      - 0.52
      - full
-   * - ``top_isolation_antenna``
+   * - ``top_isolation_antenna_full``
      - Isolation with all three settings: eight channels each in A, B and combined, three bursts each on both antennas, and 40 random commits (ANTENNA among the settings changed) and 4 aborts on channels 24 to 31.
      - 2 x 1.36
      - full
-   * - ``top_capacity_combined``
+   * - ``top_capacity_combined_full``
      - Capacity with all 32 channels combined: two 16-byte bursts on each, at 1,000 symbols/s on both antennas, AXI stalled on half the cycles.
      - 1.45
      - full
@@ -461,7 +461,7 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
      - FAIL (known issue): the 16 bursts with one antenna 40 dB stronger than the other pass, and channel 20, with both antennas at 12 dB and a carrier 40 dB above the bursts next to it on B alone, reads its Es/N0 2.07 dB below the sum.
      - 42,401,908
 
-``top_isolation_antenna`` and ``top_capacity_combined`` have not run on this RTL (see the known issues).
+``top_isolation_antenna_full`` and ``top_capacity_combined_full`` have not run on this RTL (see the known issues).
 An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
 
 Detection threshold by rate
@@ -985,7 +985,7 @@ Requirements and findings
    * - Reset while slow-rate channels are inside bursts and a commit is held pending, with the rest of the slow bursts on the air after it
      - ``top_slow_reset`` (full set)
      - ``reset_in_traffic``, ``reset_with_write_in_flight``
-   * - Each ANTENNA setting in the records (A, B, combined). The reserved code 3 reaches the records only in ``top_isolation_antenna`` (full set), and the cover point of ``wr_ctx``'s checker for each adopted code is hit by ``ctx_antenna``.
+   * - Each ANTENNA setting in the records (A, B, combined). The reserved code 3 reaches the records only in ``top_isolation_antenna_full`` (full set), and the cover point of ``wr_ctx``'s checker for each adopted code is hit by ``ctx_antenna``.
      - ``top_combined``, ``top_antenna_commits``, ``top_reset_two_streams``, ``ctx_antenna``
      - ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``
    * - C1 combining through antiphase and a change of the stronger antenna (the stimulus of a reference lane switch)
@@ -1001,7 +1001,7 @@ Requirements and findings
      - ``top_pairing``, ``top_selftest`` (the pairing model on hand-made arrival times)
      - ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired``
    * - Nothing on antenna B changes a channel in the A setting
-     - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna`` (full set)
+     - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna_full`` (full set)
      -
    * - c2 combined search results in the record's fields
      - every combined record (exponent 0, floor at most 8,195)
@@ -1010,7 +1010,7 @@ Requirements and findings
      - ``top_reset_two_streams``, ``top_registers``
      - ``stream_b_first_cycle_after_reset``, ``reset_with_write_in_flight``
    * - Capacity with every channel combined
-     - ``top_capacity_combined`` (full set)
+     - ``top_capacity_combined_full`` (full set)
      - ``axi_writes_outstanding_max``
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
