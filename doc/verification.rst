@@ -219,7 +219,7 @@ Tests
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 10.6 s of air takes over an hour of processor time.
+With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 17.7 s of air (the sum of the CI rows below, reference runs included) takes over two hours of processor time.
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -335,6 +335,18 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Reset with both streams running while combined, A and B channels are inside bursts and aborted records are on the bus. Register reset values after it, the antenna B registers included, a transfer on each stream and an APB access in the first cycle, and new bursts in all three settings that must decode.
      - 0.54
      - CI
+   * - ``top_isolation_antenna``
+     - Reduced isolation with all three settings: channels 0 to 7 in A, 8 to 15 in B and 16 to 31 combined, one 8-byte burst each on both antennas, and 12 random commits (ANTENNA among the settings changed) and 2 aborts on channels 24 to 31; compared with a run without them.
+     - 2 x 0.52
+     - CI
+   * - ``top_capacity_combined``
+     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles.
+     - 0.62
+     - CI
+   * - ``top_antenna_levels``
+     - Antenna B's noise 13 dB above A's on 16 combined channels: eight with bursts on A alone (B dead), four with B's Es/N0 about 40 dB above A's and four with A's about 40 dB above B's, the weaker at 6 to 9 dB. The input noise is 8 LSB on A and 36 LSB on B, so that the strong bursts on B fit the 12-bit input.
+     - 0.55
+     - CI
    * - ``top_rates_full``
      - All six rates at once, two channels a rate: one 8-byte burst on each 31.25 symbols/s channel (threshold 18.0) and trains of 2 to 25 bursts on the faster ones, 8 to 14 dB, +/-1.5 kHz, +/-20 ppm; 104 bursts.
      - 11.99
@@ -372,7 +384,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.52
      - full
    * - ``top_isolation_antenna_full``
-     - Isolation with all three settings: eight channels each in A, B and combined, three bursts each on both antennas, and 40 random commits (ANTENNA among the settings changed) and 4 aborts on channels 24 to 31.
+     - Isolation with all three settings: eight channels in A, eight in B and sixteen combined, three bursts each on both antennas, and 40 random commits (ANTENNA among the settings changed) and 4 aborts on channels 24 to 31.
      - 2 x 1.36
      - full
    * - ``top_capacity_combined_full``
@@ -460,6 +472,29 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
    * - ``top_strong_antenna`` (full set)
      - FAIL (known issue): the 16 bursts with one antenna 40 dB stronger than the other pass, and channel 20, with both antennas at 12 dB and a carrier 40 dB above the bursts next to it on B alone, reads its Es/N0 2.07 dB below the sum.
      - 42,401,908
+
+``top_isolation_antenna``, ``top_capacity_combined`` and ``top_antenna_levels`` hold the combining feature's isolation, capacity and antenna level cases in the CI set.
+Each is kept to 0.5 to 0.6 s of air, 40 to 50 million cycles, because the CI set is already near the time limit of a CI machine.
+Together they run 180 million cycles with the reference of ``top_isolation_antenna``, about 17 to 20 minutes of processor time on an unloaded core.
+They ran once each with seed 1 on commit eff7d36, ``top_isolation_antenna`` through ``make run-top_isolation_antenna`` and the others through ``make test``.
+The machine carried a load of 25 to 45 on its 8 cores, so the wall times below are two to five times those of an unloaded core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Case
+     - Result
+     - Cycles (wall time)
+   * - ``top_isolation_antenna``
+     - PASS: the 8 records of channels 0 to 7 bit-identical to the run without commits and aborts, 31 decoded and 3 ABORTED records in all, records in the A, B and combined settings (8, 10 and 13), Es/N0 within 0.84 dB of the truth.
+     - 42,401,916 and its reference (1,333 s)
+   * - ``top_capacity_combined``
+     - FAIL (known issue): all 32 bursts decoded with Es/N0 within 1.10 dB, frequency within 1.40 Hz and stamps within 0.087 symbol, no sample or record lost, AW or W stalled on 54 % of busy cycles. The end-of-run AGC check read POWER_B 0.38 dB below its target against the 0.37 dB allowed.
+     - 50,401,908 (659 s)
+   * - ``top_antenna_levels``
+     - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
+     - 44,801,908 (592 s)
 
 ``top_isolation_antenna_full`` and ``top_capacity_combined_full`` have not run on this RTL (see the known issues).
 An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
@@ -992,7 +1027,7 @@ Requirements and findings
      - ``top_combined``, ``top_pairing``, ``top_antenna_commits``
      - ``combined_antiphase``, ``combined_level_crossing``
    * - C2 a dead antenna with the higher gain, and one antenna 40 dB stronger
-     - ``top_dead_b_gain``, ``top_strong_antenna`` (full set); noise alone on one antenna of a channel in ``top_combined``
+     - ``top_antenna_levels``, ``top_dead_b_gain`` and ``top_strong_antenna`` (full set); noise alone on one antenna of a channel in ``top_combined``
      -
    * - C3 an absent or zero lane in a combined channel. No combined record of a case in ``make test`` ends its frame with B absent, so the harness's point for that (``combined_lane_b_absent``) is not in this plan. The tracker's checker has a cover point for an absent lane 1, hit by ``trk_combine_absent``.
      - ``top_combined`` (noise alone on A or B), ``top_pairing`` (B lost), ``top_antenna_commits`` (B_ENABLE cleared), ``trk_combine_absent``
@@ -1001,7 +1036,7 @@ Requirements and findings
      - ``top_pairing``, ``top_selftest`` (the pairing model on hand-made arrival times)
      - ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired``
    * - Nothing on antenna B changes a channel in the A setting
-     - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna_full`` (full set)
+     - ``top_pairing`` (against a run with B quiet), ``top_isolation_antenna``, ``top_isolation_antenna_full`` (full set)
      -
    * - c2 combined search results in the record's fields
      - every combined record (exponent 0, floor at most 8,195)
@@ -1010,7 +1045,7 @@ Requirements and findings
      - ``top_reset_two_streams``, ``top_registers``
      - ``stream_b_first_cycle_after_reset``, ``reset_with_write_in_flight``
    * - Capacity with every channel combined
-     - ``top_capacity_combined_full`` (full set)
+     - ``top_capacity_combined``, ``top_capacity_combined_full`` (full set)
      - ``axi_writes_outstanding_max``
 
 The BER, detection, false-detection and frequency-error targets at 62.5 symbols/s need far more air than the real-time chain can simulate, so they are measured in the lane harnesses and not at the top level.
