@@ -126,7 +126,7 @@ The test names are the names that ``make test`` prints, and the names ending in 
      - At 1,000 symbols/s, A at 8.3 dB beside a 40 dB neighbour on A, so A's gain runs 13 dB below B's, and B noise only: lanes added in raw tap units drop the timing contrast from 2.37 to 1.19, and the burst gets a NO_TIMING record. The early-late detector is swamped the same way.
      - Serious
      - The timing search weights each lane's energy by its noise floor from the search hit, and the tracker combines the early and late sums coherently with the combining weights.
-     - ``tsrch_lanes_dead``, ``trk_combine_dead``, ``search_combined_dead``, ``lane_combined_dead``, ``top_dead_b_gain`` (full-size set)
+     - ``tsrch_lanes_dead``, ``trk_combine_dead``, ``search_combined_dead``, ``lane_combined_dead``, ``top_antenna_levels``, ``top_dead_b_gain`` (full-size set)
    * - C3
      - A combined channel with B_ENABLE clear: cross-weighting by the other lane's floor gives zero power in every bin, so no hit is ever found. The same happens with B's stream stopped, after a commit from A to combined with a stale quantiser scale, and in the tracker where weights scaled by both variances give a zero prompt.
      - Serious
