@@ -476,8 +476,8 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
 ``top_isolation_antenna``, ``top_capacity_combined`` and ``top_antenna_levels`` hold the combining feature's isolation, capacity and antenna level cases in the CI set.
 Each is kept to 0.5 to 0.6 s of air, 40 to 50 million cycles, because the CI set is already near the time limit of a CI machine.
 Together they run 180 million cycles with the reference of ``top_isolation_antenna``, about 17 to 20 minutes of processor time on an unloaded core.
-They ran once each with seed 1 on commit eff7d36, ``top_isolation_antenna`` through ``make run-top_isolation_antenna`` and the others through ``make test``.
-The machine carried a load of 25 to 45 on its 8 cores, so the wall times below are two to five times those of an unloaded core.
+They ran once each with seed 1 on commit eff7d36, ``top_isolation_antenna`` through ``make run-top_isolation_antenna TIMEOUT_SCALE=4`` and the others through ``make test``.
+The machine carried a load of 25 to 45 on its 8 cores, so the wall times below are two to five times those of an unloaded core, and that of ``top_isolation_antenna`` exceeded its normal limit of 920 s.
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +496,9 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
      - 44,801,908 (592 s)
 
-``top_isolation_antenna_full`` and ``top_capacity_combined_full`` have not run on this RTL (see the known issues).
+``top_capacity_combined_full`` passed with seed 1 on commit eff7d36 on the full-size build (``make FULL=1 run-top_capacity_combined_full TIMEOUT_SCALE=2``, 116,801,921 cycles). Its 3,823 s of wall time on the same loaded machine exceeded the normal limit of 3,000 s, so the limit was scaled.
+All 64 bursts decoded with Es/N0 within 0.93 dB, frequency within 1.50 Hz and stamps within 0.088 symbol, no sample or record was lost, AW or W stalled on 55 % of busy cycles, and both AGC checks at the end passed (POWER_B +0.01 dB, POWER -0.24 dB).
+``top_isolation_antenna_full`` has not run on this RTL (see the known issues).
 An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
 
 Detection threshold by rate
