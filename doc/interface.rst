@@ -410,6 +410,7 @@ The checks on a record are these.
 Payload, node, length, status, channel, epoch and sequence number must match exactly.
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
+The true value takes as noise everything else that the antenna receives within half the symbol rate of the burst's carrier, so the sidelobes of other bursts count as well as the antenna's noise.
 For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst), or A's alone where B was absent at the end of the frame.
 The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.

@@ -45,6 +45,13 @@ The default noise is 30 LSB per rail, so a burst at 12 dB on one channel has an 
 The symbol clock runs at Rs (1 + ppm x 1e-6) with a linear drift, and the carrier offset drifts linearly in Hz/s.
 Interferers are a carrier or a random BPSK stream at a given level, written as the Es/N0 of a burst at the interferer's rate.
 
+Because the pulses are square, a burst's sidelobes fall off only as 1/f^2 and reach every channel.
+The true Es/N0 of a record therefore takes as noise the antenna's noise and the density that every other burst and interferer on that antenna puts within half the symbol rate of the burst's carrier, as the interface specification defines it (Records).
+The model finds that density from the spectrum of square-pulse BPSK sampled at 1.024 MS/s, counts a burst's carrier symbols and an unmodulated interferer as a tone that adds only inside the band, and weights each signal by the part of the burst that it overlaps.
+In ``top_strong_antenna`` the eight bursts at 46 to 49 dB on each antenna lower channel 20's true Es/N0 from 15.01 to about 14.0 dB, and the largest loss in the case is 9.33 dB, on antenna B of channel 4, whose neighbours carry the other strong bursts (``make FULL=1 run-top_strong_antenna``).
+``top_selftest`` measures the density of eight bursts at 47 dB in channels 8 to 15 with a DFT of the generator's samples, 0.414 of the noise density in channel 20's band, and checks it against the model's 0.427 within 20 %.
+The summary of a run gives the largest such loss.
+
 The stream source offers one sample every 78.125 cycles on average with a uniform jitter of +/-8 cycles.
 Air time is the sample count divided by 1.024 MS/s and stays tied to the clock through a reset, because samples that fall due while the block is in reset are dropped, as a free-running radio would lose them.
 Every test releases reset with a stream transfer and the setup phase of an APB read of ID in the first cycle, and checks that both are taken.

@@ -52,6 +52,28 @@ double esn0_b_at(const BurstSpec& burst, double time) {
   return burst.esn0_b_db + burst.fade_db * fraction;
 }
 
+double in_band_ratio(double level_db, int rate, bool modulated, double offset_hz, int burst_rate) {
+  const double ratio = std::pow(10.0, level_db / 10.0);
+  const double length = kSampleRate / symbol_rate(rate);
+  const double band = symbol_rate(burst_rate);
+  auto wrap = [](double hz) { return hz - kSampleRate * std::floor(hz / kSampleRate + 0.5); };
+
+  // A carrier's power spread over the band, with A^2 = ratio x 2 sigma^2 / length
+  if (!modulated) return std::fabs(wrap(offset_hz)) <= band / 2.0 ? ratio * kSampleRate / (length * band) : 0.0;
+
+  // Average sin^2(pi L f / fs) / sin^2(pi f / fs) of the square pulse over the band, a few points to
+  // each of its nulls
+  const int points = 16 * static_cast<int>(std::ceil(band / symbol_rate(rate))) + 64;
+  double sum = 0.0;
+  for (int point = 0; point < points; ++point) {
+    const double frequency = wrap(offset_hz - band / 2.0 + band * (point + 0.5) / points);
+    const double below = std::sin(kTwoPi * 0.5 * frequency / kSampleRate);
+    const double above = std::sin(kTwoPi * 0.5 * length * frequency / kSampleRate);
+    sum += std::fabs(below) < 1.0e-12 ? length * length : above * above / (below * below);
+  }
+  return ratio * sum / (points * length * length);
+}
+
 double esn0_b_mean_db(const BurstSpec& burst, double time) {
   // Average the linear Es/N0 of a fading antenna from the burst's start to the time
   constexpr int kPoints = 64;

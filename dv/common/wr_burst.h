@@ -64,6 +64,11 @@ inline double combined_esn0_db(double a_db, double b_db) {
   return 10.0 * std::log10(std::pow(10.0, a_db / 10.0) + std::pow(10.0, b_db / 10.0));
 }
 
+// Density that another signal puts within half a burst's symbol rate of the burst's carrier, over the
+// noise density of the same antenna. Square-pulse BPSK spreads over the whole sample rate, while a
+// carrier counts only inside the band.
+double in_band_ratio(double level_db, int rate, bool modulated, double offset_hz, int burst_rate);
+
 struct InterfererSpec {
   int channel = 0;
   double offset_hz = 0.0;

@@ -398,8 +398,8 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   // Es/N0 against the true value of the antennas that the setting uses
   const int setting = antenna_acts_as(antenna_of(channel, record.epoch()));
   const LaneB lane_b = setting == kAntennaCombined && lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
-  const double a_db = spec.on_a ? spec.esn0_db : -99.0;
-  const double b_db = spec.on_b ? esn0_b_mean_db(spec, burst.end) : -99.0;
+  const double a_db = true_esn0_db(burst, kAntennaA);
+  const double b_db = true_esn0_db(burst, kAntennaB);
   std::vector<double> truths;
   if (setting == kAntennaA) truths = {a_db};
   if (setting == kAntennaB) truths = {b_db};
@@ -420,6 +420,63 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   record_esn0(record, spec.rate, best);
   if (!passed) fail(missed + (truths.size() > 1 ? " (lane B undecided, both truths tried)" : ""));
   check_antenna_fields(record, burst, fail);
+}
+
+// Density of the other bursts and interferers on an antenna within the burst's band, over the antenna's
+// noise density, each weighted by the part of the burst that it overlaps
+double Scoreboard::other_signals(const ExpectedBurst& burst, int antenna) const {
+  const BurstSpec& spec = burst.spec;
+  const double length = burst.end - spec.start;
+  if (length <= 0.0) return 0.0;
+  auto frequency_at = [](const BurstSpec& signal, double time) {
+    return channel_centre(signal.channel) + BurstGenerator::carrier_at(signal, time);
+  };
+
+  // A burst's carrier symbols are a tone, and the rest counts as random data
+  double sum = 0.0;
+  for (int channel = 0; channel < kChannels; ++channel) {
+    for (const ExpectedBurst& other : bursts_[channel]) {
+      const BurstSpec& signal = other.spec;
+      if (channel == spec.channel && signal.start == spec.start) continue;
+      if (antenna == kAntennaA ? !signal.on_a : !signal.on_b) continue;
+      const double data = BurstGenerator::boundary_time(signal, kCarrierSymbols);
+      for (const bool modulated : {false, true}) {
+        const double from = std::max(modulated ? data : signal.start, spec.start);
+        const double to = std::min(modulated ? other.end : data, burst.end);
+        if (to <= from) continue;
+        const double middle = 0.5 * (from + to);
+        const double level = antenna == kAntennaA ? signal.esn0_db : esn0_b_at(signal, middle);
+        const double offset = frequency_at(signal, middle) - frequency_at(spec, middle);
+        sum += (to - from) / length * in_band_ratio(level, signal.rate, modulated, offset, spec.rate);
+      }
+    }
+  }
+
+  for (const InterfererSpec& interferer : interferers_) {
+    if (interferer.antenna != 2 && interferer.antenna != antenna) continue;
+    const double from = std::max(interferer.start, spec.start);
+    const double to = std::min(interferer.stop, burst.end);
+    if (to <= from) continue;
+    const double offset =
+        channel_centre(interferer.channel) + interferer.offset_hz - frequency_at(spec, 0.5 * (from + to));
+    sum += (to - from) / length *
+           in_band_ratio(interferer.esn0_db, interferer.rate, interferer.modulated, offset, spec.rate);
+  }
+  return sum;
+}
+
+// An antenna's Es/N0 over its noise and the other signals in the burst's band
+double Scoreboard::true_esn0_db(const ExpectedBurst& burst, int antenna) {
+  const BurstSpec& spec = burst.spec;
+  if (antenna == kAntennaA ? !spec.on_a : !spec.on_b) return -99.0;
+  const double level = antenna == kAntennaA ? spec.esn0_db : esn0_b_mean_db(spec, burst.end);
+  const double loss = 10.0 * std::log10(1.0 + other_signals(burst, antenna));
+  if (loss > other_signals_worst_db_) {
+    other_signals_worst_db_ = loss;
+    other_signals_channel_ = spec.channel;
+    other_signals_antenna_ = antenna;
+  }
+  return level - loss;
 }
 
 // Empty when the reading is within tolerance of a true Es/N0: 1.5 dB from 3 to 20 dB,
@@ -474,8 +531,8 @@ void Scoreboard::check_antenna_fields(const Record& record, const ExpectedBurst&
 
   ++combined_checked_;
   const LaneB lane_b = lane_b_of ? lane_b_of(burst) : LaneB::kAbsent;
-  const double a_db = spec.on_a ? spec.esn0_db : -99.0;
-  const double b_db = spec.on_b ? esn0_b_mean_db(spec, burst.end) : -99.0;
+  const double a_db = true_esn0_db(burst, kAntennaA);
+  const double b_db = true_esn0_db(burst, kAntennaB);
   if (lane_b == LaneB::kAbsent) ++combined_absent_;
   if (lane_b == LaneB::kAbsent && record.b_share() != 0)
     fail(format("B share %d with lane B absent at the end of the frame, expected 0", record.b_share()));

@@ -228,6 +228,7 @@ class Scoreboard {
   explicit Scoreboard(Report error, Report note) : error_(std::move(error)), note_(std::move(note)) {}
 
   void add_burst(const BurstSpec& burst, bool enabled_channel);
+  void add_interferer(const InterfererSpec& interferer) { interferers_.push_back(interferer); }
 
   // Planned host actions, known before the run, decide which bursts are certain
   void plan_disturbance(int channel, double time) { disturbances_[channel].push_back(time); }
@@ -265,6 +266,9 @@ class Scoreboard {
   int combined_absent() const { return combined_absent_; }
   int shares_checked() const { return shares_checked_; }
   double share_worst() const { return share_worst_; }
+  double other_signals_worst_db() const { return other_signals_worst_db_; }
+  int other_signals_channel() const { return other_signals_channel_; }
+  int other_signals_antenna() const { return other_signals_antenna_; }
   int stage() const { return stage_; }
   const Accuracy& accuracy() const { return accuracy_; }
   const Accuracy& accuracy(int rate) const { return rate_accuracy_[rate]; }
@@ -283,12 +287,18 @@ class Scoreboard {
   void check_decoded(const Record& record, ExpectedBurst& burst, bool strict, const ChannelAction* rest);
   void check_antenna_fields(const Record& record, const ExpectedBurst& burst, const std::function<void(const std::string&)>& fail);
   std::string esn0_problem(const Record& record, double truth_db) const;
+  double other_signals(const ExpectedBurst& burst, int antenna) const;
+  double true_esn0_db(const ExpectedBurst& burst, int antenna);
   void record_esn0(const Record& record, int rate, double truth_db);
 
   Report error_;
   Report note_;
   int stage_ = 0;
   std::vector<ExpectedBurst> bursts_[kChannels];
+  std::vector<InterfererSpec> interferers_;
+  double other_signals_worst_db_ = 0.0;
+  int other_signals_channel_ = -1;
+  int other_signals_antenna_ = kAntennaA;
   std::vector<ChannelAction> actions_[kChannels];
   std::vector<double> resets_;
   std::vector<double> disturbances_[kChannels];

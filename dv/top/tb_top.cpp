@@ -2110,6 +2110,7 @@ bool Env::plan() {
         interferer.antenna = static_cast<int>(directive.integer("antenna", 0));
         generator_.add_interferer(interferer);
         generator_b_.add_interferer(interferer);
+        scoreboard_.add_interferer(interferer);
       } else if (name == "commit" || name == "abort") {
         const std::vector<int> channels = directive.channels("channels");
         const bool abort = name == "abort" || directive.integer("abort", 0) != 0;
@@ -2437,6 +2438,10 @@ void Env::final_checks() {
     bench_.progress("accuracy of %d Es/N0 estimates: %+.2f dB mean, %.2f dB RMS, %.2f dB worst", accuracy.esn0_count,
                     accuracy.esn0_sum / accuracy.esn0_count, std::sqrt(accuracy.esn0_square / accuracy.esn0_count),
                     accuracy.esn0_worst);
+  if (scoreboard_.other_signals_worst_db() > 0.005)
+    bench_.progress("other signals in a burst's band lower its true Es/N0 by at most %.2f dB (channel %d, antenna %c)",
+                    scoreboard_.other_signals_worst_db(), scoreboard_.other_signals_channel(),
+                    scoreboard_.other_signals_antenna() == wr::kAntennaA ? 'A' : 'B');
   if (accuracy.strong_count > 0)
     bench_.progress("Es/N0 of %d bursts above 20 dB: lowest %.2f dB, %d at full scale, worst %.2f dB from the true "
                     "value or full scale (tolerance 1.5 dB)",

@@ -313,6 +313,67 @@ void test_ideal_receiver() {
   }
 }
 
+// The sidelobes of strong square-pulse bursts in other channels, against the density the model gives them
+void test_other_signals() {
+  std::printf("other bursts' sidelobes in a burst's band\n");
+  constexpr double kNoise = 20.0;
+  const double band_centre = wr::channel_centre(20) - 200.0;
+  const int burst_rate = 5;
+
+  // Eight bursts at 47 dB in channels 8 to 15, levels set against the noise and then sent without it,
+  // caught in their coded blocks
+  wr::Rng rng(19);
+  wr::BurstGenerator generator(23, kNoise);
+  double density = 0.0;
+  for (int channel = 8; channel < 16; ++channel) {
+    wr::BurstSpec other;
+    other.channel = channel;
+    other.rate = 5;
+    other.start = -0.13;
+    other.frame = random_frame(rng, 128);
+    other.esn0_db = 47.0;
+    other.carrier_hz = rng.uniform(-1400.0, 1400.0);
+    other.clock_ppm = rng.uniform(-20.0, 20.0);
+    other.phase = rng.uniform(0.0, 2.0 * kPi);
+    generator.add_burst(other);
+    density += wr::in_band_ratio(other.esn0_db, other.rate, true,
+                                 wr::channel_centre(channel) + other.carrier_hz - band_centre, burst_rate);
+  }
+  generator.set_noise(0.0);
+  constexpr size_t kLength = size_t(1) << 18;
+  const std::vector<Complex> samples = capture(generator, static_cast<double>(kLength) / wr::kSampleRate);
+
+  // Mean power of the DFT bins within half the symbol rate of the carrier, over the noise's 2 sigma^2
+  const double spacing = wr::kSampleRate / static_cast<double>(kLength);
+  const double half = 0.5 * wr::symbol_rate(burst_rate);
+  double power = 0.0;
+  int bins = 0;
+  for (double hz = std::ceil((band_centre - half) / spacing) * spacing; hz <= band_centre + half; hz += spacing) {
+    Complex sum = 0.0;
+    const Complex step = std::polar(1.0, -2.0 * kPi * hz / wr::kSampleRate);
+    Complex rotor = 1.0;
+    for (size_t n = 0; n < samples.size(); ++n) {
+      sum += samples[n] * rotor;
+      rotor *= step;
+      if (n % 4096 == 0) rotor /= std::abs(rotor);
+    }
+    power += std::norm(sum) / static_cast<double>(samples.size());
+    ++bins;
+  }
+  const double measured = power / bins / (2.0 * kNoise * kNoise);
+  std::printf("  channel 20's band: sidelobes at %.3f of the noise density over %d bins, model %.3f, %zu samples "
+              "clipped\n",
+              measured, bins, density, static_cast<size_t>(generator.clipped()));
+  check(density > 0.25, "sidelobes of strong bursts reach the channel");
+  check(std::fabs(measured - density) < 0.2 * density, "density of other bursts' sidelobes");
+  check(generator.clipped() == 0, "no clipping");
+
+  // A carrier counts only inside the band, where it spreads its power
+  check(wr::in_band_ratio(52.0, 0, false, 32200.0, 5) == 0.0, "carrier outside the band");
+  const double inside = wr::in_band_ratio(20.0, 0, false, 300.0, 5);
+  check(std::fabs(inside / (100.0 * 1024.0 / 32768.0) - 1.0) < 1.0e-9, "carrier inside the band");
+}
+
 void test_dc_and_quantiser() {
   std::printf("DC offset and quantiser\n");
   wr::BurstGenerator generator(23, 10.0);
@@ -897,6 +958,7 @@ int main() {
   test_nco();
   test_spectrum();
   test_ideal_receiver();
+  test_other_signals();
   test_dc_and_quantiser();
   test_stream_source();
   test_apb();
