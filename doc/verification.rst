@@ -465,7 +465,7 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
      - PASS: all nine bursts decoded, with COMBINE_SPAN 0 and 3 each within the Es/N0 tolerance.
      - 40,001,916
    * - ``top_strong_antenna`` (full set)
-     - FAIL (known issue): the 16 bursts with one antenna 40 dB stronger than the other pass, and channel 20, with both antennas at 12 dB and a carrier 40 dB above the bursts next to it on B alone, reads its Es/N0 2.07 dB below the sum.
+     - PASS on commit c460855: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes.
      - 42,401,908
 
 ``top_isolation_antenna`` and ``top_capacity_combined`` have not run on this RTL (see the known issues).
