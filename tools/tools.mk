@@ -218,11 +218,38 @@ EQUIV_RESET        ?= rst_n
 EQUIV_RESET_LEVEL  ?= 0
 EQUIV_RESET_CYCLES ?= 16
 
+# Prove a routed netlist through the synthesized one (EQUIV_THROUGH_SYNTH=1), in two jobs.
+# The stages of synthesis name the nets of the synthesized netlist, and the layout removes or renames
+# many of them, so on the routed wr_trk the single job found too few matching nets and ran out of time.
+EQUIV_THROUGH_SYNTH ?= 0
+EQUIV_LAYOUT_DIR    := $(EQUIV_DIR)/layout
+
+# Keys that every job shares
+equiv_common_keys = \
+	echo "verilog_design1_top: '$(DESIGN)'"; \
+	echo "verilog_design2_top: '$(DESIGN)'"; \
+	echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIB) $(MACRO_LIBS),'$(lib)'))]"; \
+	echo "mode: replace"; \
+	echo "clock: ['clk']"; \
+	$(if $(EQUIV_RESET),echo "reset: {$(EQUIV_RESET): $(EQUIV_RESET_LEVEL)}"; \
+	echo "reset_cycles: $(EQUIV_RESET_CYCLES)";) \
+	echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	echo "threads: $(NPROC)"
+
+# Run the job of a folder and print its verdict, leaving its exit status in $$status
+equiv_run = start=$$(date +%s); \
+	( cd $(1) && eqcheck --config job.yaml > eqcheck.log 2>&1 ); status=$$?; \
+	grep 'Verdict:' $(1)/eqcheck.log || tail -n 5 $(1)/eqcheck.log; \
+	echo "$(2): exit status $$status after $$(( $$(date +%s) - start )) s"
+
 .PHONY: equiv
 equiv:
 	@test -f $(EQUIV_NETLIST) || { echo "error: no netlist $(EQUIV_NETLIST); run make synth first"; exit 1; }
+	$(if $(filter 1,$(EQUIV_THROUGH_SYNTH)),@test -f $(SYNTH_NETLIST) || { echo "error: no synthesized netlist $(SYNTH_NETLIST)"; exit 1; })
+	$(if $(filter 1,$(EQUIV_THROUGH_SYNTH)),@test ! -f $(PNR_RESULTS)/1_2_yosys.v || cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
+		|| { echo "error: $(SYNTH_NETLIST) is not the netlist that the layout in $(PNR_DIR) started from"; exit 1; })
 	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/ref $(EQUIV_DIR)/net
-	@cp $(EQUIV_NETLIST) $(EQUIV_DIR)/net/netlist.v
+	@cp $(if $(filter 1,$(EQUIV_THROUGH_SYNTH)),$(SYNTH_NETLIST),$(EQUIV_NETLIST)) $(EQUIV_DIR)/net/netlist.v
 	@cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/stages
 	@echo "reference of $(DESIGN)"
 	@gatesyn ref --top $(DESIGN) --lib $(CELL_LIB) $(addprefix --lib ,$(MACRO_LIBS)) \
@@ -232,24 +259,36 @@ equiv:
 	@{ echo "input_paths:"; \
 	   echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
 	   echo "  - ['net/netlist.v', 'ref/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(DESIGN)'"; \
-	   echo "verilog_design2_top: '$(DESIGN)'"; \
-	   echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIB) $(MACRO_LIBS),'$(lib)'))]"; \
-	   echo "mode: replace"; \
+	   $(equiv_common_keys); \
 	   grep -qE '^(x|z|undriven|full_case|parallel_case) ' $(EQUIV_DIR)/ref/findings.txt \
 		&& echo "golden_x: dont_care" || echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
-	   echo "clock: ['clk']"; \
-	   $(if $(EQUIV_RESET),echo "reset: {$(EQUIV_RESET): $(EQUIV_RESET_LEVEL)}"; \
-	   echo "reset_cycles: $(EQUIV_RESET_CYCLES)";) \
 	   echo "hints: ['stages']"; \
-	   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
-	   echo "threads: $(NPROC)"; \
 	 } > $(EQUIV_DIR)/job.yaml
+ifeq ($(EQUIV_THROUGH_SYNTH),1)
+	@mkdir -p $(EQUIV_LAYOUT_DIR)/synth $(EQUIV_LAYOUT_DIR)/net
+	@cp $(SYNTH_NETLIST) $(EQUIV_LAYOUT_DIR)/synth/netlist.v
+	@cp $(EQUIV_DIR)/ref/ref.v.boxes $(EQUIV_LAYOUT_DIR)/synth/
+	@cp $(EQUIV_NETLIST) $(EQUIV_LAYOUT_DIR)/net/netlist.v
+	@{ echo "input_paths:"; \
+	   echo "  - ['synth/netlist.v', 'synth/ref.v.boxes']"; \
+	   echo "  - ['net/netlist.v', 'synth/ref.v.boxes']"; \
+	   $(equiv_common_keys); \
+	   echo "golden_x: free"; \
+	 } > $(EQUIV_LAYOUT_DIR)/job.yaml
+	@echo "prove $(SYNTH_NETLIST) equal to the RTL of $(DESIGN)"
+	@$(call equiv_run,$(EQUIV_DIR),RTL against the synthesized netlist); rtl_status=$$status; \
+	echo "prove $(EQUIV_NETLIST) equal to $(SYNTH_NETLIST)"; \
+	$(call equiv_run,$(EQUIV_LAYOUT_DIR),synthesized against the given netlist); \
+	if [ $$rtl_status = 0 ] && [ $$status = 0 ]; then \
+		echo "equivalence of $(EQUIV_NETLIST) and the RTL of $(DESIGN) holds through $(SYNTH_NETLIST)"; \
+	else \
+		echo "error: one of the two jobs did not prove equality"; exit 1; \
+	fi
+else
 	@echo "prove $(EQUIV_NETLIST) equal to the RTL of $(DESIGN)"
-	@cd $(EQUIV_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-		grep 'Verdict:' eqcheck.log || tail -n 5 eqcheck.log; \
-		exit $$status
+	@$(call equiv_run,$(EQUIV_DIR),RTL against the netlist); exit $$status
+endif
 
 # Reset check of the synthesized netlist from unknown state
 .PHONY: gls-reset
