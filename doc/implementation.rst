@@ -8,7 +8,7 @@ No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
-The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and the block has not been laid out whole (next section).
+The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit has been laid out and proved equal to its RTL, ``wr_trk`` through its synthesized netlist, and the block has not been laid out whole (next section).
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Two-antenna combining
@@ -17,6 +17,8 @@ Two-antenna combining
 The RTL with antenna B and the combining lanes was synthesized whole and laid out unit by unit, with the same layout configuration, constraints and make targets as the release.
 The sections after this one give the figures of the release RTL.
 Every figure in this section was measured on commit 7888faf, whose RTL differs from that of commit d0d0e11 only by three unused local parameters of ``wr_trk_combine``, or on d0d0e11 itself.
+The exceptions are the layout and proof of ``wr_trk``, which were run again on commit eff7d36 (under Units).
+The RTL of ``wr_trk`` at eff7d36 differs from that of 7888faf only by the combiner's unused ``busy`` output and the same unused parameters, and it synthesizes to the same cells and registers.
 The runs used ``NPROC=3`` on six of the eight cores of a machine shared with other jobs, at a load average of 10 to 22, so run times are wall-clock times under that load.
 
 Synthesis
@@ -209,11 +211,15 @@ Slack is the worst over both corners, as ``make pnr`` reports it, and run times 
      - 2.01
      - 0.118
      - 0, 0, 0
-     - 1,141
+     - 2,271
 
 The layouts of ``wr_trk`` and ``wr_acqbuf`` routed without a fault, but their final reports stopped when the disk of the machine filled, while they wrote the parasitics and the DEF.
 Only the final report step of the layout flow was then run again, on the same routed database, and the layout check passed on it.
-Their times in the table are those of the first run up to the failure plus the final report (116 s and 53 s).
+The time of ``wr_acqbuf`` in the table is that of the first run up to the failure plus the final report (53 s).
+``wr_trk`` was then laid out again in full on commit eff7d36 with the same command, which passed the layout check and merged the GDS in 2,271 s at a load average of 12 to 57.
+It gave the same cells, die, utilization and slack as the first layout, which had taken 1,141 s up to the final report, and the row gives that second run.
+The open timer (``syn/report_corners.tcl``) gave the same slack by corner on it as below.
+Its floorplan step removed 16 flip-flops of ``u_esn0.u_esn0_mult`` (the low eight bits of ``partial_low`` and ``product``) that synthesis had kept although their outputs reach nothing, so the routed netlist holds 24,570 registers.
 
 ``wr_trk`` has grown from 64,272 to 190,064 cells and from 7 to 27 SRAM macros with the second lane and the combiner, and its die from 4.58 to 13.64 mm^2.
 ``wr_ingress_b`` has fewer registers than ``wr_ingress`` because it ties the timebase of its instance to zero, so synthesis removes antenna B's frame stamps.
@@ -301,6 +307,11 @@ The latest endpoints at the slow corner are ``prdata[1]`` of ``wr_regs`` (1.20 n
      - 0.07
 
 Each routed unit was compared with its RTL by ``make equiv`` with ``EQUIV_NETLIST`` set to its routed netlist, holding ``rst_n`` low for the first 16 cycles.
+``wr_trk`` was proved through its synthesized netlist, in the two jobs that ``EQUIV_THROUGH_SYNTH=1`` runs::
+
+    make equiv DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f NPROC=3 EQUIV_WALL_S=5400 \
+        EQUIV_THROUGH_SYNTH=1 EQUIV_NETLIST=build/pnr/wr_trk/results/ihp-sg13g2/wr_trk/base/6_final.v
+
 Times are wall-clock times, reference included.
 
 .. list-table:: Equivalence of the routed netlists on the combining RTL (``make equiv``)
@@ -334,18 +345,53 @@ Times are wall-clock times, reference included.
    * - ``wr_tsrch``
      - Equal, 69 s
      - ``wr_trk``
-     - No answer (failed)
+     - Equal, 596 s, through the synthesized netlist
    * - ``wr_dma``
      - Equal, 17 s
      -
      -
 
-Every unit but ``wr_trk`` was proved equal to its RTL.
-The proof of ``wr_trk`` has no answer, which counts as a failure.
-Its first run ended after 775 s (exit status 2) because the disk of the machine had filled and left no room for the proof's certificate.
-The same job file was then run again from a folder in memory, with the same reference, netlist and stages, and ran out its 1,800 s budget (exit status 2) with 1,601 compare points undecided and 1,259 registers of the RTL without a partner in the netlist.
-It had 1,882 s of processor time on its 3 threads at a peak of 4.0 GB, where the proof of the release layout of ``wr_trk`` had taken 402 s.
-The undecided points and unpartnered registers are not known to be differences, and a longer budget has not been tried.
+Every unit was proved equal to its RTL.
+The proof of ``wr_trk`` is in two steps, both run by the command above on the layout of eff7d36, and both must pass.
+The first proves the synthesized netlist equal to the RTL, with the stages of synthesis as hints.
+The second proves the routed netlist equal to the synthesized netlist, gate against gate, with the same reset and SRAM macros.
+Each job claims that, from the reset on, every power-up of its netlist acts as some power-up of the design it is compared with, so the claim carries from one step to the next.
+The run took 596 s at a load average of 25 to 40, within a budget of 5,400 s for each job.
+
+.. list-table:: Proof of the routed ``wr_trk`` on the combining RTL (``make equiv`` with ``EQUIV_THROUGH_SYNTH=1``)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 24
+
+   * - Job
+     - Result
+     - Wall time (s)
+     - Processor time (s)
+     - Peak memory (GB)
+     - Registers (first design, second)
+   * - RTL against the synthesized netlist
+     - Equal
+     - 537
+     - 354
+     - 4.1
+     - 25,829, 24,586
+   * - Synthesized against the routed netlist
+     - Equal
+     - 56
+     - 31
+     - 0.7
+     - 24,586, 24,570
+
+The single job of ``make equiv``, which compares the routed netlist with the RTL directly, has no answer.
+On the first layout it ran out its 1,800 s budget with 1,601 compare points undecided, after its first run had ended after 775 s for want of disk room for the certificate.
+The 1,259 registers of the RTL that it reported without a partner are not the cause.
+They are the 1,243 register bits that synthesis removed as constant, merged or unread, which the register ladder of the stages (``ladder.txt``) accounts for, and the 16 flip-flops that the floorplan step removed.
+The synthesized netlist lacks the same 1,243 bits, and its proof passes.
+Apart from those 16 flip-flops and 9 gates that fed them, the layout changed only buffers, inverters, tie cells and delay cells.
+Global placement removed the 14,768 buffers of synthesis, and the layout added 20,780 buffers, 10,750 inverters, 10,865 tie cells and 4,197 hold delay cells.
+The stages name the nets of the synthesized netlist, and these changes remove or rename many of them, so the job finds too few nets that match and cannot cut the multipliers of the combiner and the estimators into small proofs.
+The single job was not run again on the routed netlist of the second layout.
+On that layout's netlist after clock tree synthesis, which holds the same registers, it ran out a budget of 2,400 s (``NPROC=2``) with the ladder of the stages open on 3,268 compare points and 15,843 compare points undecided.
+Two single jobs with changed hints on the routed netlist were stopped without an answer to free the cores, one with the 16 flip-flops marked as unread in the ladder (after 1,403 s) and one with the synthesized netlist added as the last stage of the hints (after 1,618 s).
 
 Not run on this RTL
 ~~~~~~~~~~~~~~~~~~~
@@ -354,7 +400,7 @@ Not run on this RTL
 * Equivalence of ``wr_top`` as a whole, which had no answer on the release RTL (``equiv_wr_top`` among the known issues).
 * Top-level cases on the synthesized netlist (``top_registers`` and ``top_axi_error`` on the release RTL).
 * KLayout DRC and LVS of any layout of this RTL.
-* The merged GDS of ``wr_trk`` and ``wr_acqbuf``, whose final reports were run again after the disk had filled (see Units). The layout check does not read the GDS.
+* The merged GDS of ``wr_acqbuf``, whose final report was run again after the disk had filled (see Units). The layout check does not read the GDS. The second layout of ``wr_trk`` merged its GDS.
 
 Release RTL
 -----------
@@ -443,6 +489,8 @@ Commands
      - The same for ``wr_top`` whole.
    * - ``make equiv DESIGN=wr_fft DESIGN_LIST=syn/blocks/wr_fft.f EQUIV_NETLIST=build/pnr/wr_fft/results/ihp-sg13g2/wr_fft/base/6_final.v``
      - Proves the routed netlist of the unit equal to its RTL, from a reset that holds ``rst_n`` low for 16 cycles. Only exit status 0 passes.
+   * - The same with ``EQUIV_THROUGH_SYNTH=1``
+     - Proves the synthesized netlist equal to the RTL, then the routed netlist equal to the synthesized one, in two jobs that must both pass. It refuses a synthesized netlist other than the one the layout started from.
    * - ``DESIGN=wr_fft sta -no_init -exit syn/report_corners.tcl``
      - Reports the worst setup and hold slack of a routed unit at each corner, and its ten latest endpoints at the slow corner, with OpenSTA on the routed netlist and its parasitics. Run it from the top of the repository.
    * - ``make run-top_axi_error top_axi_error_F=syn/gls/wr_top_gls.f top_axi_error_SIM= SIM_ROOT=build/gls/sim RUN_ROOT=build/gls/run top_axi_error_TIMEOUT=3600``
