@@ -5,15 +5,17 @@
 # is never read while the two designs differ. head_valid and head_kept are kept out of the match
 # points, and the control registers they reach form one partition. k-induction cannot close it,
 # because an unreachable state can hide the difference for any number of cycles, so PDR proves it
-# from reset. Every other partition is identical logic between match points.
+# from reset. Every other partition is identical logic between match points. The metric arrays
+# are read as plain registers, because as memories they map into about 15,000 write multiplexers,
+# which made partitioning alone take minutes.
 
 [gold]
-read_slang --top wr_vit_acs rtl/common/wr_pkg.sv rtl/wr_vit/wr_vit_acs.sv
+read_slang --top wr_vit_acs --no-implicit-memories rtl/common/wr_pkg.sv rtl/wr_vit/wr_vit_acs.sv
 prep -top wr_vit_acs
 memory_map
 
 [gate]
-read_slang --top wr_vit_acs rtl/common/wr_pkg.sv build/mutants_equiv/M10/wr_vit_acs.sv
+read_slang --top wr_vit_acs --no-implicit-memories rtl/common/wr_pkg.sv build/mutants_equiv/M10/wr_vit_acs.sv
 prep -top wr_vit_acs
 memory_map
 
