@@ -10,6 +10,9 @@ mutants:
 		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
 
 # Proofs that surviving mutants are equivalent to the design, one folder each in dv/mutants/equiv
+# Proofs that run, all when empty (MUTANT_PROOFS="M10 M41")
+MUTANT_PROOFS ?=
+
 .PHONY: mutants-equiv
 mutants-equiv:
-	@python3 dv/mutants/equiv/prove.py --jobs $(NPROC)
+	@python3 dv/mutants/equiv/prove.py --jobs $(NPROC) $(MUTANT_PROOFS)
