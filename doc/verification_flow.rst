@@ -18,7 +18,9 @@ Two make targets judge the tests themselves.
    * - ``make mutants MUTANT_UNITS="dma regs"``
      - Only the rows whose file lies in ``rtl/wr_dma/`` or ``rtl/wr_regs/``.
    * - ``make mutants-equiv``
-     - Every equivalence proof in ``dv/mutants/equiv/``. Fails on a proof that fails or is undecided.
+     - Every equivalence proof in ``dv/mutants/equiv/``, each with ``NPROC`` eqy jobs. Fails on a proof that fails or is undecided.
+   * - ``make mutants-equiv MUTANT_PROOFS="M10 M41"``
+     - Only the proofs of these rows.
    * - ``make coverage-report``
      - The report again from the data of the last run, for example after editing the exclusions.
 
@@ -307,6 +309,84 @@ Every row runs in CI, and ``MUTANT_UNITS`` picks the rows of some units for a ru
 The runner prints one line per mutant and a summary, and writes ``build/mutants/results.tsv``.
 The output of each mutant's builds and runs is in ``build/mutants/<id>.log``.
 The copy of a killed mutant keeps its run folders but not its builds.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof reads the design and the mutated copy with the same script and compares them at the smallest module whose outputs agree, with every output of that module compared.
+The comment at the top of each ``.eqy`` file says what the proof shows and why that module is enough.
+``make mutants-equiv`` runs the proofs one after the other with ``NPROC`` eqy jobs each, and ``MUTANT_PROOFS`` picks some of them.
+A proof passes only when eqy ends with PASS, so a failed, undecided or broken partition fails it.
+
+Two measures keep the proofs small without narrowing them.
+
+* A RAM wrapper that the mutant does not touch is read as a black box on both sides (``read_slang --blackboxed-module wr_ram_2p``). The banks are the same instances in both designs, every input port of a bank is compared by name, and its read data enters both designs as the same free input. Mapping the two 1,024-word banks of ``wr_fft_lane`` into flops gave M41 over 2,000 partitions.
+* Unpacked arrays that slang would infer as memories are read as plain registers (``read_slang --no-implicit-memories``) where the memory would map into a large write decoder. The metric arrays of ``wr_vit_acs`` mapped into about 15,000 write multiplexers, and partitioning M10 alone took minutes.
+
+The table gives the wall-clock time of each proof pinned to one core (``taskset -c``), with the processor time that eqy reports in parentheses.
+The machine ran other work at a load average of 22 to 45 on 8 cores, so a proof got a third of its core or less, and on an idle core the wall time would come close to the processor time.
+The times before were measured with ``python3 dv/mutants/equiv/prove.py --jobs 1 <id>``, which ``make mutants-equiv`` runs, and the times after with ``make mutants-equiv NPROC=1 MUTANT_PROOFS="M41 M10"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 36 18 18
+
+   * - Row
+     - Module compared
+     - Proof
+     - Before
+     - After
+   * - M10
+     - ``wr_vit_acs``
+     - PDR from reset on the control registers, metric arrays read as registers
+     - 758 s (227 s)
+     - 194 s (59 s)
+   * - M20
+     - ``wr_ctx_record``
+     - PDR from reset on the port and held flags, unchanged
+     - 127 s (27 s)
+     - unchanged
+   * - M28
+     - ``wr_ctx`` (through ``wr_ctx_ports``)
+     - k-induction on the queue entries, unchanged
+     - stopped after 1,650 s with 327 of 410 partitions proved
+     - unchanged
+   * - M41
+     - ``wr_fft_lane``
+     - Bank RAMs as black boxes
+     - stopped after 1,648 s with 825 of 2,123 partitions proved
+     - 212 s (25 s)
+
+M28 remains the longest proof.
+Its burst RAM partition, 32 words whose writes merge old and new data under a bit mask, took 668 s of the time above.
+Three changes were tried on it and dropped.
+PDR instead of k-induction on that partition timed out on one output after another and was stopped after five minutes.
+Proving each word apart with SAT took 23 s of processor time per word.
+Matching the write-stage decisions, which the words read, and amending them into the queue partition made the induction of the queue partition fail.
+A black box of the settings RAM saves only its own two partitions and was not kept.
+
+The proofs of M10, M20 and M41 were checked against a fault that each must find.
+A different one-line change to the mutated line, which is not equivalent, was applied to a scratch copy of the file and the proof was run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Change to the mutated line
+     - Outcome
+   * - M10
+     - ``wr_vit_acs.sv`` line 147 to ``words_requested <= 9'd1;``
+     - FAIL, the control partition is not equivalent.
+   * - M20
+     - ``wr_ctx_record.sv`` line 109 to ``out_valid <= 1'b1;``
+     - FAIL, the control partition is not equivalent.
+   * - M41
+     - ``wr_fft_lane.sv`` line 46 to ``bank < 1``, which drops bank 1
+     - eqy stops with an error while partitioning, because bank 1's read data has no driver in the copy, so the proof does not pass.
+
+Because the change on line 46 ends in an error rather than a failed partition, M41 was also run against ``.a_en (a_en[bank] || enable)`` on line 57, a port of the black box, and failed on the two partitions of that enable.
+M28's proof is unchanged and was not run against such a fault.
 
 Continuous integration
 ----------------------
