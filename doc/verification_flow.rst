@@ -383,7 +383,7 @@ A different one-line change to the mutated line, which is not equivalent, was ap
      - FAIL, the control partition is not equivalent.
    * - M41
      - ``wr_fft_lane.sv`` line 46 to ``bank < 1``, which drops bank 1
-     - eqy stops with an error while partitioning, because bank 1's read data has no driver in the copy, so the proof does not pass.
+     - eqy stops with an error while partitioning, on a read data wire of the banks that has no driver, so the proof does not pass.
 
 Because the change on line 46 ends in an error rather than a failed partition, M41 was also run against ``.a_en (a_en[bank] || enable)`` on line 57, a port of the black box, and failed on the two partitions of that enable.
 M28's proof is unchanged and was not run against such a fault.
