@@ -367,7 +367,7 @@ A black box of the settings RAM saves only its own two partitions and was not ke
 
 A run of ``make mutants NPROC=3`` pinned to three cores (``taskset -c 4,5,6``), with every proof from scratch as in CI, passed in 1,601 s at a load average of 21 to 38.
 Its summary was ``38 killed, 0 survived, 2 waived, 4 equivalent (proved), 0 build error, 0 line gone, 0 time-out, 0 error``.
-With three eqy jobs each, the proofs took 107 s for M10, 91 s for M20, 77 s for M41 and 1,088 s for M28 (716 s of processor time), whose partitions of the 32 burst RAM words and of the 32 control words took 719 s and 347 s.
+With three eqy jobs each, the proofs took 107 s for M10, 91 s for M20, 77 s for M41 and 1,088 s for M28 (716 s of processor time), whose partitions of the 32 burst RAM words and of the 32 control words took 720 s and 347 s.
 M28's row ended 1,288 s after its start, so its proof set the length of the run.
 
 The proofs of M10, M20 and M41 were checked against a fault that each must find.
