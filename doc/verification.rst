@@ -498,7 +498,8 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
 
 ``top_capacity_combined_full`` passed with seed 1 on commit eff7d36 on the full-size build (``make FULL=1 run-top_capacity_combined_full TIMEOUT_SCALE=2``, 116,801,921 cycles). Its 3,823 s of wall time on the same loaded machine exceeded the normal limit of 3,000 s, so the limit was scaled.
 All 64 bursts decoded with Es/N0 within 0.93 dB, frequency within 1.50 Hz and stamps within 0.088 symbol, no sample or record was lost, AW or W stalled on 55 % of busy cycles, and both AGC checks at the end passed (POWER_B +0.01 dB, POWER -0.24 dB).
-``top_isolation_antenna_full`` has not run on this RTL (see the known issues).
+``top_isolation_antenna_full`` passed with seed 1 on commit eff7d36 on the full-size build (``make FULL=1 run-top_isolation_antenna_full TIMEOUT_SCALE=3``, 109,601,920 cycles and its reference). Its 4,182 s of wall time on the same machine exceeded the normal limit of 2,800 s, so the limit was scaled.
+The 24 records of channels 0 to 7 were bit-identical to the run without the 40 commits and 4 aborts, 87 decoded and 7 ABORTED records were written in all, one of them with the reserved ANTENNA code 3, and every decoded record was within its tolerances (Es/N0 within 1.43 dB, frequency within 1.46 Hz, stamps within 0.083 symbol).
 An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
 
 Detection threshold by rate
