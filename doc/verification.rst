@@ -347,8 +347,8 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 2 x 0.52
      - CI
    * - ``top_capacity_combined``
-     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles.
-     - 0.62
+     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles. The run ends about 0.19 s after the last burst, so that the end-of-run AGC checks come after the settling that B's AGC is allowed when the bursts' power falls away.
+     - 0.68
      - CI
    * - ``top_antenna_levels``
      - Antenna B's noise 13 dB above A's on 16 combined channels: eight with bursts on A alone (B dead), four with B's Es/N0 about 40 dB above A's and four with A's about 40 dB above B's, the weaker at 6 to 9 dB. The input noise is 8 LSB on A and 36 LSB on B, so that the strong bursts on B fit the 12-bit input.
@@ -497,8 +497,8 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: the 8 records of channels 0 to 7 bit-identical to the run without commits and aborts, 31 decoded and 3 ABORTED records in all, records in the A, B and combined settings (8, 10 and 13), Es/N0 within 0.84 dB of the truth.
      - 42,401,916 and its reference (1,333 s)
    * - ``top_capacity_combined``
-     - FAIL (known issue): all 32 bursts decoded with Es/N0 within 1.10 dB, frequency within 1.40 Hz and stamps within 0.087 symbol, no sample or record lost, AW or W stalled on 54 % of busy cycles. The end-of-run AGC check read POWER_B 0.38 dB below its target against the 0.37 dB allowed.
-     - 50,401,908 (659 s)
+     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on about half the busy cycles, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed), because that check came about 70 ms after the last burst, before the 99 power blocks of settling that the harness's own power checks allow for B's fall of 1.3 dB. The case was lengthened for that reason.
+     - 55,201,916 (820 s)
    * - ``top_antenna_levels``
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
      - 44,801,908 (592 s)

@@ -34,7 +34,7 @@ TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 co
                 ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860 \
                 global_settings:700 agc_interferer:600 mixed_rates:1260 \
                 combined:500 pairing:520 antenna_commits:500 reset_two_streams:560 \
-                isolation_antenna:460 capacity_combined:560 antenna_levels:480
+                isolation_antenna:460 capacity_combined:600 antenna_levels:480
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060 rates_full:9600 \
                   slow_states:2100 drain_race:2400 slow_reset:1700 abort_rest:420 \
                   dead_b_gain:1000 strong_antenna:560 isolation_antenna_full:1400 capacity_combined_full:1500 \

@@ -137,6 +137,5 @@ At the time of writing it holds these:
 - KLayout DRC and LVS ran only on the `wr_ingress` layout, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlist of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release RTL, which counts as a failure. The unit netlists are proved, on the combining RTL too.
 - The combining RTL has not been laid out as a whole, only `top_isolation_antenna_full` and `top_capacity_combined_full` of its full-size cases have run on it (both pass). These are the closure work of release 1.1.
-- `top_capacity_combined` decodes all 32 combined bursts with the AXI manager stalled on half the cycles and loses no sample or record, but fails the end-of-run AGC check of antenna B by 0.01 dB. The check comes about 70 ms after the last burst, inside the settling that the AGC is allowed once the bursts' power falls away.
 - On 2 cores, `.ci/run` of the release took about 90 minutes (5,368 s with other jobs on the machine's other cores). The tree with two-antenna combining has not been timed on 2 cores and may come near the 120-minute limit of a CI run, so the lane and search tests of the combining targets run outside CI (`make test-lane-combined`, `make test-search-combined`).
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
