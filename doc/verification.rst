@@ -497,7 +497,7 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: the 8 records of channels 0 to 7 bit-identical to the run without commits and aborts, 31 decoded and 3 ABORTED records in all, records in the A, B and combined settings (8, 10 and 13), Es/N0 within 0.84 dB of the truth.
      - 42,401,916 and its reference (1,333 s)
    * - ``top_capacity_combined``
-     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on about half the busy cycles, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed), because that check came about 70 ms after the last burst, before the 99 power blocks of settling that the harness's own power checks allow for B's fall of 1.3 dB. The case was lengthened for that reason.
+     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on 54 % of busy cycles, Es/N0 within 1.09 dB, frequency within 1.40 Hz, stamps within 0.087 symbol, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed), because that check came about 70 ms after the last burst, before the 99 power blocks of settling that the harness's own power checks allow for B's fall of 1.3 dB. The case was lengthened for that reason.
      - 55,201,916 (820 s)
    * - ``top_antenna_levels``
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
