@@ -16,7 +16,16 @@ COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actio
 COVERAGE_REPEATS ?= lane_ber lane_r1 lane_r1_late lane_estimates lane_estimates_ddc lane_gain_steps \
                     search_false search_detect search_strong search_rates search_false_rate0 search_detect_rate0
 
-COVERAGE_TESTS = $(filter-out top_% $(COVERAGE_REPEATS),$(TESTS)) $(COVERAGE_TOP_CASES)
+# Unit tests whose every line, branch and checker cover point the rest of the run reaches, as
+# found by merging the per-test data of one make coverage run without each. Each takes 10 s or
+# more in that run, and together they took about 1,190 s of its build and run time. They still
+# run, and pass or fail, in make test.
+COVERAGE_REACHED ?= trk_combine_switch trk_combine_antiphase trk_combine_absent trk_combine_dead trk_unit \
+                    tsrch_unit tsrch_lanes_full tsrch_lanes_shift tsrch_lanes_dead search_agc \
+                    ctx_random ctx_early_end ddc_tones ingress_b_enable regs_late_results \
+                    fsync_frame_cells vit_decode_cells wrappers
+
+COVERAGE_TESTS = $(filter-out top_% $(COVERAGE_REPEATS) $(COVERAGE_REACHED),$(TESTS)) $(COVERAGE_TOP_CASES)
 
 # Verdicts of the coverage run, and the tests that make test runs on Verilator too, whose verdicts CI takes from it
 COVERAGE_RESULTS = $(COVERAGE_DIR)/results.tsv
