@@ -39,6 +39,8 @@ Tests with the same testbench, sources and flags share one build (see Test runne
      - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
    * - ``COVERAGE_REPEATS``
      - Unit tests left out of the run: the statistical lane and search tests, which repeat trials on lines and branches that shorter tests reach (see Repeated trials).
+   * - ``COVERAGE_REACHED``
+     - Unit tests left out of the run because the rest of it reaches every line, branch and checker cover point that they reach (see Tests reached by others).
    * - ``COVERAGE_JOBS``
      - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
@@ -76,7 +78,7 @@ Repeated trials
 The statistical lane and search tests (``lane_ber``, ``lane_r1``, ``lane_r1_late``, ``lane_estimates``, ``lane_estimates_ddc``, ``lane_gain_steps``, ``search_false``, ``search_detect``, ``search_strong``, ``search_rates``, ``search_false_rate0`` and ``search_detect_rate0``) run hundreds of bursts or windows through the same paths, and together they took about 1,670 s of processor time in the coverage run.
 They are left out of it, and run only in ``make test``.
 ``dv/coverage/coverage.py`` on the data of a full coverage run of the release tree, once with every unit test and once without these twelve, gave the same figures: 3,628 of 3,638 lines, 1,369 of 1,389 branches and 12 of 12 checker cover properties.
-``trk_long`` stays in the run, because it alone reaches one branch of ``wr_trk``.
+``trk_long`` stays in the run, because it alone reaches two branches of ``wr_trk`` (``wr_trk_lock.sv`` line 39 and ``wr_trk_loop.sv`` line 53).
 
 .. list-table::
    :header-rows: 1
@@ -120,6 +122,24 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
    * - ``regs_late_results``
      - ``tb_regs`` with its own harness ``dv/covx/late_results.cpp``. Pulses on ``late_result`` must count one a cycle in LATE_RESULTS and set the late-result bit of IRQ_STATUS, which raises ``irq_events`` only while enabled. A clear of the bit, and a write to the read-only count, leave the count alone, and a reset clears both.
 
+Tests reached by others
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``COVERAGE_REACHED`` lists 18 more unit tests whose lines, branches and checker cover points the rest of the run reaches: ``trk_unit``, the four variants of ``trk_combine``, ``tsrch_unit``, three of the four ``tsrch_lanes`` tests, ``search_agc``, ``ctx_random``, ``ctx_early_end``, ``ddc_tones``, ``ingress_b_enable``, ``regs_late_results``, ``fsync_frame_cells``, ``vit_decode_cells`` and ``wrappers``.
+They were found on the per-test data of one ``make coverage NPROC=3`` run with every other test.
+The points of each test were merged over instances, and tests were dropped one at a time, the longest first, as long as the others still hit every point that the whole run hit.
+``dv/coverage/coverage.py`` on the data of the remaining tests then gave the same figures and the same lists of lines and branch arms never reached.
+Only tests that took 10 s or more are listed, because the shorter ones that the rest also reach took about 120 s together.
+In that run the 18 took about 1,100 s of the runner's time, their own builds included, and the shared build of the search bench, which only ``search_agc`` used, took 87 s more.
+They still run in ``make test``.
+If new code shows up as missed, check whether one of them reaches it before you write a test for it.
+
+Three long unit tests stay, because each alone reaches code that no other test does.
+``lane_lock`` alone reaches the negative saturation of the combined prompt (``wr_trk_join.sv`` lines 75 and 76), so the lane bench keeps its coverage build.
+``ctx_hold_abort`` alone reaches one branch of ``wr_ctx_write.sv`` (line 124), and ``trk_long`` two branches of ``wr_trk`` (see Repeated trials).
+
+The four top-level cases alone reach 13 lines and 12 branch arms, 10 of each in the register reads and writes of ``wr_regs`` and the rest in the saturation of ``wr_chan_intake``, and only their runs count the cover points of the plan.
+
 Lines
 ~~~~~
 
@@ -161,7 +181,7 @@ The target adds up these lines over its top-level runs, and a plan point with a 
 Some points need a burst to be decoded, aborted or cut by a reset, which takes far more air than the coverage run can afford.
 The plan names them on a line that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
 The report marks such a point ``other`` and does not fail on it.
-Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
+Their case files name them in ``expect_cover`` lines, and a case fails when a point that it names was not hit.
 A name on that line that is not a cover point of the plan fails the target.
 
 Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
