@@ -238,6 +238,10 @@ The earlier CI runs counted lines only through the blocks that list them, and re
 On the release RTL, whose tracker, DDC and AGC gained the gain path and the attack, the coverage step of the 2-core CI run of the Continuous integration section reached 3,628 of 3,638 lines (99.7 %) and 1,369 of 1,389 branches (98.6 %), with 21 of the 28 cover points of the plan hit and the other seven measured outside the run, in 1,901 s.
 Without the statistical lane and search tests (see Repeated trials), the same step took 899 s in a later 2-core CI run of the release RTL, with the same line, branch and cover figures.
 
+On the RTL with two-antenna combining, ``make coverage NPROC=3`` took 2,613 s on a machine whose load average stood at 20 to 45, with every test passed.
+It reached 4,730 of 4,744 lines (99.7 %) and 1,846 of 1,876 branches (98.4 %), with 22 of the 43 cover points of the plan hit, the other 21 measured outside the run, and 36 of 36 checker cover properties.
+Its longest parts were the coverage builds of the lane bench (1,415 s) and of ``tb_top`` (796 s), which each ran alone on every core, and the run of ``top_burst_abort`` (1,550 s).
+
 Mutants
 -------
 
