@@ -240,7 +240,7 @@ Without the statistical lane and search tests (see Repeated trials), the same st
 
 On the RTL with two-antenna combining, ``make coverage NPROC=3`` took 2,613 s on a machine whose load average stood at 20 to 45, with every test passed.
 It reached 4,730 of 4,744 lines (99.7 %) and 1,846 of 1,876 branches (98.4 %), with 22 of the 43 cover points of the plan hit, the other 21 measured outside the run, and 36 of 36 checker cover properties.
-Its longest parts were the coverage builds of the lane bench (1,415 s) and of ``tb_top`` (796 s) and the run of ``top_burst_abort`` (1,550 s).
+Its longest parts were the run of ``top_burst_abort`` (1,550 s) and the coverage builds of the lane bench (1,415 s) and of ``tb_top`` (796 s).
 
 Mutants
 -------
