@@ -12,7 +12,7 @@ Two make targets judge the tests themselves.
    * - Command
      - Effect
    * - ``make coverage``
-     - Every unit test and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - The unit tests, less those of ``COVERAGE_REPEATS`` and ``COVERAGE_REACHED``, and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
@@ -27,7 +27,7 @@ Two make targets judge the tests themselves.
 Coverage
 --------
 
-``make coverage`` hands every unit test and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
+``make coverage`` hands the unit tests and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
 Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
 Tests with the same testbench, sources and flags share one build (see Test runner), so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
 
@@ -41,6 +41,8 @@ Tests with the same testbench, sources and flags share one build (see Test runne
      - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
    * - ``COVERAGE_REPEATS``
      - Unit tests left out of the run: the statistical lane and search tests, which repeat trials on lines and branches that shorter tests reach (see Repeated trials).
+   * - ``COVERAGE_REACHED``
+     - Unit tests left out of the run because the rest of it reaches every line, branch and checker cover point that they reach (see Tests reached by others).
    * - ``COVERAGE_JOBS``
      - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
@@ -78,7 +80,7 @@ Repeated trials
 The statistical lane and search tests (``lane_ber``, ``lane_r1``, ``lane_r1_late``, ``lane_estimates``, ``lane_estimates_ddc``, ``lane_gain_steps``, ``search_false``, ``search_detect``, ``search_strong``, ``search_rates``, ``search_false_rate0`` and ``search_detect_rate0``) run hundreds of bursts or windows through the same paths, and together they took about 1,670 s of processor time in the coverage run.
 They are left out of it, and run only in ``make test``.
 ``dv/coverage/coverage.py`` on the data of a full coverage run of the release tree, once with every unit test and once without these twelve, gave the same figures: 3,628 of 3,638 lines, 1,369 of 1,389 branches and 12 of 12 checker cover properties.
-``trk_long`` stays in the run, because it alone reaches one branch of ``wr_trk``.
+``trk_long`` stays in the run, because it alone reaches two branches of ``wr_trk`` (``wr_trk_lock.sv`` line 39 and ``wr_trk_loop.sv`` line 53).
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +124,24 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
    * - ``regs_late_results``
      - ``tb_regs`` with its own harness ``dv/covx/late_results.cpp``. Pulses on ``late_result`` must count one a cycle in LATE_RESULTS and set the late-result bit of IRQ_STATUS, which raises ``irq_events`` only while enabled. A clear of the bit, and a write to the read-only count, leave the count alone, and a reset clears both.
 
+Tests reached by others
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``COVERAGE_REACHED`` lists 18 more unit tests whose lines, branches and checker cover points the rest of the run reaches: ``trk_unit``, the four variants of ``trk_combine``, ``tsrch_unit``, three of the four ``tsrch_lanes`` tests, ``search_agc``, ``ctx_random``, ``ctx_early_end``, ``ddc_tones``, ``ingress_b_enable``, ``regs_late_results``, ``fsync_frame_cells``, ``vit_decode_cells`` and ``wrappers``.
+They were found on the per-test data of one ``make coverage NPROC=3`` run with every other test.
+The points of each test were merged over instances, and tests were dropped one at a time, the longest first, as long as the others still hit every point that the whole run hit.
+``dv/coverage/coverage.py`` on the data of the remaining tests then gave the same figures and the same lists of lines and branch arms never reached.
+Only tests that took 10 s or more are listed, because the shorter ones that the rest also reach took about 120 s together.
+In that run the 18 took about 1,100 s of the runner's time, their own builds included, and the shared build of the search bench, which only ``search_agc`` used, took 87 s more.
+They still run in ``make test``.
+If new code shows up as missed, check whether one of them reaches it before you write a test for it.
+
+Three long unit tests stay, because each alone reaches code that no other test does.
+``lane_lock`` alone reaches the negative saturation of the combined prompt (``wr_trk_join.sv`` lines 75 and 76), so the lane bench keeps its coverage build.
+``ctx_hold_abort`` alone reaches one branch of ``wr_ctx_write.sv`` (line 124), and ``trk_long`` two branches of ``wr_trk`` (see Repeated trials).
+
+The four top-level cases alone reach 13 lines and 12 branch arms, 10 of each in the register reads and writes of ``wr_regs`` and the rest in the saturation of ``wr_chan_intake``, and only their runs count the cover points of the plan.
+
 Lines
 ~~~~~
 
@@ -163,7 +183,7 @@ The target adds up these lines over its top-level runs, and a plan point with a 
 Some points need a burst to be decoded, aborted or cut by a reset, which takes far more air than the coverage run can afford.
 The plan names them on a line that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
 The report marks such a point ``other`` and does not fail on it.
-Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
+Their case files name them in ``expect_cover`` lines, and a case fails when a point that it names was not hit.
 A name on that line that is not a cover point of the plan fails the target.
 
 Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
@@ -219,6 +239,10 @@ On 2 cores (``taskset -c 2,3 make coverage COVERAGE_JOBS=2``) of a machine loade
 The earlier CI runs counted lines only through the blocks that list them, and reached 99.6 % of the lines (3,501) and 98.7 % of the branches on the same tests.
 On the release RTL, whose tracker, DDC and AGC gained the gain path and the attack, the coverage step of the 2-core CI run of the Continuous integration section reached 3,628 of 3,638 lines (99.7 %) and 1,369 of 1,389 branches (98.6 %), with 21 of the 28 cover points of the plan hit and the other seven measured outside the run, in 1,901 s.
 Without the statistical lane and search tests (see Repeated trials), the same step took 899 s in a later 2-core CI run of the release RTL, with the same line, branch and cover figures.
+
+On the RTL with two-antenna combining, ``make coverage NPROC=3`` took 2,613 s on a machine whose load average stood at 20 to 45, with every test passed.
+It reached 4,730 of 4,744 lines (99.7 %) and 1,846 of 1,876 branches (98.4 %), with 22 of the 43 cover points of the plan hit, the other 21 measured outside the run, and 36 of 36 checker cover properties.
+Its longest parts were the run of ``top_burst_abort`` (1,550 s) and the coverage builds of the lane bench (1,415 s) and of ``tb_top`` (796 s).
 
 Mutants
 -------
