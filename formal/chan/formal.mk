@@ -1,0 +1,3 @@
+# Frame announcement schedule of the channelizer
+
+FORMAL += chan
