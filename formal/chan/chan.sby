@@ -3,6 +3,9 @@
 #        induction step over 2 cycles).
 # Run from the repository root.
 
+[tasks]
+prove
+
 [options]
 mode prove
 depth 2
