@@ -1031,7 +1031,7 @@ M33 inverted the combiner's ``busy`` flag, which fed nothing. It survived and wa
 M42 and M45 changed the reset value of ``frames.bank`` and ``frames.b_present``, which every unit reads only with ``frames.done``. Both survived and were proved equivalent (672 s and 654 s at two jobs), but in a CI run on six shared cores the two proofs ran out of memory and ended with no verdict. The two fields then lost their reset, which they never needed, so both lines are gone and the rows left the table.
 Each row names the CI tests of its unit, and ``make mutants`` runs them in that order until one kills the mutant.
 The table below gives the outcome of a run of the whole table by ``run_mutants.py --jobs 3`` on the default simulator and six cores, with the wall-clock time of each row and, for a proved row, of its first proof.
-A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for M41) on a machine shared with other runs.
+A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for M41, ``--jobs 1`` for M46) on a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -1070,7 +1070,7 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
    * - M38
      - ``wr_chan.sv``, frame due time
      - waived
-     - equivalent by reasoning
+     - equivalent by reasoning from the bound proved by ``formal/chan``
      - 38
    * - M39
      - ``wr_fft_weight.sv``, done
@@ -1099,9 +1099,9 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
      - 27
    * - M46
      - ``wr_acqbuf.sv``, ``lane1_read_hit_held`` in reset
-     - waived
-     - equivalent by reasoning
-     - 44
+     - equivalent
+     - ``dv/mutants/equiv/M46``
+     - 44, proof 330
    * - M47
      - ``wr_fft_engine.sv``, port B write enable
      - killed
@@ -1111,13 +1111,16 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
 Every survivor changes logic that no specified output depends on, so no test can kill it, and each got a proof or a waiver instead of a test.
 M41 adds a third bank to ``wr_fft_lane`` whose port signals index past their arrays, so it reads nothing defined and drives nothing.
 Together the new proofs (with M33's) took about 40 minutes of wall-clock time at two or three jobs each, which ``make mutants`` spends whenever it finds no passing proof of the same inputs, as in a fresh CI run.
-M38 and M46 are waived with their reasons in ``dv/mutants/waivers.txt``.
-M38 could change a frame's due time only with four frames pending, which the intake does not allow, and the proof would need that bound on the pass schedule.
-M46 differs only in lane 1's read data in the first cycle after reset, while ``rd_valid`` is low, and a proof would have to map both rings of ``wr_acqbuf`` into flops.
+M46 differs only in lane 1's read data in the first cycle after reset, while ``rd_valid`` is low. Its proof runs on ``wr_acqbuf`` with both rings as black boxes and shows that the two designs differ only where ``rd_valid`` is low (see Proofs and waivers in Coverage and mutants).
+M38 is waived with its reason in ``dv/mutants/waivers.txt``.
+It could change a frame's due time only with four frames waiting, and the formal proof ``chan`` shows that at most three frames wait, but the equivalence check cannot take that bound as an assumption.
+The table's times for M38 and M46 come from the run before the proof of M46.
+A later run of the two rows (``run_mutants.py --ids M38 M46`` on two cores, 221 s with the baseline) gave M38 waived in 82 s and M46 equivalent in 91 s, its proof reused from the run of ``prove.py``.
 
 On the same RTL, rows M00 to M31 kept the verdicts of the release: 28 killed and M10, M20 and M28 proved equivalent (277 s with ``--jobs 3``, the proof of M28 reused from a run just before).
 Ten of them were given the new line numbers of their unchanged text (M03, M09, M12, M17, M25, M26, M27, M29, M30 and M31).
 The whole table of 47 rows gave 38 killed, 7 proved equivalent and 2 waived, in 430 s with every proof reused, and without M33, M42 and M45 the 44 rows give 38 killed, 4 proved equivalent and 2 waived.
+With the proof of M46 the 44 rows give 38 killed, 5 proved equivalent and 1 waived.
 
 Open points in the specification
 --------------------------------

@@ -308,6 +308,72 @@ The runner prints one line per mutant and a summary, and writes ``build/mutants/
 The output of each mutant's builds and runs is in ``build/mutants/<id>.log``.
 The copy of a killed mutant keeps its run folders but not its builds.
 
+Proofs and waivers
+~~~~~~~~~~~~~~~~~~
+
+In ``make mutants`` the 44 rows give 38 killed, 5 proved equivalent and 1 waived.
+The last run of the whole table came before the proof of M46, so the rows of M38 and M46 were run again afterwards with ``run_mutants.py --ids M38 M46``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Outcome
+     - Scope of the proof
+   * - M10
+     - equivalent
+     - ``wr_vit_acs``
+   * - M20
+     - equivalent
+     - ``wr_ctx_record``
+   * - M28
+     - equivalent
+     - ``wr_ctx`` through the plain-port wrapper ``wr_ctx_ports``
+   * - M41
+     - equivalent
+     - ``wr_fft_lane``
+   * - M46
+     - equivalent
+     - ``wr_acqbuf`` through ``wr_acqbuf_ports``, with both rings as black boxes
+   * - M38
+     - waived
+     - the bound it needs is proved by the formal proof ``chan``, the rest by reasoning
+
+A proof runs at the smallest module that holds the mutated line.
+When that module has interface ports, a wrapper in the proof folder gives it plain ports.
+Memories too large to map into flops, such as the two rings of 24,576 words in ``wr_acqbuf``, are read as black boxes with ``read_slang --blackboxed-module``.
+Both sides then hold the same instances, their read data are shared match points and their inputs are compared like every other net, so the proof still covers every operation on the memory.
+
+A wrapper may also show an output the way its consumer takes it.
+M46 sets ``lane1_read_hit_held`` in reset, so lane 1's read data can differ in the first cycle after reset, while ``rd_valid`` is low.
+``wr_acqbuf_ports`` therefore gives lane 1's data as zero while ``rd_valid`` is low and puts ``rd_valid`` on the same port, which keeps the path from reset to the port in one partition.
+The proof shows that the mutant differs from the design only where ``rd_valid`` is low.
+
+M38 writes the due time of the next frame end in cycles without a frame end as well.
+It would change an announcement only with four frames waiting, and the formal proof ``chan`` (``make formal``) shows by k-induction on the unmodified ``wr_chan`` that at most three frames wait.
+The equivalence check drops assume and assert cells from its partitions, so it cannot take that bound as an assumption, and the step from the bound to equivalence rests on the reasoning in ``dv/mutants/waivers.txt``.
+
+The proof of M46 took 330 s of wall-clock time and 135 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, and ``make formal FORMAL=chan`` took 130 s, both on a machine whose load was about 25 on eight cores.
+Neither was run on an idle core, so their times there are not measured.
+
+Every proof must fail on a change of its line that is not equivalent.
+These checks were run by hand on scratch copies that are not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Proof
+     - Scratch change
+     - Result
+   * - M46
+     - Line 454 of ``wr_acqbuf.sv`` sets ``read_issued`` as well as the flag in reset, so ``rd_valid`` rises with the wrong lane 1 data.
+     - Partition ``rd_lane1`` not equivalent (PDR, 6 s), proof FAIL.
+   * - ``chan``
+     - ``wr_chan.sv`` takes A's frame end regardless of the lane, so frame ends no longer wait for the B pass.
+     - Induction fails on the slot assertions, proof UNKNOWN, which ``make formal`` counts as failed.
+
 Continuous integration
 ----------------------
 

@@ -46,7 +46,7 @@ The ports, registers, record format, commit rules and the detection threshold fo
 make ci
 ```
 
-`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 31 mutants, the coverage run and every test, and ends with the line `N passed, N failed`.
+`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 44 mutants, the coverage run and every test, and ends with the line `N passed, N failed`.
 `.ci/run` installs what the checks need and calls `make ci`.
 Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make formal`, `make test-top-full`, `make synth`, `make pnr` and `make equiv`.
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
@@ -89,7 +89,7 @@ Each figure names the make target that measured it.
 | Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.43 ms | `make run-fft_sched_combined` |
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.6 % of branches | `make coverage` |
-| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 5 proved equivalent, 1 waived (M38, by reasoning from a proved bound) | `make mutants` |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
