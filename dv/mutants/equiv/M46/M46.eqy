@@ -29,10 +29,10 @@ memory_map
 [collect wr_acqbuf_ports]
 join *
 
-# Nets that differ, and the valid flags that gate them
+# Nets that differ, the valid flags that gate them, and the wrapper's copies of the ports
 [match wr_acqbuf_ports]
-gold-nomatch u_acqbuf.lane1_read_hit_held,u_acqbuf.lane1_read_merged,u_acqbuf.windows.rd_data_lane1,windows.rd_data_lane1,u_acqbuf.read_issued,u_acqbuf.windows.rd_valid,windows.rd_valid
-gate-nomatch u_acqbuf.lane1_read_hit_held,u_acqbuf.lane1_read_merged,u_acqbuf.windows.rd_data_lane1,windows.rd_data_lane1,u_acqbuf.read_issued,u_acqbuf.windows.rd_valid,windows.rd_valid
+gold-nomatch u_acqbuf.lane1_read_hit_held,u_acqbuf.lane1_read_merged,u_acqbuf.windows.rd_data_lane1,windows.rd_data_lane1,u_acqbuf.read_issued,u_acqbuf.windows.rd_valid,windows.rd_valid,taps.*,windows.*
+gate-nomatch u_acqbuf.lane1_read_hit_held,u_acqbuf.lane1_read_merged,u_acqbuf.windows.rd_data_lane1,windows.rd_data_lane1,u_acqbuf.read_issued,u_acqbuf.windows.rd_valid,windows.rd_valid,taps.*,windows.*
 
 # Lane 1's read data with rd_valid
 [strategy lane1]
