@@ -1101,7 +1101,7 @@ A proof time is that of ``dv/mutants/equiv/prove.py --jobs 2`` (``--jobs 3`` for
      - ``wr_acqbuf.sv``, ``lane1_read_hit_held`` in reset
      - equivalent
      - ``dv/mutants/equiv/M46``
-     - 44, proof 330
+     - 44, proof 389
    * - M47
      - ``wr_fft_engine.sv``, port B write enable
      - killed
@@ -1115,7 +1115,7 @@ M46 differs only in lane 1's read data in the first cycle after reset, while ``r
 M38 is waived with its reason in ``dv/mutants/waivers.txt``.
 It could change a frame's due time only with four frames waiting, and the formal proof ``chan`` shows that at most three frames wait, but the equivalence check cannot take that bound as an assumption.
 The table's times for M38 and M46 come from the run before the proof of M46.
-A later run of the two rows (``run_mutants.py --ids M38 M46`` on two cores, 221 s with the baseline) gave M38 waived in 82 s and M46 equivalent in 91 s, its proof reused from the run of ``prove.py``.
+A later run of the two rows (``run_mutants.py --ids M38 M46`` on two cores, 226 s with the baseline) gave M38 waived in 82 s and M46 equivalent in 89 s, its proof reused from the run of ``prove.py``.
 
 On the same RTL, rows M00 to M31 kept the verdicts of the release: 28 killed and M10, M20 and M28 proved equivalent (277 s with ``--jobs 3``, the proof of M28 reused from a run just before).
 Ten of them were given the new line numbers of their unchanged text (M03, M09, M12, M17, M25, M26, M27, M29, M30 and M31).

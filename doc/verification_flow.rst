@@ -354,7 +354,7 @@ M38 writes the due time of the next frame end in cycles without a frame end as w
 It would change an announcement only with four frames waiting, and the formal proof ``chan`` (``make formal``) shows by k-induction on the unmodified ``wr_chan`` that at most three frames wait.
 The equivalence check drops assume and assert cells from its partitions, so it cannot take that bound as an assumption, and the step from the bound to equivalence rests on the reasoning in ``dv/mutants/waivers.txt``.
 
-The proof of M46 took 330 s of wall-clock time and 135 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, and ``make formal FORMAL=chan`` took 130 s, both on a machine whose load was about 25 on eight cores.
+The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 130 s at a load of about 25.
 Neither was run on an idle core, so their times there are not measured.
 
 Every proof must fail on a change of its line that is not equivalent.
@@ -369,7 +369,7 @@ These checks were run by hand on scratch copies that are not kept.
      - Result
    * - M46
      - Line 454 of ``wr_acqbuf.sv`` sets ``read_issued`` as well as the flag in reset, so ``rd_valid`` rises with the wrong lane 1 data.
-     - Partition ``rd_lane1`` not equivalent (PDR, 6 s), proof FAIL.
+     - Partition ``rd_lane1`` not equivalent (PDR, 5 s), proof FAIL.
    * - ``chan``
      - ``wr_chan.sv`` takes A's frame end regardless of the lane, so frame ends no longer wait for the B pass.
      - Induction fails on the slot assertions, proof UNKNOWN, which ``make formal`` counts as failed.
