@@ -1,6 +1,7 @@
 # At most three frames of wr_chan wait for their announcement, at full size.
 # prove: unbounded, by k-induction of depth 2 (a base case of 2 cycles from reset and an
-#        induction step over 2 cycles).
+#        induction step over 2 cycles). The proof checks a concurrent assertion a cycle after it
+#        samples it, so the induction step goes from one cycle of wr_chan to the next.
 # Run from the repository root.
 
 [tasks]
@@ -35,6 +36,6 @@ rtl/wr_chan/wr_chan_pair.sv
 rtl/wr_chan/wr_chan_filter.sv
 rtl/wr_chan/wr_chan_fft.sv
 rtl/wr_chan/wr_chan.sv
-formal/chan/wr_chan_due_props.sv
-formal/chan/wr_chan_due_props_bind.sv
+rtl/wr_chan/wr_chan_due_props.sv
+rtl/wr_chan/wr_chan_due_props_bind.sv
 formal/chan/wr_chan_formal.sv

@@ -1,4 +1,4 @@
-// Proof properties bound into the channelizer
+// Announcement schedule properties bound into the channelizer
 
 bind wr_chan wr_chan_due_props #(
     .DUE_W(DUE_W)
