@@ -354,7 +354,16 @@ M38 writes the due time of the next frame end in cycles without a frame end as w
 It would change an announcement only with four frames waiting, and the formal proof ``chan`` (``make formal``) shows by k-induction on the unmodified ``wr_chan`` that at most three frames wait.
 The equivalence check drops assume and assert cells from its partitions, so it cannot take that bound as an assumption, and the step from the bound to equivalence rests on the reasoning in ``dv/mutants/waivers.txt``.
 
-The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 130 s at a load of about 25.
+The properties of ``chan`` are concurrent assertions (``assert property`` with ``disable iff (!rst_n)``, one per slot of a generate loop where they concern each waiting frame) in ``rtl/wr_chan/wr_chan_due_props.sv``.
+The proof reads that module as it stands.
+It checks a concurrent assertion a cycle after it samples it, so its induction step of depth 2 goes from one cycle of ``wr_chan`` to the next, and it passes.
+The simulation builds bind the same module into ``wr_chan`` through ``wr_chan_due_props_bind.sv``, in the testbenches of the ``chan_`` tests and in ``rtl/wr_top_sim.f``.
+Every simulation of the channelizer therefore checks the proved properties on each clock edge out of reset.
+The eight ``chan_`` tests pass with them (``make test TEST_FILTER="chan_%"``).
+To see that they are live in the simulator, a scratch copy of ``a_remain`` that allows one cycle less than ``CHAN_FRAME_DELAY - 2`` was run in ``chan_same`` (``make run-chan_same``, copy not kept), and the test failed at cycle 2,377 on ``g_slot[0].a_remain``.
+The top-level cases were not run with the properties bound, only linted (``make lint``).
+
+The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 151 s at a load of about 22 with the concurrent assertions.
 Neither was run on an idle core, so their times there are not measured.
 
 Every proof must fail on a change of its line that is not equivalent.
@@ -372,7 +381,7 @@ These checks were run by hand on scratch copies that are not kept.
      - Partition ``rd_lane1`` not equivalent (PDR, 5 s), proof FAIL.
    * - ``chan``
      - ``wr_chan.sv`` takes A's frame end regardless of the lane, so frame ends no longer wait for the B pass.
-     - Induction fails on the slot assertions, proof UNKNOWN, which ``make formal`` counts as failed.
+     - Induction fails on the slot assertions (``g_slot[3].a_passes`` with the concurrent assertions), proof UNKNOWN, which ``make formal`` counts as failed.
 
 Continuous integration
 ----------------------

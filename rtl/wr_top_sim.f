@@ -9,6 +9,8 @@ wr_ingress/wr_ingress_b_checker.sv
 wr_ingress/wr_ingress_b_bind.sv
 wr_chan/wr_chan_checker.sv
 wr_chan/wr_chan_bind.sv
+wr_chan/wr_chan_due_props.sv
+wr_chan/wr_chan_due_props_bind.sv
 wr_ddc/wr_ddc_checker.sv
 wr_ddc/wr_ddc_bind.sv
 wr_acqbuf/wr_acqbuf_checker.sv

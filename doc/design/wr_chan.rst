@@ -360,6 +360,9 @@ Assertions
 
 Cover points record B starting, a slip, B declared lost, B started again after a loss, and B_ENABLE cleared while B is paired.
 
+``wr_chan_due_props`` holds the properties of the formal proof ``chan`` (``make formal``), and ``wr_chan_due_props_bind.sv`` binds it to the unit in the same simulation builds as the checker.
+It checks that at most three frames wait for their announcement, together with the invariants the proof needs: the filter's progress against the cycles since a pass started, the alternation of the lanes, the intake's single sample in flight, and for each waiting frame its time left, the passes since its end and the order of the frames.
+
 Tests
 -----
 
