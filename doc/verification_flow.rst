@@ -361,9 +361,10 @@ The simulation builds bind the same module into ``wr_chan`` through ``wr_chan_du
 Every simulation of the channelizer therefore checks the proved properties on each clock edge out of reset.
 The eight ``chan_`` tests pass with them (``make test TEST_FILTER="chan_%"``).
 To see that they are live in the simulator, a scratch copy of ``a_remain`` that allows one cycle less than ``CHAN_FRAME_DELAY - 2`` was run in ``chan_same`` (``make run-chan_same``, copy not kept), and the test failed at cycle 2,377 on ``g_slot[0].a_remain``.
-The top-level cases were not run with the properties bound, only linted (``make lint``).
+Of the top-level cases only ``top_registers`` was run with them bound (``make run-top_registers``, 4.8 million cycles), and it passed.
+The others were not run with them, and ``make lint`` checks their file list.
 
-The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 151 s at a load of about 22 with the concurrent assertions.
+The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 151 s at a load of about 22 with the concurrent assertions (417 s in a whole ``make formal`` beside a simulation build).
 Neither was run on an idle core, so their times there are not measured.
 
 Every proof must fail on a change of its line that is not equivalent.
