@@ -416,6 +416,56 @@ A different one-line change to the mutated line, which is not equivalent, was ap
 
 Because the change on line 46 ends in an error rather than a failed partition, M41 was also run against ``.a_en (a_en[bank] || enable)`` on line 57, a port of the black box, and failed on the two partitions of that enable.
 M28's proof is unchanged and was not run against such a fault.
+Proofs and waivers
+In ``make mutants`` the 44 rows give 38 killed, 5 proved equivalent and 1 waived.
+The last run of the whole table came before the proof of M46, so the rows of M38 and M46 were run again afterwards with ``run_mutants.py --ids M38 M46``.
+   :widths: 10 30 60
+     - Scope of the proof
+     - equivalent
+     - equivalent
+     - equivalent
+     - ``wr_ctx`` through the plain-port wrapper ``wr_ctx_ports``
+     - equivalent
+   * - M46
+     - equivalent
+     - ``wr_acqbuf`` through ``wr_acqbuf_ports``, with both rings as black boxes
+   * - M38
+     - waived
+     - the bound it needs is proved by the formal proof ``chan``, the rest by reasoning
+A proof runs at the smallest module that holds the mutated line.
+When that module has interface ports, a wrapper in the proof folder gives it plain ports.
+Memories too large to map into flops, such as the two rings of 24,576 words in ``wr_acqbuf``, are read as black boxes with ``read_slang --blackboxed-module``.
+Both sides then hold the same instances, their read data are shared match points and their inputs are compared like every other net, so the proof still covers every operation on the memory.
+A wrapper may also show an output the way its consumer takes it.
+M46 sets ``lane1_read_hit_held`` in reset, so lane 1's read data can differ in the first cycle after reset, while ``rd_valid`` is low.
+``wr_acqbuf_ports`` therefore gives lane 1's data as zero while ``rd_valid`` is low and puts ``rd_valid`` on the same port, which keeps the path from reset to the port in one partition.
+The proof shows that the mutant differs from the design only where ``rd_valid`` is low.
+M38 writes the due time of the next frame end in cycles without a frame end as well.
+It would change an announcement only with four frames waiting, and the formal proof ``chan`` (``make formal``) shows by k-induction on the unmodified ``wr_chan`` that at most three frames wait.
+The equivalence check drops assume and assert cells from its partitions, so it cannot take that bound as an assumption, and the step from the bound to equivalence rests on the reasoning in ``dv/mutants/waivers.txt``.
+The properties of ``chan`` are concurrent assertions (``assert property`` with ``disable iff (!rst_n)``, one per slot of a generate loop where they concern each waiting frame) in ``rtl/wr_chan/wr_chan_due_props.sv``.
+The proof reads that module as it stands.
+It checks a concurrent assertion a cycle after it samples it, so its induction step of depth 2 goes from one cycle of ``wr_chan`` to the next, and it passes.
+The simulation builds bind the same module into ``wr_chan`` through ``wr_chan_due_props_bind.sv``, in the testbenches of the ``chan_`` tests and in ``rtl/wr_top_sim.f``.
+Every simulation of the channelizer therefore checks the proved properties on each clock edge out of reset.
+The eight ``chan_`` tests pass with them (``make test TEST_FILTER="chan_%"``).
+To see that they are live in the simulator, a scratch copy of ``a_remain`` that allows one cycle less than ``CHAN_FRAME_DELAY - 2`` was run in ``chan_same`` (``make run-chan_same``, copy not kept), and the test failed at cycle 2,377 on ``g_slot[0].a_remain``.
+Of the top-level cases only ``top_registers`` was run with them bound (``make run-top_registers``, 4.8 million cycles), and it passed.
+The others were not run with them, and ``make lint`` checks their file list.
+The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 151 s at a load of about 22 with the concurrent assertions (417 s in a whole ``make formal`` beside a simulation build).
+Neither was run on an idle core, so their times there are not measured.
+Every proof must fail on a change of its line that is not equivalent.
+These checks were run by hand on scratch copies that are not kept.
+   :widths: 16 50 34
+   * - Proof
+     - Scratch change
+     - Result
+   * - M46
+     - Line 454 of ``wr_acqbuf.sv`` sets ``read_issued`` as well as the flag in reset, so ``rd_valid`` rises with the wrong lane 1 data.
+     - Partition ``rd_lane1`` not equivalent (PDR, 5 s), proof FAIL.
+   * - ``chan``
+     - ``wr_chan.sv`` takes A's frame end regardless of the lane, so frame ends no longer wait for the B pass.
+     - Induction fails on the slot assertions (``g_slot[3].a_passes`` with the concurrent assertions), proof UNKNOWN, which ``make formal`` counts as failed.
 
 Continuous integration
 ----------------------
