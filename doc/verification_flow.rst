@@ -13,6 +13,7 @@ Two make targets judge the tests themselves.
      - Effect
    * - ``make coverage``
      - The unit tests, less those of ``COVERAGE_REPEATS`` and ``COVERAGE_REACHED``, and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - Every unit test and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
@@ -21,6 +22,7 @@ Two make targets judge the tests themselves.
      - Every equivalence proof in ``dv/mutants/equiv/``, each with ``NPROC`` eqy jobs. Fails on a proof that fails or is undecided.
    * - ``make mutants-equiv MUTANT_PROOFS="M10 M41"``
      - Only the proofs of these rows.
+     - Every equivalence proof in ``dv/mutants/equiv/``. Fails on a proof that fails or is undecided.
    * - ``make coverage-report``
      - The report again from the data of the last run, for example after editing the exclusions.
 
@@ -28,6 +30,7 @@ Coverage
 --------
 
 ``make coverage`` hands the unit tests and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
+``make coverage`` hands every unit test and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
 Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
 Tests with the same testbench, sources and flags share one build (see Test runner), so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
 
@@ -81,6 +84,7 @@ The statistical lane and search tests (``lane_ber``, ``lane_r1``, ``lane_r1_late
 They are left out of it, and run only in ``make test``.
 ``dv/coverage/coverage.py`` on the data of a full coverage run of the release tree, once with every unit test and once without these twelve, gave the same figures: 3,628 of 3,638 lines, 1,369 of 1,389 branches and 12 of 12 checker cover properties.
 ``trk_long`` stays in the run, because it alone reaches two branches of ``wr_trk`` (``wr_trk_lock.sv`` line 39 and ``wr_trk_loop.sv`` line 53).
+``trk_long`` stays in the run, because it alone reaches one branch of ``wr_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -184,6 +188,7 @@ Some points need a burst to be decoded, aborted or cut by a reset, which takes f
 The plan names them on a line that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
 The report marks such a point ``other`` and does not fail on it.
 Their case files name them in ``expect_cover`` lines, and a case fails when a point that it names was not hit.
+Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
 A name on that line that is not a cover point of the plan fails the target.
 
 Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
@@ -417,32 +422,51 @@ A different one-line change to the mutated line, which is not equivalent, was ap
 Because the change on line 46 ends in an error rather than a failed partition, M41 was also run against ``.a_en (a_en[bank] || enable)`` on line 57, a port of the black box, and failed on the two partitions of that enable.
 M28's proof is unchanged and was not run against such a fault.
 Proofs and waivers
+~~~~~~~~~~~~~~~~~~
+
 In ``make mutants`` the 44 rows give 38 killed, 5 proved equivalent and 1 waived.
 The last run of the whole table came before the proof of M46, so the rows of M38 and M46 were run again afterwards with ``run_mutants.py --ids M38 M46``.
+
+.. list-table::
+   :header-rows: 1
    :widths: 10 30 60
+
+   * - Row
+     - Outcome
      - Scope of the proof
+   * - M10
      - equivalent
+     - ``wr_vit_acs``
+   * - M20
      - equivalent
+     - ``wr_ctx_record``
+   * - M28
      - equivalent
      - ``wr_ctx`` through the plain-port wrapper ``wr_ctx_ports``
+   * - M41
      - equivalent
+     - ``wr_fft_lane``
    * - M46
      - equivalent
      - ``wr_acqbuf`` through ``wr_acqbuf_ports``, with both rings as black boxes
    * - M38
      - waived
      - the bound it needs is proved by the formal proof ``chan``, the rest by reasoning
+
 A proof runs at the smallest module that holds the mutated line.
 When that module has interface ports, a wrapper in the proof folder gives it plain ports.
 Memories too large to map into flops, such as the two rings of 24,576 words in ``wr_acqbuf``, are read as black boxes with ``read_slang --blackboxed-module``.
 Both sides then hold the same instances, their read data are shared match points and their inputs are compared like every other net, so the proof still covers every operation on the memory.
+
 A wrapper may also show an output the way its consumer takes it.
 M46 sets ``lane1_read_hit_held`` in reset, so lane 1's read data can differ in the first cycle after reset, while ``rd_valid`` is low.
 ``wr_acqbuf_ports`` therefore gives lane 1's data as zero while ``rd_valid`` is low and puts ``rd_valid`` on the same port, which keeps the path from reset to the port in one partition.
 The proof shows that the mutant differs from the design only where ``rd_valid`` is low.
+
 M38 writes the due time of the next frame end in cycles without a frame end as well.
 It would change an announcement only with four frames waiting, and the formal proof ``chan`` (``make formal``) shows by k-induction on the unmodified ``wr_chan`` that at most three frames wait.
 The equivalence check drops assume and assert cells from its partitions, so it cannot take that bound as an assumption, and the step from the bound to equivalence rests on the reasoning in ``dv/mutants/waivers.txt``.
+
 The properties of ``chan`` are concurrent assertions (``assert property`` with ``disable iff (!rst_n)``, one per slot of a generate loop where they concern each waiting frame) in ``rtl/wr_chan/wr_chan_due_props.sv``.
 The proof reads that module as it stands.
 It checks a concurrent assertion a cycle after it samples it, so its induction step of depth 2 goes from one cycle of ``wr_chan`` to the next, and it passes.
@@ -452,11 +476,17 @@ The eight ``chan_`` tests pass with them (``make test TEST_FILTER="chan_%"``).
 To see that they are live in the simulator, a scratch copy of ``a_remain`` that allows one cycle less than ``CHAN_FRAME_DELAY - 2`` was run in ``chan_same`` (``make run-chan_same``, copy not kept), and the test failed at cycle 2,377 on ``g_slot[0].a_remain``.
 Of the top-level cases only ``top_registers`` was run with them bound (``make run-top_registers``, 4.8 million cycles), and it passed.
 The others were not run with them, and ``make lint`` checks their file list.
+
 The proof of M46 took 389 s of wall-clock time and 127 s of processor time with ``dv/mutants/equiv/prove.py --jobs 1 M46``, at a load of about 30 on eight cores, and ``make formal FORMAL=chan`` took 151 s at a load of about 22 with the concurrent assertions (417 s in a whole ``make formal`` beside a simulation build).
 Neither was run on an idle core, so their times there are not measured.
+
 Every proof must fail on a change of its line that is not equivalent.
 These checks were run by hand on scratch copies that are not kept.
+
+.. list-table::
+   :header-rows: 1
    :widths: 16 50 34
+
    * - Proof
      - Scratch change
      - Result
