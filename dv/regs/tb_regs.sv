@@ -39,6 +39,8 @@ module tb_regs
     input  logic [  EPOCH_W-1:0] status_epoch,
     input  logic                 status_pending,
     input  logic [         31:0] status_sync_word,
+    input  logic [          9:0] status_search_range,
+    input  logic [         15:0] status_threshold,
     input  logic [          2:0] status_rate,
     input  logic [          1:0] status_antenna,
     input  logic [          2:0] status_combine_span,
@@ -121,6 +123,8 @@ module tb_regs
   always_comb begin
     host.status_cfg = '0;
     host.status_cfg.sync_word = status_sync_word;
+    host.status_cfg.search_range = status_search_range;
+    host.status_cfg.threshold = status_threshold;
     host.status_cfg.rate = status_rate;
     host.status_cfg.antenna = status_antenna;
     host.status_cfg.combine_span = status_combine_span;

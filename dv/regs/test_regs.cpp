@@ -38,6 +38,8 @@ class RegsTest {
       reset_access();
     } else if (scenario_ == "regs_antenna_b") {
       antenna_b();
+    } else if (scenario_ == "regs_readback") {
+      readback();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -46,6 +48,9 @@ class RegsTest {
   }
 
  private:
+  // Search word of a channel's active settings, as the status answer gives it
+  static uint32_t active_search(unsigned channel) { return ((0x0100u + channel) << 16) | (channel * 31u); }
+
   // Clock once, answering channel status requests after a short delay
   void cycle() {
     if (dut_->status_req && !dut_->status_valid) {
@@ -56,6 +61,8 @@ class RegsTest {
         dut_->status_epoch = 0x100 + channel;
         dut_->status_pending = channel & 1;
         dut_->status_sync_word = 0xC0DE0000u | channel;
+        dut_->status_search_range = active_search(channel) & 0x3FFu;
+        dut_->status_threshold = active_search(channel) >> 16;
         dut_->status_rate = channel % 6;
         dut_->status_antenna = antenna_fields_ ? channel % 4 : 0;
         dut_->status_combine_span = antenna_fields_ ? channel % 8 : 0;
@@ -96,6 +103,8 @@ class RegsTest {
     dut_->status_epoch = 0;
     dut_->status_pending = 0;
     dut_->status_sync_word = 0;
+    dut_->status_search_range = 0;
+    dut_->status_threshold = 0;
     dut_->status_rate = 0;
     dut_->status_antenna = 0;
     dut_->status_combine_span = 0;
@@ -602,6 +611,57 @@ class RegsTest {
     cycle();
     bench_.expect(dut_->irq_events, 0, "irq_events after the second clear");
     expect_read(WR_IRQ_STATUS, 0, "IRQ_STATUS empty");
+  }
+
+  void readback() {
+    bench_.progress("AGC power and gain");
+    dut_->power_level = 0x89ABCDEFu;
+    dut_->gain_level = 0x5A3Cu;
+    expect_read(WR_POWER, 0x89ABCDEFu, "POWER");
+    expect_read(WR_GAIN, 0x5A3Cu, "GAIN");
+    bench_.expect(transfer(true, WR_POWER, 5).error, 0, "write to POWER");
+    expect_read(WR_POWER, 0x89ABCDEFu, "POWER unchanged");
+
+    bench_.progress("coalescing and error address of every ring");
+    for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+      const uint32_t block = WR_RING_BASE(ring);
+      const uint32_t count = 0xFFFF0000u | (0x0101u * (ring + 3));
+      const uint32_t timeout = 0x00ABCDE0u + ring;
+      write(block + WR_RING_COALESCE_COUNT, count);
+      write(block + WR_RING_COALESCE_TIMEOUT, timeout);
+      expect_read(block + WR_RING_COALESCE_COUNT, count & 0xFFFFu, "COALESCE_COUNT masked");
+      expect_read(block + WR_RING_COALESCE_TIMEOUT, timeout, "COALESCE_TIMEOUT");
+      bench_.expect(uint32_t(uint64_t(dut_->ring_coalesce_count) >> (16 * ring)) & 0xFFFFu, count & 0xFFFFu,
+                    "coalesce_count output");
+      bench_.expect(dut_->ring_coalesce_timeout[ring], timeout, "coalesce_timeout output");
+      expect_read(block + WR_RING_ERROR_ADDR_LO, ring, "ERROR_ADDR_LO");
+      expect_read(block + WR_RING_ERROR_ADDR_HI, 1, "ERROR_ADDR_HI");
+    }
+    for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+      expect_read(WR_RING_BASE(ring) + WR_RING_COALESCE_TIMEOUT, 0x00ABCDE0u + ring,
+                  "COALESCE_TIMEOUT kept by the other rings' writes");
+    }
+
+    bench_.progress("offsets past the last ring register");
+    for (uint32_t offset : {0x38u, 0x3Cu}) {
+      bench_.expect(transfer(false, WR_RING_BASE(1) + offset, 0).error, 1, "unmapped ring read");
+      bench_.expect(transfer(true, WR_RING_BASE(1) + offset, 5).error, 1, "unmapped ring write");
+    }
+    expect_read(WR_RING_BASE(1) + WR_RING_COALESCE_COUNT, 0x0404u, "COALESCE_COUNT after the refused write");
+
+    bench_.progress("SEARCH shadow word and the active search word");
+    write(WR_CHAN_SHADOW(22) + WR_CHAN_SEARCH, 0xFFFFFFFFu);
+    expect_read(WR_CHAN_SHADOW(22) + WR_CHAN_SEARCH, 0xFFFF03FFu, "SEARCH masked");
+    write(WR_CHAN_SHADOW(23) + WR_CHAN_SEARCH, 0x12340155u);
+    expect_read(WR_CHAN_SHADOW(23) + WR_CHAN_SEARCH, 0x12340155u, "SEARCH of the next channel");
+    expect_read(WR_CHAN_SHADOW(22) + WR_CHAN_SEARCH, 0xFFFF03FFu, "SEARCH kept");
+    dut_->shadow_channel = 23;
+    dut_->eval();
+    bench_.expect(dut_->shadow_search_word, 0x12340155u, "shadow_cfg search word");
+    for (unsigned channel : {0u, 22u, 31u}) {
+      expect_read(WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_SEARCH, active_search(channel) & 0xFFFF03FFu,
+                  "ACTIVE_SEARCH");
+    }
   }
 
   VerilatedContext* context_;
