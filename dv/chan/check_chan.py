@@ -5,10 +5,14 @@ The model mixes each channel to 0 Hz and filters it with the prototype at
 the frame's last sample N: y[k] = sum_l h[l] x[N - l] exp(-j 2 pi f_k (N - l) / fs),
 with f_k = (k + 1/2) x 32 kHz (k - 32 for k >= 16) and x = 0 before reset.
 
+The intake rotates sample n by exp(-j pi n / 32) and saturates each part of the
+result to the sample range, so the model feeds each channel the input plus the
+part that saturation cut off, rotated back.
+
 Antenna B's outputs are checked the same way against the values that the
 harness's pairing model gives B for each of A's samples.
 
-Usage: check_chan.py mask|dc|flow|same|pair RUN_DIR
+Usage: check_chan.py mask|dc|flow|same|pair|saturate RUN_DIR
 """
 
 import os
@@ -29,6 +33,9 @@ SETTLE_FRAMES = 24
 GAIN_LOG2 = 20
 PASS_EDGE_HZ = 8e3
 STOP_EDGE_HZ = 24e3
+SAMPLE_MIN = -32768
+SAMPLE_MAX = 32767
+ROTATION_PERIOD = 64
 SAMPLE_RATE = 1.024e6
 RIPPLE_LIMIT_DB = 0.5
 GAIN_LIMIT_DB = 0.5
@@ -69,9 +76,18 @@ def load(run_dir, lane=""):
     return streams, outputs
 
 
+def rotation_clips(samples):
+    """Rotated samples of the intake and the parts that its saturation cuts off."""
+    turn = np.exp(-2j * np.pi * (np.arange(len(samples)) % ROTATION_PERIOD) / ROTATION_PERIOD)
+    rotated = samples * turn
+    clipped = np.clip(rotated.real, SAMPLE_MIN, SAMPLE_MAX) + 1j * np.clip(rotated.imag, SAMPLE_MIN, SAMPLE_MAX)
+    return rotated, (clipped - rotated) / turn
+
+
 def channel_model(samples, frames, taps):
     """Direct model of every channel at the last sample of each frame."""
     length = len(taps)
+    samples = samples + rotation_clips(samples)[1]
     padded = np.concatenate([np.zeros(length - 1, dtype=complex), samples])
     ends = FRAME_SAMPLES * np.arange(frames) + FRAME_SAMPLES - 1
     lags = np.arange(length)
@@ -221,8 +237,19 @@ def check_dc(check, run_dir, outputs):
             check.expect(spur <= -60.0, f"no DC energy in the passband of channel {channel} {label}")
 
 
+def check_saturate(check, streams):
+    """Check that the stimulus drove each part of the rotated sample past each end of its range."""
+    rotated = np.concatenate([rotation_clips(samples)[0] for samples in streams.values()])
+    counts = {"real part above": np.sum(rotated.real > SAMPLE_MAX + 0.5),
+              "real part below": np.sum(rotated.real < SAMPLE_MIN - 0.5),
+              "imaginary part above": np.sum(rotated.imag > SAMPLE_MAX + 0.5),
+              "imaginary part below": np.sum(rotated.imag < SAMPLE_MIN - 0.5)}
+    for name, count in counts.items():
+        check.expect(count > 0, f"{count} rotated samples with the {name} the sample range")
+
+
 def main():
-    if len(sys.argv) != 3 or sys.argv[1] not in ("mask", "dc", "flow", "same", "pair"):
+    if len(sys.argv) != 3 or sys.argv[1] not in ("mask", "dc", "flow", "same", "pair", "saturate"):
         sys.exit(__doc__)
     mode, run_dir = sys.argv[1], sys.argv[2]
     print(f"check_chan {mode} in {run_dir}")
@@ -246,6 +273,8 @@ def main():
             if frames is not None and segment in outputs:
                 check.expect(len(outputs[segment][0]) == frames,
                              f"segment {segment} gives {frames} frames")
+    elif mode == "saturate":
+        check_saturate(check, streams)
     if check.failures:
         print(f"FAIL check_chan {mode}: {check.failures} failed")
         sys.exit(1)

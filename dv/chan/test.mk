@@ -46,6 +46,15 @@ chan_pair_ARGS    := +seed=6 +mode=pair
 chan_pair_POST    := python3 dv/chan/check_chan.py pair $(RUN_DIR)
 chan_pair_TIMEOUT := 600
 
+# Full-scale input, whose rotation saturates both parts of the sample at both ends
+TESTS += chan_saturate
+chan_saturate_TOP     := tb_chan
+chan_saturate_F       := dv/chan/tb_chan.f
+chan_saturate_CPP     := dv/chan/test_chan.cpp
+chan_saturate_ARGS    := +seed=9 +mode=saturate
+chan_saturate_POST    := python3 dv/chan/check_chan.py saturate $(RUN_DIR)
+chan_saturate_TIMEOUT := 300
+
 # Ingress into the channelizer at 1.024 MS/s with jitter and bursts: no overflow, and a reset
 TESTS += chan_intake
 chan_intake_TOP     := tb_front

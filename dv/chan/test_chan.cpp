@@ -875,6 +875,18 @@ int main(int argc, char** argv) {
     test.idle(2600);
     test.send(noise, static_cast<size_t>(frame_start(frames)), false);
     test.drain();
+  } else if (mode == "saturate") {
+    // Full-scale corners of random sign, which the input rotation takes past full scale near odd
+    // multiples of 45 degrees
+    Stream corners;
+    for (int n = 0; n < (kSettleFrames + 40) * kFrameSamples; ++n) {
+      corners.i.push_back(rng.uniform() < 0.5 ? -32768 : 32767);
+      corners.q.push_back(rng.uniform() < 0.5 ? -32768 : 32767);
+    }
+    bench.progress("saturate: %zu full-scale samples at the nominal rate", corners.i.size());
+    test.reset(kResetCycles);
+    test.send(corners, corners.i.size(), true);
+    test.drain();
   } else {
     bench.error("unknown mode %s", mode.c_str());
   }
