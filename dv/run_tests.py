@@ -311,9 +311,22 @@ def main():
     taken = read_results(options.take, names & set(options.taken.split(","))) if options.take else []
     for result in taken:
         report(result, known)
+    if options.take:
+        for name in sorted(names & set(options.taken.split(",")) - {result["name"] for result in taken}):
+            say(f"note: {options.take} holds no verdict of {name}, so it runs here")
     tests = [test for test in tests if test[0] not in {result["name"] for result in taken}]
 
     results = taken + schedule(tests, jobs, options, known)
+
+    # Fail a test that got no verdict or more than one, because a verdict must come from exactly one run
+    for name in sorted(names):
+        count = sum(result["name"] == name for result in results)
+        if count != 1:
+            reason = "no verdict from this run or a taken one" if count == 0 else f"{count} verdicts"
+            results = [result for result in results if result["name"] != name]
+            results.append({"name": name, "passed": False, "reason": reason, "seconds": 0.0,
+                            "cycles": None, "log": None, "lost": True})
+            report(results[-1], {})
     if options.results:
         write_results(options.results, results)
 
@@ -327,7 +340,7 @@ def main():
             passed += 1
             if name in known:
                 notes.append(f"known issue: {name} passed, listed as: {known[name]}")
-        elif name in known:
+        elif name in known and not result.get("lost"):
             notes.append(f"known issue: {name} failed: {known[name]}")
         else:
             failed += 1
@@ -335,7 +348,7 @@ def main():
         if name not in names:
             notes.append(f"known issue: {name} (not a test): {reason}")
     for result in results:
-        if not result["passed"] and result["name"] not in known:
+        if not result["passed"] and (result["name"] not in known or result.get("lost")):
             notes.append(f"failed: {result['name']}: {result['reason']}")
     for note in notes:
         say(note)
