@@ -59,14 +59,15 @@ help:
 	@echo "make drc          KLayout DRC of a routed GDS (DESIGN=$(TOP) or a unit), violations by rule"
 	@echo "make lvs          KLayout LVS of a routed GDS against the netlist of its DEF"
 	@echo "make gls-routed   reset check and top_registers on the routed netlist of $(TOP)"
-	@echo "make coverage     unit tests and four top-level cases under Verilator with line and branch coverage"
+	@echo "make coverage     line and branch coverage of the unit tests under Verilator"
 	@echo "make formal       the declared proofs"
 	@echo "make mutants      the mutant table against its tests (MUTANT_UNITS=\"dma regs\" for some units)"
 	@echo "Tests: $(TESTS)"
 
 # Continuous integration
 # Every step runs even after a failure, and the tests run last, so that their summary is the last line.
-# The tests take the verdicts of the coverage run's top-level cases instead of running them again.
+# The tests take the verdicts of any top-level cases that the coverage run chose (COVERAGE_TOP_CASES, none
+# by default) instead of running them again.
 CI_STEPS := elab formal mutants coverage
 
 ci:
@@ -80,7 +81,8 @@ ci:
 		fi; \
 		echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
 	done; \
-	$(MAKE) --no-print-directory test $(if $(filter coverage,$(CI_STEPS)),TAKE_RESULTS=$(COVERAGE_RESULTS) TAKEN_TESTS="$(COVERAGE_SHARED)") \
+	$(MAKE) --no-print-directory test \
+		$(if $(and $(filter coverage,$(CI_STEPS)),$(strip $(COVERAGE_SHARED))),TAKE_RESULTS=$(COVERAGE_RESULTS) TAKEN_TESTS="$(COVERAGE_SHARED)") \
 		|| status=1; \
 	exit $$status
 

@@ -7,8 +7,10 @@ COVERAGE_JOBS ?= $(NPROC)
 # Builds with coverage run about half as fast, and the tests run side by side
 COVERAGE_TIME_SCALE ?= 3
 
-# Every unit test, and top-level cases that share one build of tb_top
-COVERAGE_TOP_CASES ?= top_registers top_axi_error top_burst_abort top_host_actions
+# Top-level cases to add to the unit tests, none by default. The coverage build of tb_top takes 13 to
+# 17 minutes on 2 cores before its first case can start, so the top-level cases run and count their
+# plan cover points in make test only.
+COVERAGE_TOP_CASES ?=
 
 # Statistical lane and search tests repeat trials on lines and branches that
 # shorter tests reach: the run without them gives the same line, branch and
@@ -18,14 +20,21 @@ COVERAGE_REPEATS ?= lane_ber lane_r1 lane_r1_late lane_estimates lane_estimates_
 
 # Unit tests whose every line, branch and checker cover point the rest of the run reaches, as
 # found by merging the per-test data of one make coverage run without each. Each takes 10 s or
-# more in that run, and together they took about 1,190 s of its build and run time. They still
+# more in that run, and together they took about 1,130 s of its build and run time. They still
 # run, and pass or fail, in make test.
 COVERAGE_REACHED ?= trk_combine_switch trk_combine_antiphase trk_combine_absent trk_combine_dead trk_unit \
                     tsrch_unit tsrch_lanes_full tsrch_lanes_shift tsrch_lanes_dead search_agc \
-                    ctx_random ctx_early_end ddc_tones ingress_b_enable regs_late_results \
+                    ctx_random ctx_early_end ddc_tones regs_late_results \
                     fsync_frame_cells vit_decode_cells wrappers
 
-COVERAGE_TESTS = $(filter-out top_% $(COVERAGE_REPEATS) $(COVERAGE_REACHED),$(TESTS)) $(COVERAGE_TOP_CASES)
+# Unit tests left out for their coverage build, about 10 minutes on 2 cores for the lane bench, which
+# lane_lock alone used. The only code that lane_lock alone reached, the positive saturation of the
+# combined prompt in wr_trk_join, it reached with the random start value of a sum that no channel
+# used. They still run, and pass or fail, in make test.
+COVERAGE_SLOW_BUILDS ?= lane_lock
+
+COVERAGE_TESTS = $(filter-out top_% $(COVERAGE_REPEATS) $(COVERAGE_REACHED) $(COVERAGE_SLOW_BUILDS),$(TESTS)) \
+                 $(COVERAGE_TOP_CASES)
 
 # Verdicts of the coverage run, and the tests that make test runs on Verilator too, whose verdicts CI takes from it
 COVERAGE_RESULTS = $(COVERAGE_DIR)/results.tsv
