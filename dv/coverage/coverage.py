@@ -319,15 +319,27 @@ def main():
                    f"{len(outside)} measured outside the coverage run"]
     if not plan:
         failures.append(f"no cover point found in the requirements table of {PLAN}")
+
+    # Case files that name each point in an expect_cover line, which make test checks
+    expected = defaultdict(list)
+    for case in sorted((ROOT / "dv").rglob("*.case")):
+        for line in case.read_text(errors="replace").splitlines():
+            if line.split()[:1] == ["expect_cover"]:
+                for name in line.split()[1:]:
+                    expected[name].append(os.path.relpath(case, ROOT))
     for name in plan:
         state = "hit  " if counts[name] else "other" if name in elsewhere else "NEVER"
         if state == "NEVER":
             failures.append(f"cover point {name} of the test plan never hit")
-        report.append(f"  {state} {counts[name]:10d}  {name}")
+        cases = f"  ({', '.join(expected[name])})" if state == "other" and expected[name] else ""
+        report.append(f"  {state} {counts[name]:10d}  {name}{cases}")
     for name in elsewhere:
         if name not in plan:
             failures.append(f"{PLAN} names {name} as measured outside the coverage run, "
                             f"but it is no cover point of the requirements table")
+        elif not counts[name] and not expected[name]:
+            failures.append(f"cover point {name} is measured outside the coverage run, "
+                            f"but no case file names it in an expect_cover line")
 
     # Cover properties of the checkers, merged over instances
     covers = defaultdict(int)
