@@ -12,8 +12,7 @@ Two make targets judge the tests themselves.
    * - Command
      - Effect
    * - ``make coverage``
-     - The unit tests, less those of ``COVERAGE_REPEATS`` and ``COVERAGE_REACHED``, and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
-     - Every unit test and the chosen top-level cases under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a cover point never hit, or on a failing test.
+     - The unit tests, less those of ``COVERAGE_REPEATS``, ``COVERAGE_REACHED`` and ``COVERAGE_SLOW_BUILDS``, under Verilator with coverage, through the test runner, then the merged report. Fails below ``COVERAGE_MIN`` (90) percent of lines or branches, on a design module or checker cover property missing from the data, on a cover point never hit, or on a failing test.
    * - ``make mutants``
      - Every row of the mutant table, on the default simulator. Fails on a survivor that is not waived, a time-out or a run that cannot be judged.
    * - ``make mutants MUTANT_UNITS="dma regs"``
@@ -22,17 +21,16 @@ Two make targets judge the tests themselves.
      - Every equivalence proof in ``dv/mutants/equiv/``, each with ``NPROC`` eqy jobs. Fails on a proof that fails or is undecided.
    * - ``make mutants-equiv MUTANT_PROOFS="M10 M41"``
      - Only the proofs of these rows.
-     - Every equivalence proof in ``dv/mutants/equiv/``. Fails on a proof that fails or is undecided.
    * - ``make coverage-report``
      - The report again from the data of the last run, for example after editing the exclusions.
 
 Coverage
 --------
 
-``make coverage`` hands the unit tests and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
-``make coverage`` hands every unit test and a few top-level cases to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
+``make coverage`` hands the unit tests to the test runner with ``SIM=verilator COVERAGE=1``, which adds ``--coverage-line`` and ``--coverage-user`` to the builds, and then runs ``dv/coverage/coverage.py`` on their data.
 Tests build in ``build/coverage/sim`` and run in ``build/coverage/run``, apart from the folders of ``make test``.
-Tests with the same testbench, sources and flags share one build (see Test runner), so every chosen top-level case runs on one coverage build of ``tb_top``, and each unit harness is built once for all its tests.
+Tests with the same testbench, sources and flags share one build (see Test runner), so each unit harness is built once for all its tests.
+The run holds no top-level case by default (see Top-level cases).
 
 .. list-table::
    :header-rows: 1
@@ -41,11 +39,13 @@ Tests with the same testbench, sources and flags share one build (see Test runne
    * - Make variable
      - Effect
    * - ``COVERAGE_TOP_CASES``
-     - The top-level cases of the run, ``top_registers top_axi_error top_burst_abort top_host_actions`` by default.
+     - Top-level cases to add to the run, none by default. They share one coverage build of ``tb_top``.
    * - ``COVERAGE_REPEATS``
      - Unit tests left out of the run: the statistical lane and search tests, which repeat trials on lines and branches that shorter tests reach (see Repeated trials).
    * - ``COVERAGE_REACHED``
      - Unit tests left out of the run because the rest of it reaches every line, branch and checker cover point that they reach (see Tests reached by others).
+   * - ``COVERAGE_SLOW_BUILDS``
+     - Unit tests left out of the run for the time of their coverage build, ``lane_lock`` by default (see Tests reached by others).
    * - ``COVERAGE_JOBS``
      - Tests at once, one per core by default.
    * - ``COVERAGE_TIME_SCALE``
@@ -60,8 +60,13 @@ The known-issues list does not apply, so a listed test that fails also fails the
 Every harness writes ``coverage.dat`` in its run folder when it is built with coverage (``VM_COVERAGE`` set).
 The script still judges the data of the tests that passed, so one failing test does not hide the figures.
 
-The coverage file of a top-level run holds every point of the design, reached or not, because ``tb_top`` compiles the whole simulation file list.
-Code that no test reaches therefore counts as missed instead of disappearing from the totals, and the target fails without a top-level case.
+A coverage file holds the points of every module that its test compiled, reached or not, so code that a test compiles but never runs counts as missed.
+Code that no test of the run compiles would instead drop out of the totals.
+The script therefore checks the data against the file lists before it counts.
+Every module of a design file in ``rtl/wr_top.f`` that holds an ``always`` or ``initial`` block or a conditional operator must have points in the data, and every ``cover property`` of the checker files in ``rtl/wr_top_sim.f`` must appear in it, or the target fails.
+Packages, interfaces and modules of wiring alone carry no points and are not checked.
+The check works by module, so a ``generate`` branch that only the parameters of the whole block build would still drop out unnoticed.
+On the data of the last run with the top-level cases, the unit tests alone held the same 4,744 lines and 1,876 branch arms as the whole run.
 ``verilator_coverage`` merges the files of the chosen tests into ``merged.dat``, writes its lines as lcov data into ``merged.info`` and annotates the sources.
 The script reads the line counts from ``merged.info`` and the branch arms and cover properties from ``merged.dat``.
 
@@ -72,9 +77,17 @@ Points are merged over instances and tests, so a line or branch reached in any i
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-Without the exclusions, the unit tests alone reach 99.0 % of the lines (98.7 % when lines count only through the blocks that list them, see Lines) and 96.9 % of the branches.
-The top-level cases add the glue of ``wr_top``, the register block's interplay with the units and the harness's cover points, and each was chosen for what it adds.
-The other CI cases need 0.5 to 1 s of air, which takes 8 to 15 minutes with coverage, and they are left to ``make test``.
+``make coverage`` runs no top-level case.
+The coverage build of ``tb_top`` takes 13 to 17 minutes on 2 cores before its first case can start, and the four cases that the run used to hold (``top_registers``, ``top_axi_error``, ``top_burst_abort`` and ``top_host_actions``) then took about 3.5 to 27 minutes each with coverage.
+They run in ``make test`` on its normal build instead, like every other top-level case.
+To measure a case anyway, name it in ``COVERAGE_TOP_CASES`` (``make coverage COVERAGE_TOP_CASES=top_registers``), and the target adds up its plan cover points as well.
+
+Without the top-level cases the run no longer counts the following:
+
+* The plan's cover points, which only the harness of the whole block counts. Every one of them is now measured outside the coverage run (see Cover points), and the case files of the four cases name the 21 points that the run used to count in ``expect_cover`` lines, so ``make test`` fails a case that misses one.
+* The glue of ``wr_top`` in ``rtl/top/``, which the figures never measured.
+* The lines and branches of the units that only the whole block drives. In the last run with the four cases these were 13 lines and 12 branch arms, and two unit tests now reach all of them (see the table below). The positive saturation of the combined prompt, which only ``lane_lock`` reached, is lost (see Tests reached by others).
+
 ``top_selftest`` holds no RTL and is not run.
 
 Repeated trials
@@ -84,32 +97,8 @@ The statistical lane and search tests (``lane_ber``, ``lane_r1``, ``lane_r1_late
 They are left out of it, and run only in ``make test``.
 ``dv/coverage/coverage.py`` on the data of a full coverage run of the release tree, once with every unit test and once without these twelve, gave the same figures: 3,628 of 3,638 lines, 1,369 of 1,389 branches and 12 of 12 checker cover properties.
 ``trk_long`` stays in the run, because it alone reaches two branches of ``wr_trk`` (``wr_trk_lock.sv`` line 39 and ``wr_trk_loop.sv`` line 53).
-``trk_long`` stays in the run, because it alone reaches one branch of ``wr_trk``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 10 66
-
-   * - Case
-     - Air (s)
-     - Adds to the unit tests
-   * - ``top_registers``
-     - 0.06
-     - 14 lines and 14 branches, one of each reached by no other chosen case, and the register, PPS, adoption and commit cover points.
-   * - ``top_axi_error``
-     - 0.10
-     - 11 lines and 10 branches, and the error response cover points.
-   * - ``top_burst_abort``
-     - 0.48
-     - 17 lines and 13 branches, 6 lines and 3 branches of them reached by no other chosen case, a decoded record and an aborted one with In progress set.
-   * - ``top_host_actions``
-     - 0.07
-     - 13 lines and 13 branches, refused shadow writes, a ring move with records left to drain, and a reset in traffic.
-
-``top_commit_idle`` reached no line, branch or cover point beyond the others and was left out.
-``top_burst_abort`` takes the place of ``top_one_burst``, which runs the same burst in the same air time without the aborted one.
-
-Directed tests for code that the other tests miss are declared in ``dv/covx/test.mk`` and run in ``make test`` like every other test.
+Directed tests for code that the other tests miss are declared in ``dv/covx/test.mk``, or with the other tests of their unit, and run in ``make test`` like every other test.
 
 .. list-table::
    :header-rows: 1
@@ -127,24 +116,32 @@ Directed tests for code that the other tests miss are declared in ``dv/covx/test
      - ``tb_ctx`` with the directed helpers of the unit harness in ``dv/covx/ctx_hold_abort.cpp``. A header above the length limit holds a channel in DRAIN, and an abort 20 frames into the hold must write one ABORTED record and give the channel a new epoch. A failed detection in the rest of the hold must write no record, and every token and record must match the unit's model.
    * - ``regs_late_results``
      - ``tb_regs`` with its own harness ``dv/covx/late_results.cpp``. Pulses on ``late_result`` must count one a cycle in LATE_RESULTS and set the late-result bit of IRQ_STATUS, which raises ``irq_events`` only while enabled. A clear of the bit, and a write to the read-only count, leave the count alone, and a reset clears both.
+   * - ``regs_readback``
+     - Scenario of ``dv/regs/test_regs.cpp`` on ``tb_regs``. POWER and GAIN must read the AGC's inputs, and a write to POWER must change nothing. COALESCE_COUNT and COALESCE_TIMEOUT of every ring must read back what was written, masked, and reach the ring settings, and ERROR_ADDR_LO and ERROR_HI must read the ring's error address. Reads and writes of offsets 0x38 and 0x3C of a ring block must return PSLVERR. The SEARCH shadow word must read back masked and reach the shadow settings, and ACTIVE_SEARCH must read the search word of the channel's status answer. It reaches the 10 lines and 10 branch arms of ``wr_regs`` that only the top-level cases reached.
+   * - ``chan_saturate``
+     - Mode of ``dv/chan/test_chan.cpp`` on ``tb_chan``. 64 frames of full-scale samples of random sign, which the input rotation takes past full scale in both parts and at both ends 225 to 264 times each. ``check_chan.py`` models the saturation of the rotated sample, and every channel output must stay within 0.6 LSB RMS and 3 LSB of the model. It reaches the 3 lines and 2 branch arms of ``wr_chan_intake`` that only the top-level cases reached.
 
 Tests reached by others
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``COVERAGE_REACHED`` lists 18 more unit tests whose lines, branches and checker cover points the rest of the run reaches: ``trk_unit``, the four variants of ``trk_combine``, ``tsrch_unit``, three of the four ``tsrch_lanes`` tests, ``search_agc``, ``ctx_random``, ``ctx_early_end``, ``ddc_tones``, ``ingress_b_enable``, ``regs_late_results``, ``fsync_frame_cells``, ``vit_decode_cells`` and ``wrappers``.
+``COVERAGE_REACHED`` lists 17 more unit tests whose lines, branches and checker cover points the rest of the run reaches: ``trk_unit``, the four variants of ``trk_combine``, ``tsrch_unit``, three of the four ``tsrch_lanes`` tests, ``search_agc``, ``ctx_random``, ``ctx_early_end``, ``ddc_tones``, ``regs_late_results``, ``fsync_frame_cells``, ``vit_decode_cells`` and ``wrappers``.
 They were found on the per-test data of one ``make coverage NPROC=3`` run with every other test.
 The points of each test were merged over instances, and tests were dropped one at a time, the longest first, as long as the others still hit every point that the whole run hit.
 ``dv/coverage/coverage.py`` on the data of the remaining tests then gave the same figures and the same lists of lines and branch arms never reached.
 Only tests that took 10 s or more are listed, because the shorter ones that the rest also reach took about 120 s together.
-In that run the 18 took about 1,100 s of the runner's time, their own builds included, and the shared build of the search bench, which only ``search_agc`` used, took 87 s more.
+In that run the 17 took about 1,040 s of the runner's time, their own builds included, and the shared build of the search bench, which only ``search_agc`` used, took 87 s more.
 They still run in ``make test``.
 If new code shows up as missed, check whether one of them reaches it before you write a test for it.
+``ingress_b_enable`` was on the list while ``top_registers`` was in the run, and is back in the run, because without that case it alone hits the two cover properties of the antenna B ingress checker (``c_enabled`` and ``c_disabled``).
 
-Three long unit tests stay, because each alone reaches code that no other test does.
-``lane_lock`` alone reaches the negative saturation of the combined prompt (``wr_trk_join.sv`` lines 75 and 76), so the lane bench keeps its coverage build.
+Two long unit tests stay, because each alone reaches code that no other test does.
 ``ctx_hold_abort`` alone reaches one branch of ``wr_ctx_write.sv`` (line 124), and ``trk_long`` two branches of ``wr_trk`` (see Repeated trials).
 
-The four top-level cases alone reach 13 lines and 12 branch arms, 10 of each in the register reads and writes of ``wr_regs`` and the rest in the saturation of ``wr_chan_intake``, and only their runs count the cover points of the plan.
+``COVERAGE_SLOW_BUILDS`` leaves out ``lane_lock``, the only test of the lane bench that the run still held, because its coverage build takes about 10 minutes on 2 cores.
+It alone reached the positive saturation of the combined prompt in ``wr_trk_join.sv`` (lines 75 and 76), which now counts as missed.
+It reached those lines without a combined channel, because the saturation is evaluated every cycle on the weighing stage's sums, and those sums keep their random start value until a channel is weighed.
+In the same way only ``trk_long`` and ``lane_lock``, whose benches hold no combined channel, reach the negative saturation (line 77), which therefore counts as reached.
+No test drives a weighed sum to either limit, and the four ``trk_combine`` tests, which weigh both lanes up to full scale, reach neither.
 
 Lines
 ~~~~~
@@ -182,14 +179,15 @@ Cover points
 
 The cover points of the test plan are the names in the last column of its table of requirements and findings.
 The top-level harness counts them with ``cover("name")`` and prints each count at the end of a run (``cover ring_switch 1``), not into the Verilator data.
-The target adds up these lines over its top-level runs, and a plan point with a count of zero fails it.
+With top-level cases in the run, the target adds up these lines over their runs.
 
-Some points need a burst to be decoded, aborted or cut by a reset, which takes far more air than the coverage run can afford.
-The plan names them on a line that begins with "Measured outside the coverage run:", and the top-level tests of ``make test`` that the plan lists beside them reach them.
-The report marks such a point ``other`` and does not fail on it.
+The plan names on lines that begin with "Measured outside the coverage run:" the points that the top-level tests of ``make test`` measure instead.
+Since the run holds no top-level case, every point of the plan is on such a line.
 Their case files name them in ``expect_cover`` lines, and a case fails when a point that it names was not hit.
-Note that ``make test`` does not check the counts of these points, so only the run logs show whether they were hit.
-A name on that line that is not a cover point of the plan fails the target.
+The report marks such a point ``other``, with the case files that name it.
+A plan point that the run did not hit fails the target when it is on no such line, or when no case file names it in an ``expect_cover`` line.
+A name on that line that is not a cover point of the plan fails the target too.
+Note that the check that a case hits its points runs only in ``make test``, and only for the cases that it runs, so a point that only a case of the full set names (``top_abort_rest``) is checked only when you run that case.
 
 Every ``cover property`` of a checker that a test compiles is listed too, with its hit count merged over instances, and one that was never hit fails the target.
 
@@ -212,7 +210,7 @@ If excluded code was reached after all, the report notes it.
 Results
 ~~~~~~~
 
-The target prints the figures per unit and in total, the exclusions, the cover points and a last summary line such as ``summary: lines 99.4%, branches 97.8%, cover points of the test plan 20 of 24 hit``.
+The target prints the figures per unit and in total, the exclusions, the cover points and a last summary line such as ``summary: lines 99.7%, branches 98.3%, cover points of the test plan 0 of 43 hit and 43 left to make test, checker cover properties 36 of 36 hit``.
 It fails below ``COVERAGE_MIN`` percent of lines or of branches.
 
 .. list-table::
@@ -248,6 +246,13 @@ Without the statistical lane and search tests (see Repeated trials), the same st
 On the RTL with two-antenna combining, ``make coverage NPROC=3`` took 2,613 s on a machine whose load average stood at 20 to 45, with every test passed.
 It reached 4,730 of 4,744 lines (99.7 %) and 1,846 of 1,876 branches (98.4 %), with 22 of the 43 cover points of the plan hit, the other 21 measured outside the run, and 36 of 36 checker cover properties.
 Its longest parts were the run of ``top_burst_abort`` (1,550 s) and the coverage builds of the lane bench (1,415 s) and of ``tb_top`` (796 s).
+
+Without the top-level cases and ``lane_lock`` (see Top-level cases), ``make coverage NPROC=3`` took 520 s with every test passed, with three tests at a time on cores 2 to 7 of a machine whose load average stood at 14 to 17.
+It reached 4,728 of 4,744 lines (99.7 %) and 1,845 of 1,876 branches (98.3 %), with 36 of 36 checker cover properties, and left all 43 cover points of the plan to ``make test``.
+Against the run with the four cases and ``lane_lock`` it misses only the 2 lines and 1 branch arm of the positive saturation of the combined prompt.
+Its longest parts were ``trk_long`` (167 s) and the coverage builds of the two tracker benches (146 s each).
+The runner's times of its 14 shared builds (965 s) and of its 65 tests, their own builds included (547 s), add up to 1,512 s.
+The step has not been timed on 2 cores.
 
 Mutants
 -------
@@ -520,9 +525,9 @@ Every step runs even after an earlier one has failed, and the tests run last, so
    * - ``mutants``
      - Every row of the mutant table, with the proofs of the survivors that have one.
    * - ``coverage``
-     - Line, branch and cover point coverage of the unit tests and four top-level cases, at least 90 % of lines and branches.
+     - Line and branch coverage of the unit tests, at least 90 % of lines and branches, and the checkers' cover properties.
    * - ``test``
-     - Every declared test. The top-level cases of the coverage run are not run again, and their verdicts from that run count instead.
+     - Every declared test, each with exactly one verdict. Top-level cases that the coverage run held (none by default) are not run again, and their verdicts from that run count instead.
 
 In a fresh clone every proof of a survivor runs in full, because there is no earlier proof to reuse.
 A proof that cannot run, for example because eqy is missing, leaves its mutant a survivor and fails the step.
@@ -539,8 +544,10 @@ Tests start in order of their time limits, longest first, so that the long top-l
 ``TEST_FILTER`` picks tests by name, with ``%`` as a wildcard (``make test TEST_FILTER="top_% regs_map"``).
 ``TEST_RESULTS`` names a file into which the runner writes every verdict, one test a line, and ``make coverage`` writes ``build/coverage/results.tsv`` this way.
 With ``TAKE_RESULTS`` set to such a file, the tests of ``TAKEN_TESTS`` that it holds are not run, and their verdicts count in the summary as if they had run, with the note ``verdict from`` and the file.
-``make ci`` takes the verdicts of the coverage run's top-level cases this way, because they run there on the same harness, case and seed, only with coverage added and a longer time limit.
+``make ci`` takes the verdicts of the top-level cases of ``COVERAGE_TOP_CASES`` this way, because they run there on the same harness, case and seed, only with coverage added and a longer time limit.
+That list is empty by default, so ``make ci`` runs every test in ``make test``.
 A failure there counts as a failure of ``make test`` too, and a test that the file does not hold runs as usual.
+Every test must end with exactly one verdict, taken or run, and the runner fails a test that has none or more than one, even one on the known-issues list.
 
 Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
@@ -621,8 +628,8 @@ The test runner builds each shared folder once and no longer rebuilds it before 
 The coverage step's 1,095 s in the last 2-core run, against 899 s in the run before, is the spread of a shared machine, because its builds and tests did not change.
 
 On 2 cores the longest tests were ``top_isolation`` (720 s, 72.4 million cycles and its reference run), ``top_mixed_rates`` (647 s, 126 million cycles) and ``top_reset_traffic`` (410 s).
-``make ci`` takes the verdicts of the coverage run's four top-level cases instead of running them again (see Test runner).
-Taking the verdicts of the unit tests from the coverage run as well would save several minutes more on 2 cores, but those tests would then run in CI only on Verilator, not in the four-state default simulator.
+The coverage run holds no top-level case and no test of the lane bench, so its longest chain is no longer the coverage build of ``tb_top`` and its four cases (see Top-level cases), and ``make test`` runs those four cases on its own build of ``tb_top``.
+Taking the verdicts of the unit tests from the coverage run would save several minutes more on 2 cores, but those tests would then run in CI only on Verilator, not in the four-state default simulator.
 
 Full-size top-level runs
 ------------------------
@@ -665,7 +672,7 @@ The figures below are processor seconds of builds that ran side by side while ot
 
 ``top_registers``, ``top_one_burst``, ``top_global_settings`` and ``top_isolation`` gave the same cycle counts and the same logs, apart from wall-time figures, on both builds.
 Link-time optimisation is the only option that lets the model inline the runtime's assertion-control lookup, which every bound checker calls on each evaluation, but ``-O3`` does most of the work.
-The coverage build keeps ``-O2``, because its link with link-time optimisation took longer than the four top-level cases of ``make coverage`` could win back.
+The coverage build keeps ``-O2``, because its link with link-time optimisation took longer than the four top-level cases that ``make coverage`` then held could win back.
 
 Two other steps were tried by hand and are not used:
 
