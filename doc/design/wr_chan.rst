@@ -388,6 +388,8 @@ Tests
 
    * - ``chan_jitter_cross``
      - As ``chan_jitter``, with B's bursts on the frames where A is on time, so that B's frame end comes up to 624 cycles after A's. No frame reaches the end of the 700-cycle wait, so no frame slips (0 of 240 with seed 8), with no overflow and the fixed delay of every frame.
+   * - ``chan_saturate``
+     - 64 frames of full-scale samples of random sign on A, which the rotation takes past full scale in both parts and at both ends (225 to 264 samples each with seed 9). Every output against the model, which saturates the rotated sample as the intake does. B is disabled.
 
 Every test checks the fixed delay of every frame, and that B's outputs match the model of B's paired values.
 ``chan_mask``, ``chan_dc`` and ``chan_flow`` give every input sample a gain that changes inside frames as well as between them, and check that every frame carries the gain of its last sample.
