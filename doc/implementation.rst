@@ -8,51 +8,62 @@ No unit needed a reduced size.
 ``wr_top`` was also laid out whole, as a check of the paths between units that the unit runs only budget.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
-The RTL with two-antenna combining synthesizes to 627,071 cells. Every unit has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and the block has not been laid out whole (next section).
+The RTL with two-antenna combining synthesizes to 627,959 cells. Every unit has been laid out and proved equal to its RTL except ``wr_trk``, whose proof has no answer, and ``wr_top`` has been laid out whole with positive setup and hold slack at both corners (next section).
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Two-antenna combining
 ---------------------
 
-The RTL with antenna B and the combining lanes was synthesized whole and laid out unit by unit, with the same layout configuration, constraints and make targets as the release.
+The RTL with antenna B and the combining lanes was synthesized whole, laid out unit by unit and then laid out whole, with the same layout configuration, constraints and make targets as the release.
 The sections after this one give the figures of the release RTL.
-Every figure in this section was measured on commit 7888faf, whose RTL differs from that of commit d0d0e11 only by three unused local parameters of ``wr_trk_combine``, or on d0d0e11 itself.
-The runs used ``NPROC=3`` on six of the eight cores of a machine shared with other jobs, at a load average of 10 to 22, so run times are wall-clock times under that load.
+The unit runs were made on commit 7888faf, whose RTL differs from that of commit d0d0e11 only by three unused local parameters of ``wr_trk_combine``, or on d0d0e11 itself.
+They used ``NPROC=3`` on six of the eight cores of a machine shared with other jobs, at a load average of 10 to 22.
+The whole-block runs (below, under Whole block) were made on commit eff7d36, the final RTL of combining, at a load average of 8 to 50.
+Its RTL differs from that of d0d0e11 in two places. The combiner has lost its unused busy flag, and the frame announcement of ``wr_chan`` leaves its bank and B presence unreset, because every unit reads them only with the frame pulse.
+Run times are wall-clock times under these loads.
 
 Synthesis
 ~~~~~~~~~
 
-``make synth`` of ``wr_top`` took 418 s.
+``make synth`` of ``wr_top`` took 418 s on 7888faf and 395 s on eff7d36.
 The clock is met by the estimate, with less to spare than on the release RTL.
-The latest path lies inside the first multiplier of the tracker's combiner, whose operands and partial products are registered.
+On 7888faf the latest path lies inside the first multiplier of the tracker's combiner, whose operands and partial products are registered.
+On eff7d36 it runs from the block size to the window sum of the AGC in ``wr_ingress``, and the multiplier no longer limits the estimate.
 
 .. list-table:: ``make synth`` on ``wr_top``, slow corner
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 27 27
 
    * - Figure
      - Release (661dea7)
      - Combining (7888faf)
+     - Combining (eff7d36)
    * - Cells
      - 413,351
      - 627,071
+     - 627,959
    * - Registers
      - 78,464
      - 101,482
+     - 101,484
    * - SRAM macros
      - 44
+     - 88
      - 88
    * - Area
      - 15.78 mm^2
      - 25.37 mm^2 (macros 15.54 mm^2, standard cells 9.84 mm^2)
+     - 25.38 mm^2 (macros 15.54 mm^2, standard cells 9.84 mm^2)
    * - Worst setup slack, by the synthesis estimate of the layout
      - +0.11 ns
      - +0.02 ns, from ``u_trk.u_join.u_combine.u_math.g_mult[0].u_mult.partial_low[13]`` to ``u_trk.u_join.u_combine.u_math.g_mult[0].u_mult.product[76]``
+     - +0.06 ns, from ``u_ingress.u_agc.block_log2[3]`` to ``u_ingress.u_agc.window_sum[36]``
    * - Integrated clock gates
      - 3
      - 4 (the fourth is that of ``wr_ingress_b``)
+     - 4
 
-The reset check of the synthesized netlist (``make gls-reset``) passed in 9 s.
+The reset check of the synthesized netlist (``make gls-reset``) passed in 9 s on 7888faf and in 12 s on eff7d36.
 
 Units
 ~~~~~
@@ -347,12 +358,69 @@ The same job file was then run again from a folder in memory, with the same refe
 It had 1,882 s of processor time on its 3 threads at a peak of 4.0 GB, where the proof of the release layout of ``wr_trk`` had taken 402 s.
 The undecided points and unpartnered registers are not known to be differences, and a longer budget has not been tried.
 
+Whole block
+~~~~~~~~~~~
+
+``wr_top`` was laid out whole with ``make -o synth pnr NPROC=3`` on commit eff7d36, from the netlist of ``make synth`` in the table above.
+The layout configuration and constraints are those of the release, with the hold margin of 0.3 ns that ``syn/config.mk`` gives the whole block.
+The layout passed every item of the layout check on its first run, in 7,182 s without synthesis, against 1,909 s for the release layout.
+The merge of the GDS (1.94 GB) took 1,706 s of that time, and detailed routing 988 s.
+Every path of the block, those between units included, meets setup and hold at both corners, by the router's timing and by the open timer.
+
+.. list-table:: Layout of ``wr_top`` (``make pnr``), slack over both corners
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Figure
+     - Release (75e1fb7)
+     - Combining (eff7d36)
+   * - Die
+     - 39.90 mm^2, utilization 0.44
+     - 64.01 mm^2, utilization 0.43
+   * - Worst setup slack
+     - +1.32 ns
+     - +0.97 ns at the slow corner, from ``u_trk.u_join.u_combine.u_math.g_mult[0].u_mult.product[46]`` to ``u_trk.u_join.u_combine.h[1][0][16]``
+   * - Worst hold slack
+     - +0.164 ns
+     - +0.187 ns at the fast corner, from ``u_trk.s8_tag[45]`` to ``u_trk.s9_tag[45]``
+   * - Slack by corner (``syn/report_corners.tcl``)
+     - Setup 1.22 ns slow and 4.20 ns fast, hold 0.13 ns slow and 0.12 ns fast
+     - Setup 0.68 ns slow and 4.15 ns fast, hold 0.17 ns slow and 0.11 ns fast
+   * - Global route overflow
+     - 0
+     - 0
+   * - Router DRC errors, antenna violations, unrouted nets
+     - 0, 0, 0
+     - 0, 0, 0 (804,850 signal nets and 2 supply nets routed)
+
+The layout holds 800,735 standard cells without fill, of which 145,046 buffers and 47,321 inverters come from timing repair.
+Hold repair inserted 92,141 buffers after clock tree synthesis and 3,284 after global routing.
+The clock tree reaches 101,571 sinks with a latency of 2.77 to 3.68 ns.
+At the slow corner the open timer lists as latest endpoints the combiner's channel estimate ``u_trk.u_join.u_combine.h[1][0][16]`` (0.68 ns), a weighted prompt of ``u_trk.u_join.u_weigh`` (0.78 ns), a product of the FFT's finish stage (0.85 ns) and the channel word of stage 6 in ``wr_tsrch`` (0.86 ns).
+The open timer left out 21 antenna diodes that the parasitics name but the routed netlist does not hold.
+
+.. list-table:: Netlist runs on commit eff7d36
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make gls-reset``
+     - PASS in 12 s.
+   * - ``make gls-routed NPROC=2``, reset check
+     - PASS in 139 s. Every handshake and interrupt output is known for the 4,000 cycles after reset, and the EPOCH read is known, as on the synthesized netlist.
+   * - ``make gls-routed NPROC=2``, ``top_registers``
+     - Not finished. The run was stopped at 2,686,976 of its 4,799,994 cycles after 2,400 s, because at 1,000 to 1,500 cycles/s under a load average of 12 to 21 it could not reach the end within the 3,600 s limit of ``make gls-routed``. It had found no error by then.
+
+The equivalence of ``wr_top`` as a whole was not run on this layout.
+It failed twice on the release layout, with no answer at the end of budgets of 3,000 s and 5,400 s, and it is listed as a known issue (``equiv_wr_top``).
+
 Not run on this RTL
 ~~~~~~~~~~~~~~~~~~~
 
-* Layout of ``wr_top`` whole, and ``make gls-routed`` on it. The block now synthesizes to 627,071 cells against the 413,351 of the release, whose layout took 1,909 s with the same settings, and a run of that length did not fit in the time left after the unit runs. The disk was also full twice during the unit runs. The paths between units are therefore budgeted by the unit runs and not timed.
-* Equivalence of ``wr_top`` as a whole, which had no answer on the release RTL (``equiv_wr_top`` among the known issues).
+* Equivalence of ``wr_top`` as a whole (see Whole block).
 * Top-level cases on the synthesized netlist (``top_registers`` and ``top_axi_error`` on the release RTL).
+* ``top_axi_error`` and longer top-level cases on the routed netlist of ``wr_top``, and any netlist run with the layout's delays.
 * KLayout DRC and LVS of any layout of this RTL.
 * The merged GDS of ``wr_trk`` and ``wr_acqbuf``, whose final reports were run again after the disk had filled (see Units). The layout check does not read the GDS.
 
