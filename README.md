@@ -4,7 +4,7 @@ Wallowa-RX is a 32-channel burst receiver for BPSK at 31.25 to 1,000 symbols/s, 
 It channelizes a 1.024 MS/s IQ stream, finds bursts by an FFT search, recovers symbol timing and carrier, decodes a K = 7 rate-1/2 frame and writes time-stamped records to memory over AXI4.
 The host retunes channels through an APB shadow bank with commit and abort, and a retune never touches another channel's packet.
 This is release 1.0 with two-antenna maximal-ratio combining added.
-Combining is built and tested at unit, lane and top level; its closure for release 1.1 (the layout of the whole block and the full-size runs on its RTL) is not finished, as the known issues say.
+Combining is built and tested at unit, lane and top level; its closure for release 1.1 (the full-size runs on its RTL) is not finished, as the known issues say.
 
 ```
 AXIS A -> wr_ingress ---+
@@ -117,7 +117,7 @@ The whole block also routed on the release RTL (`make -o synth pnr`, with the ho
 The equivalence check of the routed whole block ended without an answer (see the known issues).
 The synthesized netlist passed `top_registers` and `top_axi_error`, the routed netlist of the whole block passed `top_registers` (`make gls-routed`), and both leave reset with every control output known (`make gls-reset`).
 The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
-On the RTL with two-antenna combining, synthesis of the whole block gives 627,071 cells and a timing estimate of +0.02 ns (`make synth`), every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit but `wr_trk` was proved equal to its RTL (`make equiv`). The whole block has not been laid out on that RTL.
+On the RTL with two-antenna combining, synthesis of the whole block gives 627,071 cells and a timing estimate of +0.02 ns (`make synth`), every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit but `wr_trk` was proved equal to its RTL (`make equiv`). On its final commit the whole block synthesizes to 627,959 cells (+0.06 ns) and routes whole with no fault, with worst slacks of +0.97 ns for setup and +0.187 ns for hold (`make -o synth pnr`), and at least +0.11 ns of hold at both corners in the open timer. Its routed netlist passes the reset check (`make gls-routed`), and `top_registers` on it has not finished within the time limit.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
@@ -136,6 +136,6 @@ At the time of writing it holds these:
 - The full-size runs are outside CI and ran once each, one seed each.
 - KLayout DRC and LVS ran only on the `wr_ingress` layout, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlist of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release RTL, which counts as a failure, and on the combining RTL the check of the routed `wr_trk` (190,064 cells) ended without an answer too. The other unit netlists are proved.
-- The combining RTL has not been laid out as a whole, its full-size runs (`top_isolation_antenna`, `top_capacity_combined` and the release's full set) have not run on it, and `top_strong_antenna` fails on one record beside a 40 dB carrier on antenna B alone. These are the closure work of release 1.1.
+- The full-size runs (`top_isolation_antenna`, `top_capacity_combined` and the release's full set) have not run on the combining RTL, and `top_strong_antenna` fails on one record beside a 40 dB carrier on antenna B alone. These are the closure work of release 1.1.
 - On 2 cores, `.ci/run` of the release took about 90 minutes (5,368 s with other jobs on the machine's other cores). The tree with two-antenna combining has not been timed on 2 cores and may come near the 120-minute limit of a CI run, so the lane and search tests of the combining targets run outside CI (`make test-lane-combined`, `make test-search-combined`).
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
