@@ -3,8 +3,7 @@
 Wallowa-RX is a 32-channel burst receiver for BPSK at 31.25 to 1,000 symbols/s, written in SystemVerilog for one 80 MHz clock on IHP SG13G2.
 It channelizes a 1.024 MS/s IQ stream, finds bursts by an FFT search, recovers symbol timing and carrier, decodes a K = 7 rate-1/2 frame and writes time-stamped records to memory over AXI4.
 The host retunes channels through an APB shadow bank with commit and abort, and a retune never touches another channel's packet.
-This is release 1.0 with two-antenna maximal-ratio combining added.
-Combining is built and tested at unit, lane and top level; its closure for release 1.1 (the layout of the whole block and the full-size runs on its RTL) is not finished, as the known issues say.
+This is release 1.1, which adds two-antenna maximal-ratio combining to release 1.0.
 
 ```
 AXIS A -> wr_ingress ---+
@@ -30,7 +29,7 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - Global settings (gain target, timebase step, coalescing, ring addresses) that change while channels hold lock.
 - An AGC with a fast attack of up to 8 dB a power block and a dead band judged on 16-block windows, whose every gain step travels with the samples to the trackers, so a burst keeps its lock and its Es/N0 estimate while the gain moves.
 
-## Two-antenna combining
+## Two-antenna combining (release 1.1)
 
 - A second IQ stream for antenna B with its own DC remover, power meter, AGC and overflow flag, enabled by B_ENABLE and clock-gated while it is clear, when the block behaves as with antenna A alone.
 - Pairing of B's samples with A's by count in a 64-sample skew buffer, with a bounded wait and zero fill at each frame end, slips counted, a declared loss of B with its interrupt, and a fresh pairing when B returns, so a late, stalled or runaway B never moves the pairing.
@@ -94,6 +93,8 @@ Each figure names the make target that measured it.
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
 They cover one burst, all 32 channels at once, back-to-back bursts, bursts at 250, 500 and 1,000 symbols/s at once with a commit that moves a channel from one rate to another, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that switches on and off, AXI error responses, a reset in traffic and a reset at a random time, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
+With B_ENABLE clear, every one of these release 1.0 cases runs unchanged in CI.
+The combining cases in CI add combined bursts on seven channels beside one channel in each single-antenna setting, antennas in antiphase and a relative phase turning through it, B late across a frame end, stalled and lost and paired again while the A channels' records stay bit-identical to a run with B quiet, ANTENNA commits and an abort while a combined frame decodes, B_ENABLE cleared and set while combined channels hold lock, a reset with both streams running, a dead B with 13 dB more noise beside antennas 40 dB apart, and reduced isolation and capacity runs with channels in all three settings.
 
 The full-size runs (`make test-top-full`) are outside CI.
 Each ran once, with seed 1, on the release RTL (commit 661dea7) on the full-size build:
@@ -109,15 +110,18 @@ Each ran once, with seed 1, on the release RTL (commit 661dea7) on the full-size
 | `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,826 |
 | `top_abort_rest` | an abort before a burst's sync word, after which the channel finds and decodes the rest of the burst under the new epoch | PASS: the rest decoded with the new epoch, within every tolerance | 42,000,826 |
 
-Synthesis of the whole block on the release RTL (`make synth`) gives 413,351 cells and a timing estimate of +0.11 ns at the slow corner.
-That is past the 40,000 cells at which a block is laid out whole, so the release layout runs unit by unit from one configuration and constraint file.
+Synthesis of the whole block on the release 1.0 RTL (`make synth`) gives 413,351 cells and a timing estimate of +0.11 ns at the slow corner.
+That is past the 40,000 cells at which a block is laid out whole, so the release layouts run unit by unit from one configuration and constraint file, and the whole block is laid out as well.
 Every unit routed at full size with no router DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), and each routed netlist was proved equal to its RTL (`make equiv`).
-The seven units whose RTL or tap interface changed for the gain path were laid out and proved again on the release RTL, `wr_acqbuf` with a macro halo of 40 um.
-The whole block also routed on the release RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it), with worst slacks of +1.32 ns for setup and +0.164 ns for hold, and at least +0.12 ns of hold at both corners in the open timer.
+The seven units whose RTL or tap interface changed for the gain path were laid out and proved again on the release 1.0 RTL, `wr_acqbuf` with a macro halo of 40 um.
+The whole block also routed on the release 1.0 RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it), with worst slacks of +1.32 ns for setup and +0.164 ns for hold, and at least +0.12 ns of hold at both corners in the open timer.
 The equivalence check of the routed whole block ended without an answer (see the known issues).
 The synthesized netlist passed `top_registers` and `top_axi_error`, the routed netlist of the whole block passed `top_registers` (`make gls-routed`), and both leave reset with every control output known (`make gls-reset`).
 The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
-On the RTL with two-antenna combining, synthesis of the whole block gives 627,071 cells and a timing estimate of +0.02 ns (`make synth`), every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit was proved equal to its RTL (`make equiv`, `wr_trk` through its synthesized netlist with `EQUIV_THROUGH_SYNTH=1`). The whole block has not been laid out on that RTL.
+On the release 1.1 RTL (commit eff7d36), synthesis of the whole block gives 627,959 cells and a timing estimate of +0.06 ns (`make synth`).
+Every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit was proved equal to its RTL (`make equiv`, `wr_trk` in two steps through its synthesized netlist with `EQUIV_THROUGH_SYNTH=1`).
+The whole block routed as well (`make -o synth pnr`), on a die of 64.01 mm^2 with worst slacks of +0.97 ns for setup and +0.187 ns for hold over both corners, no router DRC, antenna or unrouted faults, and at least +0.68 ns of setup and +0.11 ns of hold at both corners in the open timer.
+The synthesized netlist leaves reset with every control output known (`make gls-reset`), and so does the routed netlist of the whole block (`make gls-routed`), GLS_ROUTED_RESULT.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
@@ -130,12 +134,13 @@ At the time of writing it holds these:
 - Above 20 dB the Es/N0 estimate reads further below the true value as the Es/N0 rises (about 1.1 dB low at 24 dB on bursts through the DDC's filters), so a few bursts at 21 to 25 dB miss the tolerance (`lane_estimates_strong`). The cause is the symbol timing's slip loop and the halfbands' transition loss, not the estimator's arithmetic. No top-level case sends bursts at 20 to 25 dB.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
 - With power blocks shorter than 1,024 samples the DDC can apply some gain steps early to channels below 250 symbols/s, and one seed of `lane_gain_short_blocks` reads an Es/N0 1.56 dB low in its -20 dB dip.
-- Combining: with each antenna at 0 dB (3 dB combined) some frames hold long runs of wrong decisions, where antenna A alone at 3 dB decodes (`combined_low_esn0_slips`, no target at that level). A dead antenna with 13 dB more gain still adds part of its noise to the timing search, because the weights are powers of two. `lane1_valid` follows B's presence in the slot's own frame and not the filters' memory, a kept combined hit can be compared with a window of the other lane set, lane 0's quantiser keeps the other antenna's scale after a change between A and B, and an AGC step of one antenna inside a symbol leaves that symbol weighted for the old gain. Each is listed with its cause.
-- The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it.
+- Combining: with each antenna at 0 dB (3 dB combined) some frames hold long runs of wrong decisions, where antenna A alone at 3 dB decodes (`combined_low_esn0_slips`, no target at that level). A probe of 16 combined channels at 12 dB on each antenna read their Es/N0 0.55 dB low on average with a worst of 1.34 dB, so about 2 % of such bursts could miss the 1.5 dB tolerance. A dead antenna with 13 dB more gain still adds part of its noise to the timing search, because the weights are powers of two. `lane1_valid` follows B's presence in the slot's own frame and not the filters' memory, a kept combined hit can be compared with a window of the other lane set, lane 0's quantiser keeps the other antenna's scale after a change between A and B, an AGC step of one antenna inside a symbol leaves that symbol weighted for the old gain, and no test drives the combined prompt to its limits. Each is listed with its cause.
+- The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The top-level harness checks the AGC when a case ends, whenever the input level last changed, so a case must leave the allowed settling after its last burst.
+- The testbench does not report clipped input samples, and the bursts of `top_strong_antenna` at 46 to 49 dB may clip the 12-bit input.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
-- The full-size runs are outside CI and ran once each, one seed each.
-- KLayout DRC and LVS ran only on the `wr_ingress` layout, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlist of the whole block ran only `top_registers` and the reset check.
-- The equivalence check of the routed whole block ended without an answer on the release RTL, which counts as a failure. The unit netlists are proved, on the combining RTL too.
-- The combining RTL has not been laid out as a whole, only `top_isolation_antenna_full` and `top_capacity_combined_full` of its full-size cases have run on it (both pass). These are the closure work of release 1.1.
-- On 2 cores, `.ci/run` of the release took about 90 minutes (5,368 s with other jobs on the machine's other cores). The tree with two-antenna combining has not been timed on 2 cores and may come near the 120-minute limit of a CI run, so the lane and search tests of the combining targets run outside CI (`make test-lane-combined`, `make test-search-combined`).
+- FULL_RUNS_BULLET
+- KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. GLS_ROUTED_BULLET
+- The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
+- The proof of mutant M28 takes about 1,100 s of the mutant step in a fresh run, and no faster form of it was found.
+- CI_TIME_BULLET
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
