@@ -411,6 +411,10 @@ The open timer left out 21 antenna diodes that the parasitics name but the route
      - PASS in 139 s. Every handshake and interrupt output is known for the 4,000 cycles after reset, and the EPOCH read is known, as on the synthesized netlist.
    * - ``make gls-routed NPROC=2``, ``top_registers``
      - Not finished. The run was stopped at 2,686,976 of its 4,799,994 cycles after 2,400 s, because at 1,000 to 1,500 cycles/s under a load average of 12 to 21 it could not reach the end within the 3,600 s limit of ``make gls-routed``. It had found no error by then.
+   * - ``make gls-routed NPROC=2 GLS_ROUTED_TIMEOUT=12000 GLS_ROUTED_DIR=build/gls_routed_long``, reset check
+     - PASS in 95 s, with the same outputs.
+   * - The same, ``top_registers``
+     - PASS, 4,799,994 cycles in 2,632 s (1,820 cycles/s), after a build of 2.5 minutes. Every register read its reset value after power-up (370 registers), the three commits were adopted, the slowest 7.996 ms after its COMMIT, and the case wrote no record and met no AXI error. Its lines were not compared with a run of the RTL.
 
 The equivalence of ``wr_top`` as a whole was not run on this layout.
 It failed twice on the release layout, with no answer at the end of budgets of 3,000 s and 5,400 s, and it is listed as a known issue (``equiv_wr_top``).
