@@ -117,7 +117,7 @@ The whole block also routed on the release RTL (`make -o synth pnr`, with the ho
 The equivalence check of the routed whole block ended without an answer (see the known issues).
 The synthesized netlist passed `top_registers` and `top_axi_error`, the routed netlist of the whole block passed `top_registers` (`make gls-routed`), and both leave reset with every control output known (`make gls-reset`).
 The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
-On the RTL with two-antenna combining, synthesis of the whole block gives 627,071 cells and a timing estimate of +0.02 ns (`make synth`), every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit but `wr_trk` was proved equal to its RTL (`make equiv`). On its final commit the whole block synthesizes to 627,959 cells (+0.06 ns) and routes whole with no fault, with worst slacks of +0.97 ns for setup and +0.187 ns for hold (`make -o synth pnr`), and at least +0.11 ns of hold at both corners in the open timer. Its routed netlist passes the reset check (`make gls-routed`), and `top_registers` on it has not finished within the time limit.
+On the RTL with two-antenna combining, synthesis of the whole block gives 627,071 cells and a timing estimate of +0.02 ns (`make synth`), every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit but `wr_trk` was proved equal to its RTL (`make equiv`). On its final commit the whole block synthesizes to 627,959 cells (+0.06 ns) and routes whole with no fault, with worst slacks of +0.97 ns for setup and +0.187 ns for hold (`make -o synth pnr`), and at least +0.11 ns of hold at both corners in the open timer. Its routed netlist passes the reset check and `top_registers` (`make gls-routed`, with a longer time limit).
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
