@@ -19,7 +19,7 @@ The sections after this one give the figures of the release RTL.
 The unit runs were made on commit 7888faf, whose RTL differs from that of commit d0d0e11 only by three unused local parameters of ``wr_trk_combine``, or on d0d0e11 itself.
 They used ``NPROC=3`` on six of the eight cores of a machine shared with other jobs, at a load average of 10 to 22.
 The whole-block runs (below, under Whole block) were made on commit eff7d36, the final RTL of combining, at a load average of 8 to 50.
-Its RTL differs from that of d0d0e11 in two places. The combiner has lost its unused busy flag, and the frame announcement of ``wr_chan`` leaves its bank and B presence unreset, because every unit reads them only with the frame pulse.
+The RTL of eff7d36 differs from that of d0d0e11 in two places. The combiner has lost its unused busy flag, and the frame announcement of ``wr_chan`` leaves its bank and B presence unreset, because every unit reads them only with the frame pulse.
 Run times are wall-clock times under these loads.
 
 Synthesis
