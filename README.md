@@ -121,7 +121,8 @@ The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make
 On the release 1.1 RTL (commit eff7d36), synthesis of the whole block gives 627,959 cells and a timing estimate of +0.06 ns (`make synth`).
 Every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit was proved equal to its RTL (`make equiv`, `wr_trk` in two steps through its synthesized netlist with `EQUIV_THROUGH_SYNTH=1`).
 The whole block routed as well (`make -o synth pnr`), on a die of 64.01 mm^2 with worst slacks of +0.97 ns for setup and +0.187 ns for hold over both corners, no router DRC, antenna or unrouted faults, and at least +0.68 ns of setup and +0.11 ns of hold at both corners in the open timer.
-The synthesized netlist leaves reset with every control output known (`make gls-reset`), and so does the routed netlist of the whole block (`make gls-routed`), GLS_ROUTED_RESULT.
+The synthesized netlist leaves reset with every control output known (`make gls-reset`), and so does the routed netlist of the whole block, which also passed `top_registers` (`make gls-routed`, with a time limit of 12,000 s on a loaded machine).
+The equivalence check of the routed whole block was not run on this layout (see the known issues).
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
@@ -139,7 +140,7 @@ At the time of writing it holds these:
 - The testbench does not report clipped input samples, and the bursts of `top_strong_antenna` at 46 to 49 dB may clip the 12-bit input.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
 - FULL_RUNS_BULLET
-- KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. GLS_ROUTED_BULLET
+- KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - The proof of mutant M28 takes about 1,100 s of the mutant step in a fresh run, and no faster form of it was found.
 - CI_TIME_BULLET
