@@ -232,6 +232,11 @@ It gave the same cells, die, utilization and slack as the first layout, which ha
 The open timer (``syn/report_corners.tcl``) gave the same slack by corner on it as below.
 Its floorplan step removed 16 flip-flops of ``u_esn0.u_esn0_mult`` (the low eight bits of ``partial_low`` and ``product``) that synthesis had kept although their outputs reach nothing, so the routed netlist holds 24,570 registers.
 
+``wr_chan`` was laid out again on commit eff7d36, whose ``wr_chan`` leaves the bank and B presence of its frame announcement unreset, with ``make pnr DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f NPROC=2``.
+It passed the layout check in about 330 s with synthesis, with 50,457 cells and 8,132 registers, setup slack +3.04 ns and hold slack +0.167 ns, and no route overflow, unrouted net, router DRC error or antenna violation.
+``make equiv DESIGN=wr_chan DESIGN_LIST=syn/blocks/wr_chan.f NPROC=2`` with that routed netlist proved it equal to the RTL of eff7d36 in about 110 s.
+The row in the table gives the first layout, on 7888faf.
+
 ``wr_trk`` has grown from 64,272 to 190,064 cells and from 7 to 27 SRAM macros with the second lane and the combiner, and its die from 4.58 to 13.64 mm^2.
 ``wr_ingress_b`` has fewer registers than ``wr_ingress`` because it ties the timebase of its instance to zero, so synthesis removes antenna B's frame stamps.
 ``wr_vit`` and ``wr_fsync`` changed only a little (a renamed parameter, and the B share carried to the frame event), and their figures are close to those of the release.
