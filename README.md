@@ -143,5 +143,5 @@ At the time of writing it holds these:
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - The proof of mutant M28 takes about 1,100 s of the mutant step in a fresh run, and no faster form of it was found.
-- CI_TIME_BULLET
+- On 2 cores `.ci/run` of release 1.1 does not fit the 120 minutes of a CI run: pinned to two cores of a loaded machine its steps before the tests took 32 minutes and its top-level cases ran at about 0.09 to 0.10 million cycles a second, which puts the 1.42 billion cycles of the top-level CI set at about two hours. Release 1.0 took about 90 minutes there. The lane and search tests of the combining targets already run outside CI (`make test-lane-combined`, `make test-search-combined`).
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
