@@ -421,7 +421,7 @@ Host actions timed by the channel state
 
 The other cases commit and abort at fixed times, so at the slow rates few of their actions land in a given state of a burst.
 ``top_slow_states``, ``top_drain_race``, ``top_slow_reset`` and ``top_abort_rest`` use ``on_state``, which polls the channel's STATE every 200 cycles and acts once it reads the wanted state.
-They are in the full set (``make test-top-full``, or ``make FULL=1 run-top_NAME`` for one) and ran once each with seed 1 on the release RTL (commit 661dea7) on the full-size build.
+They are in the full set (``make test-top-full``, or ``make FULL=1 run-top_NAME`` for one). The results below are from one run each with seed 1 on the release RTL (commit 661dea7) on the full-size build, and Full-size runs on the combining RTL gives those of the combining RTL.
 A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can run, so those bursts outlast the run and only their states and ABORTED records are checked.
 
 .. list-table::
@@ -447,7 +447,8 @@ A burst at 31.25 or 62.5 symbols/s lasts 11.6 or 5.8 s, longer than a case can r
 Antenna B cases
 ~~~~~~~~~~~~~~~
 
-The four antenna B cases of the CI set and three of the full set ran once each with seed 1 on commit c741c57, built with the CI options on a machine shared with other jobs.
+The four antenna B cases of the CI set ran once each with seed 1 on commit c741c57, built with the CI options on a machine shared with other jobs.
+The antenna B cases of the full set are under Full-size runs on the combining RTL.
 A decoded 8-byte burst at 1,000 symbols/s is 0.364 s on the air, so each case needs about 0.5 s of air, or 40 million cycles.
 At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 270 s of processor time a case, and ``top_pairing`` runs its reference beside it, so the four add about 20 minutes of processor time to ``make test``.
 
@@ -470,15 +471,6 @@ At the 0.15 to 0.18 million cycles a second of an unloaded core that is 220 to 2
    * - ``top_reset_two_streams``
      - PASS: registers at their reset values after the reset, a transfer on each stream and the APB access in the first cycle, the five bursts after the reset decoded (two combined, two A, one B) with Es/N0 within 0.93 dB, and the cut bursts' NO_TIMING and NO_SYNC records, which the rules allow.
      - 44,001,923
-   * - ``top_dead_b_gain`` (full set)
-     - PASS: all 32 bursts decoded with B dead and its noise 13 dB above A's.
-     - 76,801,923
-   * - ``top_combine_span`` (full set)
-     - PASS: all nine bursts decoded, with COMBINE_SPAN 0 and 3 each within the Es/N0 tolerance.
-     - 40,001,916
-   * - ``top_strong_antenna`` (full set)
-     - PASS on commit c460855: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes.
-     - 42,401,908
 
 ``top_isolation_antenna``, ``top_capacity_combined`` and ``top_antenna_levels`` hold the combining feature's isolation, capacity and antenna level cases in the CI set.
 Each is kept to 0.5 to 0.6 s of air, 40 to 50 million cycles, because the CI set is already near the time limit of a CI machine.
@@ -503,11 +495,77 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
      - 44,801,908 (592 s)
 
-``top_capacity_combined_full`` passed with seed 1 on commit eff7d36 on the full-size build (``make FULL=1 run-top_capacity_combined_full TIMEOUT_SCALE=2``, 116,801,921 cycles). Its 3,823 s of wall time on the same loaded machine exceeded the normal limit of 3,000 s, so the limit was scaled.
-All 64 bursts decoded with Es/N0 within 0.93 dB, frequency within 1.50 Hz and stamps within 0.088 symbol, no sample or record was lost, AW or W stalled on 55 % of busy cycles, and both AGC checks at the end passed (POWER_B +0.01 dB, POWER -0.24 dB).
-``top_isolation_antenna_full`` passed with seed 1 on commit eff7d36 on the full-size build (``make FULL=1 run-top_isolation_antenna_full TIMEOUT_SCALE=3``, 109,601,920 cycles and its reference). Its 4,182 s of wall time on the same machine exceeded the normal limit of 2,800 s, so the limit was scaled.
-The 24 records of channels 0 to 7 were bit-identical to the run without the 40 commits and 4 aborts, 87 decoded and 7 ABORTED records were written in all, one of them with the reserved ANTENNA code 3, and every decoded record was within its tolerances (Es/N0 within 1.43 dB, frequency within 1.46 Hz, stamps within 0.083 symbol).
-An earlier run of the same cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
+Full-size runs on the combining RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every case of the full set ran once with seed 1 on the combining RTL of commit eff7d36 on the full-size build, each through ``make FULL=1 run-top_NAME``, the target that ``make test-top-full`` runs for each case.
+The design files did not change after that commit, but the harness did.
+From commit c460855 the true Es/N0 of a burst counts the other bursts and interferers within its band as noise, and from commit 542fc75 the simulation build also binds the channelizer's proof properties as assertions.
+The last column gives the commit whose harness each run was built from, and its wall time.
+The machine carried a load of 10 to 55 on its 8 cores from other jobs, so every run but that of ``top_rates_full`` took ``TIMEOUT_SCALE`` of 2 to 4, and their wall times are up to four times those of an unloaded core (see Full-size top-level runs in Coverage and mutants).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - Case
+     - Result
+     - Cycles
+     - Harness, wall time
+   * - ``top_payload_lengths``
+     - PASS: 32 of 32 bursts with payloads of 8 to 128 bytes decoded, Es/N0 within 0.70 dB, frequency within 1.15 Hz and stamps within 0.033 symbol.
+     - 194,800,828
+     - eff7d36, 2,102 s
+   * - ``top_capacity_full``
+     - PASS: 128 of 128 bursts of 8 to 64 bytes decoded on all 32 channels with no sample or record lost, AW or W stalled on 55 % of busy cycles, Es/N0 within 1.05 dB, frequency within 1.84 Hz and stamps within 0.082 symbol.
+     - 396,400,819
+     - 542fc75, 3,920 s
+   * - ``top_isolation_full``
+     - PASS: the 96 records of the 16 quiet channels bit-identical to the run without the 200 commits and 20 aborts. 153 DECODED, 43 ABORTED and 3 header-only records (two NO_SYNC, one NO_TIMING) on the other channels, Es/N0 within 1.36 dB, frequency within 1.77 Hz and stamps within 0.081 symbol.
+     - 200,400,831 and its reference
+     - 542fc75, 2,242 s
+   * - ``top_rates_full``
+     - PASS: 104 of 104 bursts at all six rates decoded. Worst errors at 31.25 symbols/s 0.05 Hz, 0.040 symbol and 0.43 dB, and over all rates 1.53 Hz, 0.093 symbol and 1.18 dB, as on the release RTL.
+     - 959,600,822
+     - eff7d36, 12,742 s
+   * - ``top_slow_states``
+     - PASS: 62 of 62 bursts on channels 0 to 15 decoded and 11 ABORTED records with the In progress flag that each state requires (10 set). The rests of the bursts aborted in TIMING on channels 22 and 26 reached FRAME at 1.077 and 2.122 s under the new epoch, channels 20 and 24, aborted in FRAME, stayed out of FRAME, and the commits in TIMING, TRACK and FRAME were held pending, as on the release RTL.
+     - 208,400,826
+     - 542fc75, 2,141 s
+   * - ``top_drain_race``
+     - PASS: 124 of 124 bursts decoded. Of the four aborts in DRAIN, the one 0.2 frames after DRAIN was read discarded the decode (In progress set), and the three 1.0 to 3.5 frames after it followed the decoded record (In progress clear). The commits in DRAIN were adopted 256.0 and 256.3 frames after DRAIN was read, AW or W stalled on 54 % of busy cycles, and 12,094 reads of IRQ_STATUS matched the coalescing model on rings 1 to 3 with none undecided.
+     - 240,000,819
+     - 542fc75, 2,436 s
+   * - ``top_slow_reset``
+     - PASS: a reset of 1,994 cycles at 0.45 s with five channels inside bursts, a commit pending and a record write on the bus, after which 370 registers read their reset values and 36 of 36 new bursts decoded. The abort in TIMING set In progress and the commit in TIMING was held pending for 0.3 s. The cut bursts gave NO_TIMING records on channels 18 and 20 and a LOST_LOCK record on channel 5, as on the release RTL.
+     - 170,000,819
+     - 542fc75, 1,649 s
+   * - ``top_abort_rest``
+     - PASS: the abort in TIMING set In progress, and the rest of the burst was decoded under epoch 2 with the same states and times as on the release RTL, both decoded records within 1.31 Hz, 0.033 symbol and 0.26 dB.
+     - 42,000,826
+     - 542fc75, 365 s
+   * - ``top_dead_b_gain``
+     - PASS: 32 of 32 bursts decoded with B dead and its noise 13 dB above A's, Es/N0 within 1.44 dB of the 1.5 dB tolerance, frequency within 1.88 Hz and stamps within 0.083 symbol, B share within 12.3 of 256 on 16 records, and both AGC checks at the end passed (POWER -0.10 dB, POWER_B -0.27 dB). On the harness of eff7d36 the run gave the same log apart from the Es/N0 and B share errors against the truth, with a worst Es/N0 error of 1.45 dB.
+     - 76,801,923
+     - 542fc75, 754 s (eff7d36, 813 s)
+   * - ``top_strong_antenna``
+     - PASS: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes.
+     - 42,401,908
+     - c460855, 1,662 s
+   * - ``top_isolation_antenna_full``
+     - PASS: the 24 records of channels 0 to 7 bit-identical to the run without the 40 commits and 4 aborts. 87 DECODED and 7 ABORTED records, one of them with the reserved ANTENNA code 3, Es/N0 within 1.43 dB, frequency within 1.46 Hz and stamps within 0.083 symbol. A second run gave the same figures.
+     - 109,601,920 and its reference
+     - eff7d36, 3,727 s and 4,182 s
+   * - ``top_capacity_combined_full``
+     - PASS: 64 of 64 bursts decoded with Es/N0 within 0.93 dB, frequency within 1.50 Hz and stamps within 0.088 symbol, no sample or record lost, AW or W stalled on 55 % of busy cycles, and both AGC checks at the end passed (POWER_B +0.01 dB, POWER -0.24 dB).
+     - 116,801,921
+     - eff7d36, 3,823 s
+   * - ``top_combine_span``
+     - PASS: all nine bursts decoded at COMBINE_SPAN 0 and 3, Es/N0 within 1.25 dB, frequency within 0.71 Hz and stamps within 0.031 symbol, B share within 5.2 of 256 on 4 records. On the harness of eff7d36 the run gave the same log apart from the Es/N0 and B share errors against the truth, with a worst Es/N0 error of 1.24 dB.
+     - 40,001,916
+     - 542fc75, 398 s (eff7d36, 405 s)
+
+An earlier run of the combining cases, on commit 8875ed4, found the combined Es/N0 1.6 to 4.4 dB below the sum at COMBINE_SPAN 0, because the combiner's weights moved the amplitude of the combined symbol from one symbol to the next. The weights are now divided by their sum.
 
 Detection threshold by rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -634,8 +634,14 @@ They keep ``--assert``, ``--x-assign unique`` and ``--x-initial unique``, becaus
 
 ``top_rates_full`` is the longest run, because its two 31.25 symbols/s bursts take 11.7 s of air, which is about 0.96 billion cycles.
 At about 0.17 million cycles per second of processor time it needs about 95 minutes of a whole core, and far longer when the machine is shared.
-On the release RTL, ``make test-top-full`` ran its four cases side by side on a machine shared with other jobs: ``top_rates_full`` passed in 959.6 million cycles and 6,059 s (0.16 million cycles a second), ``top_capacity_full`` in 2,681 s, ``top_isolation_full`` in 1,782 s and ``top_payload_lengths`` in 1,326 s.
-The cases added to the set later, ``top_slow_states``, ``top_drain_race``, ``top_slow_reset`` and ``top_abort_rest``, each ran once on the same RTL with the faster options, at 0.09 to 0.11 million cycles a second of wall time on the loaded machine (``doc/verification.rst`` gives their results).
+On the release RTL, ``top_rates_full`` passed in 959.6 million cycles and 6,059 s (0.16 million cycles a second) beside three other cases on a machine shared with other jobs.
+On the combining RTL the thirteen cases ran up to five at a time while other jobs kept a load of 10 to 55 on the machine's 8 cores.
+``top_rates_full`` passed in 12,742 s, 0.075 million cycles a second over the whole run, with its priority raised by ``nice``.
+The other cases ran at 0.01 to 0.15 million cycles a second as the load changed, and Full-size runs on the combining RTL in the Verification plan gives each result and wall time.
+The time limits of ``dv/top/test.mk`` end a run that is slower than 0.05 million cycles a second, so those runs took ``TIMEOUT_SCALE`` of 2 to 4.
+
+Linux's autogroup scheduling gives all the processes started from one shell a single share of the processor, so runs started side by side from one shell split that share, and ``nice`` only ranks them against each other.
+On a shared machine, start each long run with ``setsid`` (for example ``setsid make FULL=1 run-top_rates_full``) to give it a share of its own.
 
 ``make top-speed`` runs ``dv/tests/cases/speed.case`` (all 32 channels searching noise for 50 ms of air) on both builds and prints their speed in million cycles per second of wall time and of processor time.
 Build both first with ``make build-top_one_burst`` and ``make FULL=1 build-top_rates_full``.
