@@ -97,18 +97,25 @@ With B_ENABLE clear, every one of these release 1.0 cases runs unchanged in CI.
 The combining cases in CI add combined bursts on seven channels beside one channel in each single-antenna setting, antennas in antiphase and a relative phase turning through it, B late across a frame end, stalled and lost and paired again while the A channels' records stay bit-identical to a run with B quiet, ANTENNA commits and an abort while a combined frame decodes, B_ENABLE cleared and set while combined channels hold lock, a reset with both streams running, a dead B with 13 dB more noise beside antennas 40 dB apart, and reduced isolation and capacity runs with channels in all three settings.
 
 The full-size runs (`make test-top-full`) are outside CI.
-Each ran once, with seed 1, on the release RTL (commit 661dea7) on the full-size build:
+Each ran once, with seed 1, on the release 1.1 RTL (commit eff7d36) on the full-size build, and every one passed.
+The harness of four of them (`top_rates_full`, `top_payload_lengths`, `top_isolation_antenna_full` and `top_capacity_combined_full`) was that of eff7d36, and the others ran on a later harness that counts the in-band signals of other bursts in the true Es/N0 and binds the channelizer's properties.
+The eight cases of release 1.0 also passed on its RTL (commit 661dea7).
 
 | Case | Target | Result | Cycles |
 | --- | --- | --- | --- |
-| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS: 96 records of the 16 quiet channels identical, 153 decoded and 43 aborted records in all | 200,400,831 |
-| `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 53 % of busy cycles | 396,400,819 |
+| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS: 96 records of the 16 quiet channels identical, 153 decoded, 43 aborted and 3 header-only records in all | 200,400,831 |
+| `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 55 % of busy cycles | 396,400,819 |
 | `top_payload_lengths` | payloads of 8 to 128 bytes, one length a channel, all 32 channels at once | PASS: 32 of 32 decoded | 194,800,828 |
-| `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors at 31.25 symbols/s 0.05 Hz, 0.040 symbol and 0.43 dB, and over all rates 0.093 symbol and 1.18 dB | 959,600,822 |
+| `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors 1.53 Hz, 0.093 symbol and 1.18 dB | 959,600,822 |
 | `top_drain_race` | aborts and commits a few thousand cycles after DRAIN begins, rings of 2 to 8 slots wrapping, the AXI manager stalled on half the cycles, coalescing | PASS: 124 of 124 decoded, commits in DRAIN adopted as specified | 240,000,819 |
 | `top_slow_reset` | a reset while channels at 31.25 to 125 symbols/s are inside bursts, a commit is pending and a record write is on the bus | PASS: 36 of 36 bursts after the reset decoded, every register back at its reset value | 170,000,819 |
 | `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,826 |
 | `top_abort_rest` | an abort before a burst's sync word, after which the channel finds and decodes the rest of the burst under the new epoch | PASS: the rest decoded with the new epoch, within every tolerance | 42,000,826 |
+| `top_isolation_antenna_full` | channels in A, B and combined settings receiving bursts back to back, 40 random commits that change ANTENNA among other settings and 4 aborts on channels 24 to 31, every record of channels 0 to 7 bit-identical to a run without them | PASS: 24 records of the 8 quiet channels identical, 87 decoded and 7 aborted records in all | 109,601,920 |
+| `top_capacity_combined_full` | 32 combined channels tracking at 1,000 symbols/s on both antennas with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 64 of 64 bursts decoded, AW or W stalled on 55 % of busy cycles | 116,801,921 |
+| `top_dead_b_gain` | a dead B with its noise 13 dB above A's on 16 combined channels never hides A's bursts | PASS: 32 of 32 decoded, Es/N0 within 1.44 dB | 76,801,923 |
+| `top_strong_antenna` | one antenna 40 dB stronger than the other on 16 combined channels, and a carrier 40 dB above the bursts on B beside a combined channel | PASS: 17 of 17 decoded, the weak channel 1.05 dB below its true Es/N0 | 42,401,908 |
+| `top_combine_span` | combined Es/N0 at COMBINE_SPAN 0 and 3, with B at A's level or noise alone on B | PASS: 9 of 9 decoded, Es/N0 within 1.25 dB | 40,001,916 |
 
 Synthesis of the whole block on the release 1.0 RTL (`make synth`) gives 413,351 cells and a timing estimate of +0.11 ns at the slow corner.
 That is past the 40,000 cells at which a block is laid out whole, so the release layouts run unit by unit from one configuration and constraint file, and the whole block is laid out as well.
@@ -139,7 +146,7 @@ At the time of writing it holds these:
 - The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The top-level harness checks the AGC when a case ends, whenever the input level last changed, so a case must leave the allowed settling after its last burst.
 - The testbench does not report clipped input samples, and the bursts of `top_strong_antenna` at 46 to 49 dB may clip the 12-bit input.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
-- FULL_RUNS_BULLET
+- The full-size runs are outside CI and ran once each, one seed each, and four of them on the harness before its last change.
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - The proof of mutant M28 takes about 1,100 s of the mutant step in a fresh run, and no faster form of it was found.
