@@ -573,7 +573,7 @@ Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept t
 * The first release tree took 6,566 s (109.4 minutes) on 2 cores.
 * The release tree took 5,368 s (89.5 minutes) on 2 cores, on commit 9c48957, which lacks only the sign-off targets and the harness's checks of the rest of an aborted burst, and 2,523 s (42.1 minutes) on 6 cores that it shared with an equivalence check on three of them, on commit 6bdf4ae, which has both.
 * The tree with two-antenna combining (commit ff8e1dc) took 7 s for lint, 1 s for the elaboration checks, 21 s for the proofs and 416 s for the mutants on 6 shared cores, and its coverage step failed after 1,873 s, because two coverage builds passed the runner's 30-minute limit while each compiled a run-once file of coverage tables at -O2. The coverage builds now compile that code without optimisation (``tools/tools.mk``) and a shared build may take an hour (``dv/run_tests.py``). A 2-core run of the combining tree was started while the other six cores were loaded and stopped at the same build limit, so the tree has no 2-core time (see the known issues).
-* The release 1.1 tree (commit c8c6c32), pinned to two cores while other work held the other six at a load of 8 to 12, took 15 s for lint, 1 s for the elaboration checks, 103 s for the proofs, 1,145 s for the mutants and 666 s for the coverage run. Its test step ran the top-level cases at 0.085 to 0.104 million cycles a second, and the run was stopped unfinished (CI_RUN_END_FLOW). At that speed the top-level set alone, about 1.42 billion cycles with its reference runs, needs about two hours on two cores, so the tree does not fit the 120 minutes of a 2-core CI machine (see the known issues).
+* The release 1.1 tree (commit c8c6c32), pinned to two cores while other work held the other six at a load of 8 to 12, took 15 s for lint, 1 s for the elaboration checks, 103 s for the proofs, 1,145 s for the mutants and 666 s for the coverage run. Its test step ran the top-level cases at 0.085 to 0.104 million cycles a second, and the run was stopped unfinished after 80 minutes, with 7 of the test step's 125 tests run and passed and about 24 top-level cases still to run. At that speed the top-level set alone, about 1.42 billion cycles with its reference runs, needs about two hours on two cores, so the tree does not fit the 120 minutes of a 2-core CI machine (see the known issues).
 
 .. list-table::
    :header-rows: 1
