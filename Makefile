@@ -70,6 +70,10 @@ help:
 # by default) instead of running them again.
 CI_STEPS := elab formal mutants coverage
 
+# The proof of M28 takes about 1,100 s on one core, so CI runs its tests but leaves its proof to
+# make mutants-equiv, which the verification flow document lists with its last result.
+CI_DEFERRED_PROOFS := M28
+
 ci:
 	@status=0; \
 	for step in lint $(CI_STEPS); do \
@@ -77,7 +81,7 @@ ci:
 		if [ $$step = lint ]; then \
 			$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target lint || status=1; \
 		else \
-			$(MAKE) --no-print-directory $$step || status=1; \
+			$(MAKE) --no-print-directory $$step MUTANT_DEFER_PROOFS="$(CI_DEFERRED_PROOFS)" || status=1; \
 		fi; \
 		echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
 	done; \

@@ -4,10 +4,14 @@
 MUTANT_UNITS ?=
 MUTANT_ROOT  ?= build/mutants
 
+# Rows whose survivor proof a run leaves to make mutants-equiv (MUTANT_DEFER_PROOFS="M28")
+MUTANT_DEFER_PROOFS ?=
+
 .PHONY: mutants
 mutants:
 	@python3 dv/mutants/run_mutants.py --sim $(SIM) --jobs $(NPROC) --work $(MUTANT_ROOT) \
-		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+		$(if $(strip $(MUTANT_DEFER_PROOFS)),--defer-proofs $(MUTANT_DEFER_PROOFS))
 
 # Proofs that surviving mutants are equivalent to the design, one folder each in dv/mutants/equiv
 # Proofs that run, all when empty (MUTANT_PROOFS="M10 M41")

@@ -265,6 +265,10 @@ def judge(row, tests, baseline, options):
         details = [detail for outcome, detail in outcomes if outcome == verdict]
         if details:
             return done(verdict, "; ".join(details))
+    if (PROOFS / name).is_dir() and name in options.defer_proofs:
+        return done("proof deferred", f"passed {', '.join(names)}; its proof in "
+                    f"{(PROOFS / name).relative_to(ROOT)} does not run here "
+                    f"(make mutants-equiv MUTANT_PROOFS={name})")
     if (PROOFS / name).is_dir() and not stopping.is_set():
         if prove_equivalent(name, options):
             return done("equivalent", f"passed {', '.join(names)}, proved equivalent in "
@@ -323,6 +327,8 @@ def main():
     parser.add_argument("--ids", nargs="+", help="run only these rows")
     parser.add_argument("--sim", required=True, help="the simulator, passed on to make as SIM")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--defer-proofs", nargs="*", default=[],
+                        help="rows whose equivalence proof this run leaves to make mutants-equiv")
     parser.add_argument("--time-limit", type=int, default=0,
                         help="wall-clock limit of each test run in seconds (default: twice the test's own)")
     options = parser.parse_args()
@@ -340,6 +346,10 @@ def main():
         say("error: no mutant selected")
         return 1
     waivers, problems = read_waivers(pathlib.Path(options.waivers))
+    options.defer_proofs = set(options.defer_proofs)
+    for name in sorted(options.defer_proofs):
+        if not (PROOFS / name).is_dir():
+            problems.append(f"{name} is named for a deferred proof but has no proof in {PROOFS.relative_to(ROOT)}")
     tests = declared_tests()
     options.items = copied_items()
 
@@ -397,8 +407,8 @@ def main():
     counts = {}
     for result in results:
         counts[result["shown"]] = counts.get(result["shown"], 0) + 1
-    order = ["killed", "survived", "waived", "equivalent", "build error", "line gone", "time-out",
-             "error"]
+    order = ["killed", "survived", "waived", "equivalent", "proof deferred", "build error", "line gone",
+             "time-out", "error"]
     labels = {"equivalent": "equivalent (proved)"}
     say("summary: " + ", ".join(f"{counts.get(verdict, 0)} {labels.get(verdict, verdict)}"
                                 for verdict in order))
@@ -411,6 +421,10 @@ def main():
     for name in waivers:
         if name not in {result["row"]["id"] for result in results if result["shown"] == "waived"}:
             say(f"note: waiver of {name} matches no surviving mutant of this run")
+    for result in results:
+        if result["shown"] == "proof deferred":
+            say(f"note: {result['row']['id']} survived its tests, and this run did not prove it "
+                f"equivalent: {result['detail']}")
     for result in results:
         if result["shown"] == "build error":
             say(f"note: {result['row']['id']} does not build, so its row must leave the table")
