@@ -31,6 +31,22 @@ SIM_FAST_OPTIONS := -O3 -CFLAGS -flto -LDFLAGS -flto=$(BUILD_JOBS) -LDFLAGS -O3 
 	-MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O3 OPT_GLOBAL=-O3"
 sim_cxx_options   = $(if $(filter $(call test_build,$(1)),$(SIM_FAST_BUILDS)),$(SIM_FAST_OPTIONS),$(SIM_CXX_OPTIONS))
 
+# Profile-guided optimisation of the builds in SIM_PGO_BUILDS (SIM_PGO=0 turns it off)
+# Such a build is first compiled with GCC's instrumentation and run on SIM_PGO_CASE, which must
+# pass, and then compiled again from that profile. The profile is kept with a key of the build's
+# command and of every source and case file it can read, and a changed key trains again, because GCC refuses a
+# profile whose functions no longer match. Coverage builds are never trained.
+SIM_PGO        ?= 1
+SIM_PGO_BUILDS ?=
+SIM_PGO_CASE   ?=
+SIM_PGO_LIMIT  ?= 900
+SIM_PGO_INPUTS := $(ROOT)/rtl $(ROOT)/dv/common $(ROOT)/dv/top
+sim_pgo            = $(and $(filter 1,$(SIM_PGO)),$(filter-out 1,$(COVERAGE)),$(filter verilator,$(call test_sim,$(1))),$(filter $(call test_build,$(1)),$(SIM_PGO_BUILDS)))
+sim_pgo_dir        = $(abspath $(call sim_dir,$(1)))/profile
+sim_pgo_generate   = -CFLAGS -fprofile-generate=$(call sim_pgo_dir,$(1)) -LDFLAGS -fprofile-generate=$(call sim_pgo_dir,$(1))
+sim_pgo_use        = $(if $(call sim_pgo,$(1)),-CFLAGS -fprofile-use=$(call sim_pgo_dir,$(1)) -CFLAGS -fprofile-partial-training \
+	-LDFLAGS -fprofile-use=$(call sim_pgo_dir,$(1)) -LDFLAGS -fprofile-partial-training)
+
 # Model threads of a build (NAME_THREADS), which lint never sees
 sim_thread_options = $(if $($(1)_THREADS),--threads $($(1)_THREADS))
 
@@ -66,6 +82,32 @@ test_build = $(or $($(1)_BUILD),$(1))
 sim_dir    = $(SIM_ROOT)/$(call test_build,$(1))/$(call test_variant,$(1))
 sim_binary = $(call sim_dir,$(1))/V$($(1)_TOP)
 
+# Compile a test's model
+sim_build_command = $(call test_tool,$(1)) $(SIM_OPTIONS) $(call sim_cxx_options,$(1)) $(call sim_thread_options,$(1)) \
+	$($(1)_FLAGS) $(addprefix -CFLAGS ,$($(1)_CFLAGS)) --top-module $($(1)_TOP) --Mdir $(call sim_dir,$(1)) \
+	$(ROOT)/rtl/lint_waivers.vlt -F $($(1)_F) $(abspath $($(1)_CPP))
+
+# Train a build's profile unless its key is unchanged
+sim_pgo_train = \
+	key=$$( { echo '$(call sim_build_command,$(1))'; find $(SIM_PGO_INPUTS) $(SIM_PGO_CASE) -type f \
+		\( -name '*.sv' -o -name '*.f' -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name '*.case' \) | sort | xargs cat; } \
+		| sha1sum | cut -d ' ' -f 1 ); \
+	if [ "$$(cat $(call sim_dir,$(1))/profile.key 2>/dev/null)" != "$$key" ]; then \
+		echo "train $(call test_build,$(1)) on $(notdir $(SIM_PGO_CASE))"; \
+		rm -rf $(call sim_dir,$(1))/profile.key $(call sim_pgo_dir,$(1)) $(call sim_dir,$(1))/train; \
+		$(call sim_build_command,$(1)) $(call sim_pgo_generate,$(1)) > $(call sim_dir,$(1))/train_build.log 2>&1 \
+			|| { tail -n 40 $(call sim_dir,$(1))/train_build.log; \
+			     echo "error: the training build of $(1) failed (log in $(call sim_dir,$(1))/train_build.log)"; exit 1; }; \
+		mkdir -p $(call sim_dir,$(1))/train; \
+		( cd $(call sim_dir,$(1))/train && timeout -k 10 $(SIM_PGO_LIMIT) ../V$($(1)_TOP) $(SIM_RUN_OPTIONS) \
+			+seed=1 +case=$(SIM_PGO_CASE) > sim.log 2>&1 ); \
+		grep -q '^PASS' $(call sim_dir,$(1))/train/sim.log \
+			|| { tail -n 5 $(call sim_dir,$(1))/train/sim.log; \
+			     echo "error: the training run of $(1) did not pass (log in $(call sim_dir,$(1))/train/sim.log)"; exit 1; }; \
+		rm -f $(call sim_dir,$(1))/*.o $(call sim_dir,$(1))/V$($(1)_TOP); \
+		echo "$$key" > $(call sim_dir,$(1))/profile.key; \
+	fi;
+
 # Build a test
 # Builds of a shared folder take turns under its lock, and a later one finds the folder up to date.
 .PHONY: $(addprefix build-,$(TESTS))
@@ -75,9 +117,8 @@ $(addprefix build-,$(TESTS)): build-%:
 	@mkdir -p $(call sim_dir,$*)
 	@echo "build $* ($(call test_variant,$*)$(if $($*_BUILD), in $(call sim_dir,$*)))"
 	@{ flock 9 || { echo "error: no lock on $(call sim_dir,$*)"; exit 1; }; \
-	   $(call test_tool,$*) $(SIM_OPTIONS) $(call sim_cxx_options,$*) $(call sim_thread_options,$*) $($*_FLAGS) $(addprefix -CFLAGS ,$($*_CFLAGS)) \
-		--top-module $($*_TOP) --Mdir $(call sim_dir,$*) \
-		$(ROOT)/rtl/lint_waivers.vlt -F $($*_F) $(abspath $($*_CPP)) \
+	   $(if $(call sim_pgo,$*),$(call sim_pgo_train,$*)) \
+	   $(call sim_build_command,$*) $(call sim_pgo_use,$*) \
 		> $(call sim_dir,$*)/build.log 2>&1 \
 		|| { tail -n 40 $(call sim_dir,$*)/build.log; \
 		     echo "error: $* did not build (log in $(call sim_dir,$*)/build.log)"; exit 1; }; \
