@@ -15,6 +15,11 @@ TOP_CPP := dv/top/tb_top.cpp dv/top/case_file.cpp dv/common/wr_air.cpp dv/common
 # The shared builds of tb_top run about a billion cycles in CI, so they take the faster C++ options
 SIM_FAST_BUILDS += tb_top tb_top_full
 
+# Both are trained on every channel searching noise, which took the processor time of the cases
+# with bursts down by about a third
+SIM_PGO_BUILDS += tb_top tb_top_full
+SIM_PGO_CASE   := $(ROOT)/dv/tests/cases/speed.case
+
 # $(1): case name, $(2): time limit in seconds
 define top_test
 TESTS += top_$(1)
@@ -29,12 +34,19 @@ top_$(1)_ARGS    := +seed=1 +case=$(ROOT)/dv/tests/cases/$(1).case
 top_$(1)_TIMEOUT := $(shell echo $$(( $(2) * 2 )))
 endef
 
-TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 corners:500 \
-                strong_bursts:480 adjacent:460 dc_edges:460 reset_random:740 disable_busy:510 commit_idle:300 \
-                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 isolation:780 reset_traffic:860 \
+TOP_CI_CASES := registers:300 back_to_back:750 corners:500 \
+                strong_bursts:480 adjacent:460 dc_edges:460 disable_busy:510 commit_idle:300 \
+                ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 reset_traffic:860 \
                 global_settings:700 agc_interferer:600 mixed_rates:1260 \
                 combined:500 pairing:520 antenna_commits:500 reset_two_streams:560 \
                 isolation_antenna:460 capacity_combined:600 antenna_levels:480
+
+# Cases whose every feature and corner a CI case also runs, kept out of CI for its time on 2 cores
+# and run by make test-top-regress on the CI build: one burst (every case with bursts), a burst on
+# each of the 32 channels (top_capacity), the single-antenna isolation run (top_isolation_antenna,
+# with an abort while a frame decodes in top_disable_busy) and a reset at a random time
+# (top_reset_traffic and top_reset_two_streams)
+TOP_REGRESS_CASES := one_burst:450 all_channels:480 isolation:780 reset_random:740
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060 rates_full:9600 \
                   slow_states:2100 drain_race:2400 slow_reset:1700 abort_rest:420 \
                   dead_b_gain:1000 strong_antenna:560 isolation_antenna_full:1400 capacity_combined_full:1500 \
@@ -53,10 +65,19 @@ endef
 
 $(foreach item,$(TOP_CI_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
 
+TOP_REGRESS_NAMES := $(foreach item,$(TOP_REGRESS_CASES),top_$(word 1,$(subst :, ,$(item))))
+ifneq ($(filter 1,$(FULL) $(REGRESS))$(filter $(addprefix %,$(TOP_REGRESS_NAMES)),$(MAKECMDGOALS)),)
+$(foreach item,$(TOP_REGRESS_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
+endif
+
 ifeq ($(FULL),1)
 $(foreach item,$(TOP_FULL_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
 $(foreach item,$(TOP_FULL_CASES),$(eval $(call top_full_build,$(word 1,$(subst :, ,$(item))))))
 endif
+
+.PHONY: test-top-regress
+test-top-regress:
+	@$(MAKE) --no-print-directory test REGRESS=1 TEST_FILTER="$(TOP_REGRESS_NAMES)"
 
 .PHONY: test-top-full
 test-top-full:
