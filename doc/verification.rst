@@ -226,7 +226,7 @@ Tests
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute and the CI set of about 17.7 s of air (the sum of the CI rows below, reference runs included) takes over two hours of processor time.
+With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute. The CI set holds about 14.2 s of air (the sum of the CI rows below, reference runs included), and the builds of ``tb_top`` are trained on ``speed.case`` with GCC's profile-guided optimisation, which took about a quarter to a third off the processor time of the cases (Verification flow, Full-size top-level runs).
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -249,11 +249,11 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_one_burst``
      - One 8-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
      - 0.48
-     - CI
+     - regress
    * - ``top_all_channels``
      - One 8-byte burst on each of the 32 channels, 10 to 16 dB, +/-1.4 kHz, +/-20 ppm.
      - 0.52
-     - CI
+     - regress
    * - ``top_back_to_back``
      - Two 8-byte bursts back to back on channels 9 and 22, 20 ms apart.
      - 0.86
@@ -281,7 +281,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_reset_random``
      - Random initial state. A reset at a time drawn from 0.10 to 0.26 s, while bursts are on the air on channels 0 to 3 and the aborted records of channels 16 to 19 are on the bus, for 16 to 4,000 cycles drawn from the seed. Register reset values after it, a full new configuration, and one burst on each of channels 16 to 19 that must decode. The rest of each cut burst may give records again, so channels 0 to 3 get no new burst.
      - 0.84
-     - CI
+     - regress
    * - ``top_reset_traffic``
      - Reset while channels decode, drain and receive, a commit is pending and aborted records are on the bus; register reset values after it; bursts on twelve channels that must all decode, two with a 100 Hz/s carrier drift, and an abort in DRAIN after a decoded record.
      - 1.04
@@ -313,7 +313,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_isolation``
      - Reduced isolation target: 32 channels, two 8-byte bursts each, 20 commits and 2 aborts on channels 20 to 31, and an abort of channel 17 while its frame decodes beside channel 18's; compared with a run without them.
      - 2 x 0.90
-     - CI
+     - regress
    * - ``top_global_settings``
      - 24 channels with one 8-byte burst each at 12 to 16 dB, in two groups 0.12 s apart. While they track and decode, GAIN_TARGET steps up and then down by 6.02 dB, the timebase step changes by +1 % and then to 0.8 % below nominal, rings 0 and 2 change their coalescing (ring 2 to a count of 0) and ring 1 moves. Ring 3 runs with a COALESCE_COUNT of 0. Only decoded records are allowed.
      - 0.67
@@ -403,7 +403,8 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.49
      - full
 
-``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).
+``make test`` runs the CI set, ``make test-top-regress`` runs the regress set on the same build, and ``make test-top-full`` runs the full set (``REGRESS=1`` or ``FULL=1`` adds them to any make call).
+The regress set holds cases whose features and corners a CI case also runs, kept out of CI for its time on 2 cores (Verification flow, Run time): a single burst, which every case with bursts sends, a burst on each of the 32 channels (``top_capacity``), the single-antenna isolation run (``top_isolation_antenna`` holds channels in the A setting and an abort, and ``top_disable_busy`` aborts a channel while its frame decodes) and a reset at a time drawn from the seed (``top_reset_traffic`` and ``top_reset_two_streams`` reset the block in traffic, with a record write on the bus).
 ``make run-top_NAME`` builds and runs one test in ``build/run/top_NAME``.
 The isolation tests fork a second simulation without the commits and aborts, write its log to ``reference.log`` in the run folder and compare the records of every channel that no commit names, bit for bit and in order.
 
