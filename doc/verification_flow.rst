@@ -404,6 +404,11 @@ Its summary was ``38 killed, 0 survived, 2 waived, 4 equivalent (proved), 0 buil
 With three eqy jobs each, the proofs took 107 s for M10, 91 s for M20, 77 s for M41 and 1,088 s for M28 (716 s of processor time), whose partitions of the 32 burst RAM words and of the 32 control words took 720 s and 347 s.
 M28's row ended 1,288 s after its start, so its proof set the length of the run.
 
+CI therefore runs M28's tests but not its proof.
+``make ci`` passes ``MUTANT_DEFER_PROOFS=M28`` (``CI_DEFERRED_PROOFS`` in the ``Makefile``) to the mutant step, which reports the row as ``proof deferred`` once its tests pass, prints a note that the run did not prove it, and does not fail on it.
+``make mutants`` without that variable, and ``make mutants-equiv MUTANT_PROOFS=M28``, run the proof in full.
+``make mutants-equiv MUTANT_PROOFS=M28 NPROC=2`` proved M28 equivalent in 1,058 s on commit 36371cf, whose ``wr_ctx`` is that of the final tree of this change, at a load average of about 20 on 8 cores.
+
 The proofs of M10, M20 and M41 were checked against a fault that each must find.
 A different one-line change to the mutated line, which is not equivalent, was applied to a scratch copy of the file and the proof was run on it.
 
