@@ -118,7 +118,10 @@ A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
 A first pass over the bins in range forms each lane's floor F_i, the mean of |X_i|^2 over all of them, and the sequential divider forms its reciprocal.
 The second pass forms P(k) as the interface specification defines it for combined records (Records), and the threshold, peak, floor, spread test and interpolation run on P as they run on |X|^2 for one lane, the interpolation on the square root of P.
 A lane with weight in P has its bit of ``lane_weighted`` set.
-``lane_shift`` gives each weighted lane's floor as a power of two relative to the lower one: with L_i = 2 e_i + floor(log2(F_i)) at the lane's block exponent e_i, ``lane_shift[i]`` is L_i less the smallest L of the weighted lanes, saturating at 31, and 0 for a lane without weight.
+``lane_shift`` gives each weighted lane's noise floor as a power of two relative to the lower one.
+The floor for the shift, F'_i, is the mean of |X_i|^2 over the bins of the result's own floor (the bins in range less the peak of P and its two neighbours), so a burst does not raise it.
+With L_i = 2 e_i + floor(log2(F'_i)) at the lane's block exponent e_i, ``lane_shift[i]`` is L_i less the smallest L of the weighted lanes, saturating at 31, and 0 for a lane without weight.
+The design page of ``wr_fft`` gives the exact integer rule, including a floor of 0.
 A kept hit carries the lane fields of the window whose peak and floor it sends.
 A window of a channel in the A or B setting is processed exactly as in the single-antenna design, with ``lane_weighted`` = 01 and both shifts 0.
 ``wr_ctx`` copies ``lane_weighted`` and ``lane_shift`` of the hit into every later token of the burst.
@@ -225,7 +228,9 @@ A value v stands for v x 2^(2 exponent - 14) in tap LSBs squared.
 
 A hit whose peak is spread is sent as no hit and kept for its channel.
 With m_p the peak magnitude and m_s and m_l the smaller and larger neighbour magnitudes, the peak is spread when 2 m_s (m_p + 2 m_l) > 3 m_p m_l, which a tone that fills the window never meets.
-The channel's next result, if its window ends at most N frames after the kept one, is sent as a hit with ``nco_word``, ``peak``, ``floor_level`` and ``exponent`` of the stronger window (peak x 4^exponent, the newer window on a tie and only if it is a hit).
+The channel's next result, if its window ends at most N frames after the kept one, is sent as a hit with ``nco_word``, ``peak``, ``floor_level``, ``exponent``, ``lane_weighted`` and ``lane_shift`` of the stronger window, the newer window's only if it is a hit.
+Two windows with the same ``lane_weighted`` are compared as peak x 4^exponent, the newer window winning a tie.
+When ``lane_weighted`` differs, their peaks are in different units, and the newer window is the stronger.
 If that newer window is the stronger and spread itself, it takes the kept hit's place once and is sent as no hit.
 A restart of the channel drops its kept hit.
 A hit is therefore sent at most two windows after the first window over the threshold, and always with the ``window_frame`` of the window that the result answers.

@@ -41,6 +41,9 @@ The finishing unit works on the previous job's result while the engine loads the
    * - Post pass
      - N + 7, combined N + 11
      - One bin a cycle in natural order: power (combined: the weighted power P), range sum, peak and neighbours.
+   * - Levels, combined windows only
+     - 6
+     - Each weighted lane's floor without the peak bins, its level and the shifts.
    * - Finish
      - about 55, overlapped
      - Threshold test, three square roots, the fraction and the floor mean.
@@ -196,14 +199,31 @@ Each term lies below its exact value by at most 1 plus 2^-22 of it, and above it
 The tests hold ``peak`` to within 2 + 2^-20 x peak of the exact value and ``floor_level`` to within 3 + 2^-19 x floor.
 The square roots of the interpolation take P as they take ``|X|^2``, so the fraction is formed on the square root of P.
 
-``lane_shift`` compares the weighted lanes' floors in tap units.
-With L_i = 2 e_i + floor(log2(S_i / C)), taken exactly from m, C and one comparison of D with C aligned the same way, ``lane_shift[i]`` is L_i less the lowest L of the weighted lanes, saturating at 31.
-floor(log2(S_i / C)) is the position of the leading one of F_i at e_i, and it stays defined for a floor below 1.
+``lane_shift`` compares the weighted lanes' noise floors in tap units, for the timing search.
+It is formed after the post pass from each lane's floor without the bins that the result leaves out of its own floor, so that a strong burst on one lane does not raise that lane's level.
+For each weighted lane the post pass keeps ``|X_i|^2`` of the peak bin of P and of its two neighbours, and
+
+    S'_i = S_i - |X_i(peak)|^2 - |X_i(peak - 1)|^2 - |X_i(peak + 1)|^2
+
+where a neighbour is subtracted only if it is in range.
+C' is the result's floor count, C less the peak and each neighbour in range.
+With m the position of the leading one of S'_i (S'_i taken as 1 when it is 0), D' = floor(S'_i x 2^(31 - m)) and c the position of the leading one of C',
+
+    L_i = 2 e_i + m - [D' < C' x 2^(31 - c)]
+
+where the bracket is 1 when the comparison holds and 0 otherwise, and 0 when C' is 0.
+L_i is floor(log2(S'_i / C')) at the lane's block exponent plus the constant c, which is the same for both lanes and stays defined for a floor below 1.
+``lane_shift[i]`` is L_i less the lowest L of the weighted lanes, saturating at 31.
 A lane that is not weighted has a shift of 0, and a single weighted lane has a shift of 0.
 A window of a channel in the A or B setting gives ``lane_weighted`` = 01, both shifts 0 and the same results as the single-antenna design, bit for bit and cycle for cycle.
 
+The weights of P keep the whole S_i, because the detection needs a floor that grows with the burst.
+A floor with the burst would however raise a live lane's level by the burst's power over C.
+Against a dead lane with 13 dB more gain and a live burst at 12 to 16 dB, shifts taken that way were 2 to 5 instead of 4 or 5, and left 0.6 to 5 times the live lane's noise in the timing search (``make run-tsrch_lanes_dead``, whose testbench forms its shifts from floors with the burst).
+Without the peak bins, the shift differs from log2 of the ratio of the two noise floors by less than 1, so the dead lane's noise after its shift lies between one half and twice the live lane's.
+The carrier's leakage outside the three bins, largest for a window that holds the carrier in part or far from a bin centre, still raises the live lane's floor somewhat.
+
 A result sent with a kept hit's fields also carries that hit's ``lane_weighted`` and ``lane_shift``, so the floors always describe the window whose peak is reported.
-The comparison of two combined windows for the stronger peak takes P as it is, so a window whose lane 1 was absent, with one floor in P, competes at about half the level of one with both lanes.
 
 Kept hits
 ---------
@@ -226,7 +246,7 @@ The operands are registered and the two products are formed over two multiplier 
    * - A hit with a spread peak, and no kept hit of the channel
      - No hit, with the window's own fields. The hit is kept for the channel.
    * - A kept hit, and a window that ends at most N frames after it (the next window, or the one after a missed window)
-     - A hit with ``nco_word``, ``peak``, ``floor_level`` and ``exponent`` of the stronger window, compared as peak x 4^exponent. The newer window's fields are used only if it is a hit itself, and it wins a tie.
+     - A hit with ``nco_word``, ``peak``, ``floor_level``, ``exponent``, ``lane_weighted`` and ``lane_shift`` of the stronger window. The newer window's fields are used only if it is a hit itself. Two windows with the same ``lane_weighted`` are compared as peak x 4^exponent, and the newer one wins a tie. When ``lane_weighted`` differs, the newer window is the stronger.
    * - The same, when the newer window is the stronger, is itself spread, and the kept hit has not been passed on before
      - No hit. The newer window is kept in place of the old one.
    * - A kept hit, and a window that ends more than N frames after it
@@ -235,6 +255,12 @@ The operands are registered and the two products are formed over two multiplier 
      - The kept hit is dropped. A window of the channel that is being finished during the restart is treated on its own and never kept.
 
 A hit is therefore reported at most two windows after the first window over the threshold.
+
+The peaks of two windows are compared only when their P holds the same lanes.
+A combined window whose lane 1 was absent, or whose lane had a floor of 0, holds one floor in P where the other holds two, so its noise and its burst sit at about half the level of the other's and a comparison of P would favour the window with both lanes.
+The kept hit therefore keeps its ``lane_weighted``, and when the newer window weights other lanes its peak is taken whenever it is a hit.
+The newer window normally holds more of the carrier, because a hit is kept only when its window holds the carrier in part.
+A channel in the A or B setting always weights lane 0 alone, so its kept hits follow the comparison of the single-antenna design.
 ``channel``, ``epoch``, ``window_frame`` and ``window_stamp`` always belong to the window that the result answers, so ``wr_ctx`` applies the hit ``HIT_APPLY_FRAMES`` after that window's end and every result keeps its 8 ms deadline.
 
 For the timing search this moves the detection of strong bursts into the range that ``wr_tsrch`` is designed for, from the window that half overlaps the carrier preamble to the second window wholly inside it.
@@ -275,6 +301,10 @@ Numeric formats
      - 43 bits unsigned, at each lane's block exponent.
    * - Floor reciprocal G_i and its shift
      - 24 bits with the top bit set, and 6 bits (0 to 54); weighting products 56 bits.
+   * - Lane powers at the peak and its neighbours
+     - 32 bits unsigned each, at each lane's block exponent.
+   * - Floor sums without the peak S'_i
+     - 43 bits unsigned.
    * - Floor levels L_i
      - 7 bits, offset by 1 so that a floor below 1 stays positive.
    * - Range sum S
@@ -318,8 +348,10 @@ Assertions
      - A result that takes a kept hit is sent as a hit.
    * - ``a_kept_cleared``
      - A restart leaves the channel with no kept hit.
+   * - ``a_kept_lanes``
+     - A result that takes a kept hit's fields carries the kept hit's ``lane_weighted``, and one that takes the newer window's fields while a kept hit is taken carries the newer window's.
 
-The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``).
+The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), and a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``).
 
 Measured results
 ----------------

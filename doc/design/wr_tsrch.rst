@@ -9,7 +9,8 @@ The unit is one pipeline shared by the 32 channels.
 It accepts a tap pulse in every cycle, and each pulse does one read-modify-write of its channel's context.
 
 A combined channel brings antenna B on lane 1 of the tap bus.
-The unit integrates both lanes at the 16 offsets and adds their energies, each scaled by its noise floor from the search hit, so a dead antenna with a higher gain cannot bury the live one.
+The unit integrates both lanes at the 16 offsets and adds their energies, each scaled by a power of two from its noise floor in the search hit, so a dead antenna with a higher gain cannot bury the live one.
+``wr_fft`` takes those floors without the hit's peak bins, so the live burst does not count as noise, and a dead lane's noise after its shift lies between one half and twice the live lane's.
 A channel in the A or B setting searches lane 0 alone with no shift, whatever the token's ``lane_weighted`` and ``lane_shift`` hold, and gives exactly the results of the single-antenna design.
 
 Operation
@@ -240,12 +241,14 @@ Each ends with the cases it reached and fails if one was missed.
    * - ``tsrch_lanes_drop``
      - ``lane1_valid`` clear in single slots, gaps of 2 to 8 slots and losses of 16 to 201 slots, with other values driven on lane 1 meanwhile.
    * - ``tsrch_lanes_dead``
-     - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two floors. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
+     - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two lanes' noise floors without the burst, as ``wr_fft`` forms them. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
 
 The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
 
-In ``make run-tsrch_lanes_dead`` (seed 4) the weighted pair reported the live lane's boundary in 82 of 82 bursts, and the pair with shifts of 0 in 72.
-The dead lane's shift from the floors was 2, 3 or 4 (3 in 77 of the 92 bursts started), less than the 13 dB alone would give, because the live lane's floor includes its burst.
+The figures below were measured with ``make run-tsrch_lanes_dead`` (seed 4) while its testbench took the shifts from floors that include the live burst, the rule that ``wr_fft`` followed before it left the peak bins out.
+The weighted pair reported the live lane's boundary in 82 of 82 bursts, and the pair with shifts of 0 in 72.
+The dead lane's shift was 2, 3 or 4 (3 in 77 of the 92 bursts started), less than the 4 or 5 that the 13 dB alone gives.
 At lower Es/N0 the dead lane's shifted noise shows.
 With the live lane at 6 to 12 dB (``tsrch_lanes_dead_ARGS="+seed=4 +test=dead +live_low_db=6 +live_high_db=12 +rounds=12000"``) the weighted pair kept the live lane's boundary in 127 of 130 bursts and was one sample off in the other 3, against 42 of 130 with shifts of 0.
 At 3 to 6 dB the figures were 112 and 5 of 126, and the live lane alone missed the true boundary by more than a sample in some bursts, so such runs fail the test and stay out of CI.
+The same runs with the shifts from the noise floors alone have not been made.
