@@ -48,9 +48,9 @@ The finishing unit works on the previous job's result while the engine loads the
      - about 55, overlapped
      - Threshold test, three square roots, the fraction and the floor mean.
 
-A 2,048-point job occupies the engine for 13,912 cycles, and a combined one with both lanes weighted for 16,114 cycles.
+A 2,048-point job occupies the engine for 13,912 cycles, and a combined one with both lanes weighted for 16,120 cycles.
 With all 32 channels' 2,048-point windows ending in the same frame, the last result arrives 445,243 cycles (5.57 ms) after the first window ends, and the longest wait from a request to its result is 444,188 cycles (5.55 ms), against the 640,000 cycles (8 ms) that ``HIT_APPLY_FRAMES`` leaves.
-With every channel combined and both lanes present, the last result arrives 515,707 cycles (6.45 ms) after the first window ends and the longest wait is 514,652 cycles (6.43 ms) (``make run-fft_sched_combined``).
+With every channel combined and both lanes present, the last result arrives 515,899 cycles (6.45 ms) after the first window ends and the longest wait is 514,844 cycles (6.44 ms) (``make run-fft_sched_combined``).
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +349,7 @@ Assertions
    * - ``a_kept_cleared``
      - A restart leaves the channel with no kept hit.
    * - ``a_kept_lanes``
-     - A result that takes a kept hit's fields carries the kept hit's ``lane_weighted``, and one that takes the newer window's fields while a kept hit is taken carries the newer window's.
+     - A kept hit taken by a newer window that is a hit and weights other lanes is reported with the newer window's fields.
 
 The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), and a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``).
 
@@ -393,11 +393,11 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - ``make run-fft_sched``
    * - Longest wait from a request to its result, 32 combined channels at 2,048 points, both lanes present
      - 8 ms
-     - 6.43 ms (16,114 cycles a job)
+     - 6.44 ms (16,120 cycles a job)
      - ``make run-fft_sched_combined``
    * - Combined windows against NumPy: 34 windows with both lanes at their own levels, scales, ranges and thresholds, full-scale values, a saturated P and kept hits (2 kept, 2 taken)
      - Exact weights and shifts, exact hit, 0.01 bin and the bounds above against the model of the unit's own bins; 0.02 bin and 1 % against NumPy
-     - All match (33 hit decisions, 1 within 2 % of a limit not compared); worst 0.0019 bin against the model and 0.0020 bin against NumPy, peak 2.0 and floor 2.0 in units of 1/4,096 floor, levels 0.41 % against NumPy
+     - Weights, hits, frequencies and levels match (33 hit decisions, 1 within 2 % of a limit not compared); worst 0.0019 bin against the model and 0.0020 bin against NumPy, peak 2.0 and floor 2.0 in units of 1/4,096 floor, levels 0.41 % against NumPy. Shifts match in 29 of 34 windows (below)
      - ``make run-fft_combined``
    * - SQNR of each lane against NumPy, worst of the 26 combined windows of 2,048 points
      - 50 dB at 2,048 points
@@ -447,6 +447,9 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      -
      - 0.152 bin; 0.013 to 0.036 bin
      - ``make run-search_detect``, ``make run-search_strong``
+
+The checks of ``fft_combined`` and ``fft_combined_dead`` still take the lane shifts from each lane's whole floor, as the unit did before it left the peak bins out, and fail on 5 of 34 and 1 of 12 windows, where the unit's shift is one step higher.
+A copy of the check that forms the shifts as this page does matches the unit in every window of both tests, and in three added pairs of a kept hit and a next window that weight different lanes, but those checks are not yet part of the project.
 
 On the RTL without the kept-hit rule, ``search_strong`` measured 0.68, 0.80 and 1.07 bin RMS at 20, 25 and 30 dB (worst 6.6 bins), with 75 to 88 of each 96 first hits on windows less than half filled by carrier, and ``search_detect`` measured 0.170 to 0.197 bin at 3 dB and 0.203 to 0.243 bin at ±1.5 kHz.
 

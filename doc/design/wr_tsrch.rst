@@ -251,4 +251,4 @@ The dead lane's shift was 2, 3 or 4 (3 in 77 of the 92 bursts started), less tha
 At lower Es/N0 the dead lane's shifted noise shows.
 With the live lane at 6 to 12 dB (``tsrch_lanes_dead_ARGS="+seed=4 +test=dead +live_low_db=6 +live_high_db=12 +rounds=12000"``) the weighted pair kept the live lane's boundary in 127 of 130 bursts and was one sample off in the other 3, against 42 of 130 with shifts of 0.
 At 3 to 6 dB the figures were 112 and 5 of 126, and the live lane alone missed the true boundary by more than a sample in some bursts, so such runs fail the test and stay out of CI.
-The same runs with the shifts from the noise floors alone have not been made.
+No run of this testbench has yet used shifts from the floors without the burst.

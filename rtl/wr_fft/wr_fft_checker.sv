@@ -34,6 +34,10 @@ module wr_fft_checker
     input logic                           detect_hit,
     input logic                           kept_taken,
     input logic        [NUM_CHANNELS-1:0] kept_valid,
+    input logic                           kept_lanes_differ,
+    input logic                           own_hit,
+    input logic        [       LANES-1:0] own_lane_weighted,
+    input logic        [       LANES-1:0] detect_lane_weighted,
     input logic                           butterfly_valid,
     input logic        [             1:0] butterfly_shift,
     input logic signed [            16:0] butterfly_sum_re,
@@ -164,6 +168,13 @@ module wr_fft_checker
   )])
   else $error("%m: kept hit left after a restart");
 
+  // A newer hit that weights other lanes than the kept hit reports its own fields
+  a_kept_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_taken && kept_lanes_differ && own_hit |=>
+          detect_lane_weighted == $past(own_lane_weighted))
+  else $error("%m: kept hit of other lanes reported over a newer hit");
+
   // Block floating point never overflows: every butterfly result fits 16 bits before rounding
   function automatic logic fits(input logic signed [33:0] value, input logic [5:0] shift);
     logic signed [33:0] scaled;
@@ -222,5 +233,8 @@ module wr_fft_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       summary_valid && summary_ready && summary_combined &&
       (!summary_lane_weighted[0] || (summary_lane1_present && !summary_lane_weighted[1])));
+
+  c_kept_lanes_differ :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_taken && kept_lanes_differ);
 
 endmodule

@@ -35,7 +35,7 @@ module wr_fft_engine
   localparam int unsigned WRITE_DEPTH = 5;
   localparam logic [RING_ADDR_W-1:0] LAST_WORD = RING_ADDR_W'(RING_WORDS - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PH_IDLE,
     PH_LOAD,
     PH_STAGE,
@@ -43,6 +43,7 @@ module wr_fft_engine
     PH_WEIGH,
     PH_POST,
     PH_FIXUP,
+    PH_LEVELS,
     PH_DONE
   } phase_e;
 
@@ -367,8 +368,12 @@ module wr_fft_engine
   logic [  LANES-1:0]                   lane_weighted;
   logic [  LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
   logic [POWER_W-1:0]                   weighted_power;
+  logic [  SUM_W-1:0]                   floor_sum         [LANES];
+  logic [COUNT_W-1:0]                   floor_count;
+  logic                                 levels_done;
 
   assign sum_drained = (phase == PH_SUM) && post_done && (post_valid[POST_DEPTH-1:0] == '0);
+  assign floor_count = range_count - 1'b1 - COUNT_W'(left_in_range) - COUNT_W'(right_in_range);
 
   wr_fft_weight u_weight (
       .clk           (clk),
@@ -380,11 +385,34 @@ module wr_fft_engine
       .range_count   (range_count),
       .done          (weigh_done),
       .lane_weighted (lane_weighted),
+      .levels_start  (combined && (phase == PH_FIXUP)),
+      .floor_sum     (floor_sum),
+      .floor_count   (floor_count),
+      .levels_done   (levels_done),
       .lane_shift    (lane_shift),
       .enable        (combined && (phase == PH_POST)),
       .lane_power    (lane_power),
       .weighted_power(weighted_power)
   );
+
+  // Each lane's power at the peak of P, for its floor without the peak bins
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_peak
+    wr_fft_lane_peak u_lane_peak (
+        .clk           (clk),
+        .enable        (combined && (phase == PH_POST)),
+        .power         (lane_power[lane]),
+        .track         (combined && track_valid),
+        .first_bin     (track_bin == '0),
+        .new_peak      (new_peak),
+        .capture_right (capture_right),
+        .fixup         (combined && (phase == PH_FIXUP)),
+        .peak_at_first (peak_bin == '0),
+        .lane_sum      (lane_sum[lane]),
+        .left_in_range (left_in_range),
+        .right_in_range(right_in_range),
+        .floor_sum     (floor_sum[lane])
+    );
+  end
 
   // A combined window tracks the weighted power, four stages later
   assign sum_valid = (phase == PH_SUM) && post_valid[POST_DEPTH-1];
@@ -587,7 +615,13 @@ module wr_fft_engine
             right_in_range <= 1'b1;
             capture_right  <= 1'b0;
           end
-          phase <= PH_DONE;
+          phase <= combined ? PH_LEVELS : PH_DONE;
+        end
+
+        PH_LEVELS: begin
+          if (levels_done) begin
+            phase <= PH_DONE;
+          end
         end
 
         PH_DONE: begin

@@ -226,6 +226,7 @@ module wr_fft_finish
   logic                           keep_now;
   logic                           pass_now;
   logic                           own_stronger;
+  logic                           lanes_differ;
   logic                           result_ready;
 
   // Port A only writes
@@ -292,6 +293,10 @@ module wr_fft_finish
   assign result_ready = (state == FS_WAIT) && (floor_ready || floor_done);
   assign kept_store = result_ready && (keep_now || pass_now);
 
+  // Peaks of windows that weight other lanes are in other units, and the newer one counts as
+  // the stronger, since a kept window holds the carrier only in part
+  assign lanes_differ = (held.lane_weighted != kept_lanes_read.lane_weighted);
+
   // Compare the two peaks in tap units: P x 4^exponent
   function automatic logic stronger_or_equal(
       input logic [POWER_W-1:0] power, input logic [EXP_W-1:0] exponent,
@@ -309,7 +314,8 @@ module wr_fft_finish
   endfunction
 
   always_ff @(posedge clk) begin
-    own_stronger <= stronger_or_equal(held.peak, held.exponent, kept_read.peak, kept_read.exponent);
+    own_stronger <= lanes_differ ||
+                    stronger_or_equal(held.peak, held.exponent, kept_read.peak, kept_read.exponent);
   end
 
   // Track restarts of the channel in hand and the kept hits

@@ -15,6 +15,12 @@ module wr_fft_weight
     input  logic [COUNT_W-1:0]                   range_count,
     output logic                                 done,
     output logic [  LANES-1:0]                   lane_weighted,
+
+    // Floors without the peak bins, after the second pass
+    input  logic                                 levels_start,
+    input  logic [  SUM_W-1:0]                   floor_sum    [LANES],
+    input  logic [COUNT_W-1:0]                   floor_count,
+    output logic                                 levels_done,
     output logic [  LANES-1:0][LANE_SHIFT_W-1:0] lane_shift,
 
     // Bins of the second pass
@@ -36,7 +42,10 @@ module wr_fft_weight
     WS_PREPARE,
     WS_START,
     WS_DIVIDE,
-    WS_SHIFTS
+    WS_WEIGHED,
+    WS_LEVEL_PREPARE,
+    WS_LEVEL,
+    WS_LEVELED
   } weight_state_e;
 
   function automatic logic [SUM_LEAD_W-1:0] sum_lead(input logic [SUM_W-1:0] value);
@@ -80,6 +89,10 @@ module wr_fft_weight
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [     QUOTIENT_W-1:0] mantissa;
   logic          [QUOTIENT_LEAD_W-1:0] mantissa_lead;
+  logic          [          SUM_W-1:0] level_sum;
+
+  // A floor of 0 without the peak counts as 1
+  assign level_sum     = (floor_sum[lane] == '0) ? SUM_W'(1) : floor_sum[lane];
 
   assign mantissa      = quotient[QUOTIENT_W-1:0];
   assign mantissa_lead = quotient_lead(mantissa);
@@ -123,6 +136,7 @@ module wr_fft_weight
       weighted      <= '0;
       done          <= 1'b0;
       lane_weighted <= '0;
+      levels_done   <= 1'b0;
       lane_shift    <= '0;
       for (int index = 0; index < LANES; index++) begin
         level_log2[index] <= '0;
@@ -130,14 +144,17 @@ module wr_fft_weight
         gain_shift[index] <= '0;
       end
     end else begin
-      done <= 1'b0;
+      done        <= 1'b0;
+      levels_done <= 1'b0;
       case (state)
         WS_IDLE: begin
           if (start) begin
-            state     <= WS_PREPARE;
-            lane      <= 1'b0;
-            count     <= range_count;
-            count_top <= count_aligned(range_count);
+            state <= WS_PREPARE;
+            lane  <= 1'b0;
+            count <= range_count;
+          end else if (levels_start) begin
+            state <= WS_LEVEL_PREPARE;
+            lane  <= 1'b0;
           end
         end
 
@@ -149,16 +166,13 @@ module wr_fft_weight
           weighted[lane] <= lane_active[lane] && (lane_sum[lane] != '0);
         end
 
-        // Level is 2e + floor(log2 S) + 1, less one where S's mantissa is below C's
         WS_START: begin
-          level_log2[lane] <= LEVEL_LOG2_W'({lane_exponent[lane], 1'b0}) + LEVEL_LOG2_W'(lead) +
-                              LEVEL_LOG2_W'(1) - LEVEL_LOG2_W'(divisor < count_top);
           if (weighted[lane]) begin
             state <= WS_DIVIDE;
           end else begin
             gain[lane]       <= '0;
             gain_shift[lane] <= '0;
-            state            <= lane ? WS_SHIFTS : WS_PREPARE;
+            state            <= lane ? WS_WEIGHED : WS_PREPARE;
             lane             <= 1'b1;
           end
         end
@@ -169,15 +183,36 @@ module wr_fft_weight
             gain[lane] <= WEIGHT_W'(mantissa >> (mantissa_lead - QUOTIENT_LEAD_W'(23)));
             gain_shift[lane] <= WEIGHT_SHIFT_W'(lead) + WEIGHT_SHIFT_W'(36) -
                                 WEIGHT_SHIFT_W'(mantissa_lead);
-            state <= lane ? WS_SHIFTS : WS_PREPARE;
+            state <= lane ? WS_WEIGHED : WS_PREPARE;
             lane <= 1'b1;
           end
         end
 
-        WS_SHIFTS: begin
+        WS_WEIGHED: begin
           state         <= WS_IDLE;
           done          <= 1'b1;
           lane_weighted <= weighted;
+        end
+
+        // Align the floor without the peak bins, and its count, for the lane's level
+        WS_LEVEL_PREPARE: begin
+          state     <= WS_LEVEL;
+          lead      <= sum_lead(level_sum);
+          divisor   <= DIVISOR_W'({level_sum, 31'd0} >> sum_lead(level_sum));
+          count_top <= count_aligned(floor_count);
+        end
+
+        // Level is 2e + floor(log2 S') + 1, less one where the mantissa of S' is below C''s
+        WS_LEVEL: begin
+          level_log2[lane] <= LEVEL_LOG2_W'({lane_exponent[lane], 1'b0}) + LEVEL_LOG2_W'(lead) +
+                              LEVEL_LOG2_W'(1) - LEVEL_LOG2_W'(divisor < count_top);
+          state <= lane ? WS_LEVELED : WS_LEVEL_PREPARE;
+          lane <= 1'b1;
+        end
+
+        WS_LEVELED: begin
+          state       <= WS_IDLE;
+          levels_done <= 1'b1;
           for (int index = 0; index < LANES; index++) begin
             lane_shift[index] <= weighted[index] ? limited(level_log2[index] - lowest_level) : '0;
           end
