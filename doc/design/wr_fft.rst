@@ -220,7 +220,7 @@ A window of a channel in the A or B setting gives ``lane_weighted`` = 01, both s
 The weights of P keep the whole S_i, because the detection needs a floor that grows with the burst.
 A floor with the burst would however raise a live lane's level by the burst's power over C.
 Against a dead lane with 13 dB more gain and a live burst at 12 to 16 dB, shifts taken that way were 2 to 5 instead of 4 or 5, and left 0.6 to 5 times the live lane's noise in the timing search (``make run-tsrch_lanes_dead``, whose testbench forms its shifts from floors with the burst).
-Without the peak bins, the shift differs from log2 of the ratio of the two noise floors by less than 1, so the dead lane's noise after its shift lies between one half and twice the live lane's.
+Without the peak bins, the shift differs from log2 of the ratio of the two floors by less than 1, so measured by those floors a dead lane's noise after its shift lies between one half and twice the live lane's, unless the shift saturates.
 The carrier's leakage outside the three bins, largest for a window that holds the carrier in part or far from a bin centre, still raises the live lane's floor somewhat.
 
 A result sent with a kept hit's fields also carries that hit's ``lane_weighted`` and ``lane_shift``, so the floors always describe the window whose peak is reported.

@@ -10,7 +10,7 @@ It accepts a tap pulse in every cycle, and each pulse does one read-modify-write
 
 A combined channel brings antenna B on lane 1 of the tap bus.
 The unit integrates both lanes at the 16 offsets and adds their energies, each scaled by a power of two from its noise floor in the search hit, so a dead antenna with a higher gain cannot bury the live one.
-``wr_fft`` takes those floors without the hit's peak bins, so the live burst does not count as noise, and a dead lane's noise after its shift lies between one half and twice the live lane's.
+``wr_fft`` takes those floors without the hit's peak bins, so the live burst does not count as noise, and measured by those floors a dead lane's noise after its shift lies between one half and twice the live lane's.
 A channel in the A or B setting searches lane 0 alone with no shift, whatever the token's ``lane_weighted`` and ``lane_shift`` hold, and gives exactly the results of the single-antenna design.
 
 Operation
