@@ -42,15 +42,15 @@ The finishing unit works on the previous job's result while the engine loads the
      - N + 7, combined N + 11
      - One bin a cycle in natural order: power (combined: the weighted power P), range sum, peak and neighbours.
    * - Levels, combined windows only
-     - 6
+     - 7
      - Each weighted lane's floor without the peak bins, its level and the shifts.
    * - Finish
      - about 55, overlapped
      - Threshold test, three square roots, the fraction and the floor mean.
 
-A 2,048-point job occupies the engine for 13,912 cycles, and a combined one with both lanes weighted for 16,120 cycles.
+A 2,048-point job occupies the engine for 13,912 cycles, and a combined one with both lanes weighted for 16,121 cycles.
 With all 32 channels' 2,048-point windows ending in the same frame, the last result arrives 445,243 cycles (5.57 ms) after the first window ends, and the longest wait from a request to its result is 444,188 cycles (5.55 ms), against the 640,000 cycles (8 ms) that ``HIT_APPLY_FRAMES`` leaves.
-With every channel combined and both lanes present, the last result arrives 515,899 cycles (6.45 ms) after the first window ends and the longest wait is 514,844 cycles (6.44 ms) (``make run-fft_sched_combined``).
+With every channel combined and both lanes present, the last result arrives 515,931 cycles (6.45 ms) after the first window ends and the longest wait is 514,876 cycles (6.44 ms) (``make run-fft_sched_combined``).
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +217,9 @@ L_i is floor(log2(S'_i / C')) at the lane's block exponent plus the constant c, 
 A lane that is not weighted has a shift of 0, and a single weighted lane has a shift of 0.
 A window of a channel in the A or B setting gives ``lane_weighted`` = 01, both shifts 0 and the same results as the single-antenna design, bit for bit and cycle for cycle.
 
-The weights of P keep the whole S_i, because the detection needs a floor that grows with the burst.
-A floor with the burst would however raise a live lane's level by the burst's power over C.
-Against a dead lane with 13 dB more gain and a live burst at 12 to 16 dB, shifts taken that way were 2 to 5 instead of 4 or 5, and left 0.6 to 5 times the live lane's noise in the timing search (``make run-tsrch_lanes_dead``, whose testbench forms its shifts from floors with the burst).
+The weights of P keep the whole S_i, as the interface specification defines P.
+A level taken from S_i would however rise with a live lane's burst, by the burst's power over C.
+Against a dead lane with 13 dB more gain and a live burst at 12 to 16 dB, shifts taken that way were 2 to 4 instead of 4 or 5, and left up to 5 times the live lane's noise in the timing search (``make run-tsrch_lanes_dead``, whose testbench forms its shifts from floors with the burst).
 Without the peak bins, the shift differs from log2 of the ratio of the two floors by less than 1, so measured by those floors a dead lane's noise after its shift lies between one half and twice the live lane's, unless the shift saturates.
 The carrier's leakage outside the three bins, largest for a window that holds the carrier in part or far from a bin centre, still raises the live lane's floor somewhat.
 
@@ -393,7 +393,7 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - ``make run-fft_sched``
    * - Longest wait from a request to its result, 32 combined channels at 2,048 points, both lanes present
      - 8 ms
-     - 6.44 ms (16,120 cycles a job)
+     - 6.44 ms (16,121 cycles a job)
      - ``make run-fft_sched_combined``
    * - Combined windows against NumPy: 34 windows with both lanes at their own levels, scales, ranges and thresholds, full-scale values, a saturated P and kept hits (2 kept, 2 taken)
      - Exact weights and shifts, exact hit, 0.01 bin and the bounds above against the model of the unit's own bins; 0.02 bin and 1 % against NumPy
@@ -449,7 +449,7 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - ``make run-search_detect``, ``make run-search_strong``
 
 The checks of ``fft_combined`` and ``fft_combined_dead`` still take the lane shifts from each lane's whole floor, as the unit did before it left the peak bins out, and fail on 5 of 34 and 1 of 12 windows, where the unit's shift is one step higher.
-A copy of the check that forms the shifts as this page does matches the unit in every window of both tests, and in three added pairs of a kept hit and a next window that weight different lanes, but those checks are not yet part of the project.
+A copy of the check that forms the shifts as this page does matches the unit in every window of both tests, and in two added cases of a kept hit taken by a next window that weights other lanes (one with a newer hit, one with a newer window of noise alone), but those checks are not yet part of the project.
 
 On the RTL without the kept-hit rule, ``search_strong`` measured 0.68, 0.80 and 1.07 bin RMS at 20, 25 and 30 dB (worst 6.6 bins), with 75 to 88 of each 96 first hits on windows less than half filled by carrier, and ``search_detect`` measured 0.170 to 0.197 bin at 3 dB and 0.203 to 0.243 bin at ±1.5 kHz.
 

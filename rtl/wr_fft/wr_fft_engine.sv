@@ -370,6 +370,7 @@ module wr_fft_engine
   logic [POWER_W-1:0]                   weighted_power;
   logic [  SUM_W-1:0]                   floor_sum         [LANES];
   logic [COUNT_W-1:0]                   floor_count;
+  logic                                 levels_start;
   logic                                 levels_done;
 
   assign sum_drained = (phase == PH_SUM) && post_done && (post_valid[POST_DEPTH-1:0] == '0);
@@ -385,7 +386,7 @@ module wr_fft_engine
       .range_count   (range_count),
       .done          (weigh_done),
       .lane_weighted (lane_weighted),
-      .levels_start  (combined && (phase == PH_FIXUP)),
+      .levels_start  (levels_start),
       .floor_sum     (floor_sum),
       .floor_count   (floor_count),
       .levels_done   (levels_done),
@@ -407,11 +408,21 @@ module wr_fft_engine
         .capture_right (capture_right),
         .fixup         (combined && (phase == PH_FIXUP)),
         .peak_at_first (peak_bin == '0),
+        .measure       (combined && (phase == PH_LEVELS)),
         .lane_sum      (lane_sum[lane]),
         .left_in_range (left_in_range),
         .right_in_range(right_in_range),
         .floor_sum     (floor_sum[lane])
     );
+  end
+
+  // Start the levels once the lanes' floors have been registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      levels_start <= 1'b0;
+    end else begin
+      levels_start <= combined && (phase == PH_FIXUP);
+    end
   end
 
   // A combined window tracks the weighted power, four stages later

@@ -19,6 +19,7 @@ module wr_fft_lane_peak
     input logic peak_at_first,
 
     // Floor of the lane without the peak bins
+    input  logic             measure,
     input  logic [SUM_W-1:0] lane_sum,
     input  logic             left_in_range,
     input  logic             right_in_range,
@@ -69,7 +70,12 @@ module wr_fft_lane_peak
     end
   end
 
-  assign floor_sum = lane_sum - SUM_W'(peak) - (left_in_range ? SUM_W'(left) : '0) -
-                     (right_in_range ? SUM_W'(right) : '0);
+  // Register the floor, so that the level's alignment starts from a flop
+  always_ff @(posedge clk) begin
+    if (measure) begin
+      floor_sum <= lane_sum - SUM_W'(peak) - (left_in_range ? SUM_W'(left) : '0) -
+                   (right_in_range ? SUM_W'(right) : '0);
+    end
+  end
 
 endmodule
