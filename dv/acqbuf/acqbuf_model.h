@@ -17,6 +17,7 @@ constexpr int kShiftBase = 3;
 constexpr int kQuantLimit = 7;
 constexpr int kSettleSamples = 24;
 constexpr int kStateSearch = 1;
+constexpr int kAntennaB = 1;
 constexpr int kCombined = 2;
 
 inline int WindowLog2(int rate) {
@@ -94,16 +95,26 @@ class Model {
     Context& context = contexts_[slot.channel];
     const bool combined = slot.antenna == kCombined;
 
-    // Restart: lane 0 keeps its scale, lane 1 starts again from the reset scale
+    // Restart: lane 0 keeps its scale unless it moves between antenna B and antenna A, and lane 1
+    // starts again from the reset scale
     if (slot.first) {
       Lane kept = context.lanes[0];
+      const bool was_b = context.antenna_b;
       context = Context();
-      context.lanes[0].scale = kept.scale;
-      context.lanes[0].previous = kept.scale;
+      context.antenna_b = slot.antenna == kAntennaB;
+      if (context.antenna_b == was_b) {
+        context.lanes[0].scale = kept.scale;
+        context.lanes[0].previous = kept.scale;
+      }
       context.settle = slot.sample ? kSettleSamples - 1 : kSettleSamples;
       return true;
     }
-    if (!slot.sample) return false;
+
+    // A slot without a sample belongs to the hop of the next sample once settling is over
+    if (!slot.sample) {
+      if (combined && context.settle == 0 && !slot.lane1_valid) context.absent = true;
+      return false;
+    }
     if (context.settle > 0) {
       --context.settle;
       return false;
@@ -199,6 +210,7 @@ class Model {
     int settle = kSettleSamples;
     int word = 0;
     int byte = 0;
+    bool antenna_b = false;
     int hop_count = 0;
     bool hop_full = false;
     bool absent = false;

@@ -91,7 +91,7 @@ class Harness {
   uint64_t absent_requests() const { return absent_requests_; }
   const acqbuf::Model& model() const { return model_; }
 
-  // Requests as the DUT sent them, for the directed tests' own checks
+  // Requests as the DUT sent them, with the model's window words, for the directed tests' own checks
   std::vector<acqbuf::Request>& seen() { return seen_; }
 
   void Reset() {
@@ -294,8 +294,6 @@ class Harness {
     seen.lane1_scale_second = dut_->req_lane1_scale_second;
     seen.scale_first = dut_->req_scale_first;
     seen.scale_second = dut_->req_scale_second;
-    seen.words[0].clear();
-    seen.words[1].clear();
     seen_.push_back(seen);
 
     std::unique_ptr<ReadJob> job(new ReadJob());
@@ -473,8 +471,8 @@ int RunRestart(Harness& harness, tb::Bench& bench) {
   return 0;
 }
 
-// One absent slot that writes a sample clears lane1_present of exactly the two windows that hold
-// the sample; an absent slot without a sample, or in the settling samples, clears nothing
+// One absent slot clears lane1_present of exactly the two windows whose hops hold the slot. A slot
+// without a sample belongs to the hop of the next sample, and a settling slot to no hop.
 int RunPresent(Harness& harness, tb::Bench& bench) {
   struct Case {
     int channel;
@@ -520,7 +518,7 @@ int RunPresent(Harness& harness, tb::Bench& bench) {
     const Case& c = cases[channel];
     const int j = windows[channel]++;
     bool expected = true;
-    if (c.writes && c.sample >= 0) expected = c.sample < hop * j || c.sample >= hop * j + 2 * hop;
+    if (c.sample >= 0) expected = c.sample < hop * j || c.sample >= hop * j + 2 * hop;
     if (request.lane1_present != expected) {
       bench.error("channel %d window %d: lane1_present %d, expected %d", channel, j, request.lane1_present,
                   expected);
@@ -528,6 +526,155 @@ int RunPresent(Harness& harness, tb::Bench& bench) {
   }
   for (int channel = 0; channel < count; ++channel) {
     bench.progress("present: channel %d, %d windows checked", channel, windows[channel]);
+    if (windows[channel] < 6) bench.error("channel %d: only %d windows", channel, windows[channel]);
+  }
+  return 0;
+}
+
+// Antennas 13 dB apart, each channel adopted from the A setting to the B setting and back. Lane 0
+// carries the adopted antenna, so its level jumps by 13 dB at each adoption. The first windows
+// after an adoption must start from the restarted scale, and their levels are reported.
+int RunAntenna(Harness& harness, tb::Bench& bench) {
+  struct Plan {
+    int rate;
+    double level_a;
+    double level_b;
+  };
+  const double apart = std::pow(10.0, 13.0 / 20.0);
+  const Plan plans[] = {{5, 150.0, 150.0 * apart}, {5, 150.0 * apart, 150.0},
+                        {4, 60.0, 60.0 * apart},   {5, 400.0 * apart, 400.0}};
+  const int count = int(sizeof plans / sizeof plans[0]);
+  const int control = count;  // stays in the A setting and restarts at the same times
+  const int stretch = 900;
+  for (int channel = 0; channel < kChannels; ++channel) harness.plan(channel).on = channel <= control;
+  for (int channel = 0; channel <= control; ++channel) {
+    ChannelPlan& plan = harness.plan(channel);
+    const Plan& setting = plans[channel < count ? channel : 0];
+    plan.first = true;
+    plan.epoch = 1;
+    plan.rate = setting.rate;
+    plan.antenna = 0;
+    plan.amplitude[0] = setting.level_a;
+    plan.amplitude[1] = setting.level_b;
+  }
+
+  // Settle on A, adopt B, adopt A again
+  size_t marks[2] = {0, 0};
+  uint64_t adoptions[2] = {0, 0};
+  for (int phase = 0; phase < 3 && bench.running(); ++phase) {
+    if (phase > 0) {
+      marks[phase - 1] = harness.seen().size();
+      adoptions[phase - 1] = harness.frame();
+      for (int channel = 0; channel <= control; ++channel) {
+        ChannelPlan& plan = harness.plan(channel);
+        const Plan& setting = plans[channel < count ? channel : 0];
+        plan.first = true;
+        plan.epoch = 1 + phase;
+        if (channel == control) continue;
+        plan.antenna = phase == 1 ? 1 : 0;
+        plan.amplitude[0] = phase == 1 ? setting.level_b : setting.level_a;
+      }
+      bench.progress("antenna: frame %llu, channels 0 to %d adopt the %s setting",
+                     (unsigned long long)harness.frame(), count - 1, phase == 1 ? "B" : "A");
+    }
+    for (int frame = 0; frame < stretch && bench.running(); ++frame) harness.RunFrame();
+  }
+  harness.Drain();
+
+  // First two windows of each channel after each adoption
+  const int restarted = acqbuf::kScaleReset;
+  for (int phase = 0; phase < 2; ++phase) {
+    const size_t end = phase == 0 ? marks[1] : harness.seen().size();
+    for (int channel = 0; channel <= control; ++channel) {
+      int index = 0;
+      for (size_t n = marks[phase]; n < end && index < 2; ++n) {
+        const acqbuf::Request& request = harness.seen()[n];
+        if (request.channel != channel) continue;
+        int clipped = 0;
+        int level = 0;
+        for (uint32_t word : request.words[0]) {
+          for (int byte = 0; byte < 4; ++byte) {
+            const int i = int(int8_t(uint8_t(word >> (8 * byte)) << 4) >> 4);
+            const int q = int(int8_t(uint8_t(word >> (8 * byte)) & 0xf0) >> 4);
+            clipped += (std::abs(i) == 7) + (std::abs(q) == 7);
+            level += std::abs(i) + std::abs(q);
+          }
+        }
+        const int samples = 4 * int(request.words[0].size());
+        bench.progress("antenna: channel %d, %s window %d after the adoption at frame %llu: scales "
+                       "%d and %d, %.1f %% of rails clipped, mean |q_I| + |q_Q| %.2f",
+                       channel, channel == control ? "control" : phase == 0 ? "B" : "A", index,
+                       (unsigned long long)adoptions[phase], request.scale_first,
+                       request.scale_second, 50.0 * clipped / samples, double(level) / samples);
+        if (index == 0 && channel != control && request.scale_first != restarted) {
+          bench.error("channel %d: first window after adopting %s quantised at scale %d, the "
+                      "restarted scale is %d", channel, phase == 0 ? "B" : "A",
+                      request.scale_first, restarted);
+        }
+        ++index;
+      }
+      if (index < 2) bench.error("channel %d: %d windows after the adoption", channel, index);
+    }
+  }
+  return 0;
+}
+
+// Search samples every 16th slot as the DDC gives them, and lane1_valid clear in slots without a
+// sample. A window keeps lane 1 only if B was present in every slot of its two hops, so exactly
+// the windows whose hops hold the clear slots lose lane1_present.
+int RunSlip(Harness& harness, tb::Bench& bench) {
+  struct Case {
+    int sample;  // the clear slots follow this window sample, or -1 for none
+    int slots;   // clear slots in a row, none of them with a sample
+  };
+  const Case cases[] = {{158, 1}, {222, 9}, {94, 15}, {-1, 0}, {-20, 3}, {191, 4}};
+  const int count = int(sizeof cases / sizeof cases[0]);
+  const int spacing = 16;
+  const int hop = 64;
+  for (int channel = 0; channel < kChannels; ++channel) harness.plan(channel).on = channel < count;
+  for (int channel = 0; channel < count; ++channel) {
+    ChannelPlan& plan = harness.plan(channel);
+    plan.first = true;
+    plan.epoch = 9;
+    plan.rate = 5;
+    plan.antenna = kCombined;
+    plan.amplitude[0] = 300.0;
+    plan.amplitude[1] = 300.0;
+  }
+
+  // Slot k of a channel after its restart writes a sample when k mod 16 is 0. The restart slot's
+  // sample is the first of the settling ones, so window sample m (from 0) comes in slot
+  // 16 (24 + m), and a negative m names a settling sample.
+  auto slot_of = [&](int sample) { return spacing * (acqbuf::kSettleSamples + sample); };
+  const int frames = slot_of(8 * hop) + 1;
+  for (int frame = 0; frame < frames && bench.running(); ++frame) {
+    for (int channel = 0; channel < count; ++channel) {
+      ChannelPlan& plan = harness.plan(channel);
+      const Case& c = cases[channel];
+      const int first_clear = c.sample == -1 ? -1 : slot_of(c.sample) + 1;
+      plan.sample = frame % spacing == 0;
+      plan.lane1_valid = c.sample == -1 || frame < first_clear || frame >= first_clear + c.slots;
+    }
+    harness.RunFrame();
+  }
+  harness.Drain();
+
+  // Window j holds hops j and j + 1, and the clear slots belong to the hop of sample m + 1
+  int windows[kChannels] = {};
+  for (const acqbuf::Request& request : harness.seen()) {
+    const int channel = request.channel;
+    const Case& c = cases[channel];
+    const int j = windows[channel]++;
+    const int s = c.sample;
+    const int h = s + 1 >= 0 ? (s + 1) / hop : -1;
+    const bool spans = c.sample != -1 && h >= 0 && (h == j || h == j + 1);
+    if (request.lane1_present == spans) {
+      bench.error("channel %d window %d: lane1_present %d with B absent in %d slots after sample "
+                  "%d", channel, j, request.lane1_present, c.slots, s);
+    }
+  }
+  for (int channel = 0; channel < count; ++channel) {
+    bench.progress("slip: channel %d, %d windows checked", channel, windows[channel]);
     if (windows[channel] < 6) bench.error("channel %d: only %d windows", channel, windows[channel]);
   }
   return 0;
@@ -552,6 +699,10 @@ int main(int argc, char** argv) {
     RunRestart(harness, bench);
   } else if (test == "present") {
     RunPresent(harness, bench);
+  } else if (test == "antenna") {
+    RunAntenna(harness, bench);
+  } else if (test == "slip") {
+    RunSlip(harness, bench);
   } else {
     bench.error("unknown test '%s'", test.c_str());
   }

@@ -12,3 +12,5 @@ endef
 $(eval $(call acqbuf_test,lanes,1))
 $(eval $(call acqbuf_test,restart,2))
 $(eval $(call acqbuf_test,present,3))
+$(eval $(call acqbuf_test,antenna,4))
+$(eval $(call acqbuf_test,slip,5))
