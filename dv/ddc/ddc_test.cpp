@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/wr_regs.h"
 #include "Vtb_ddc.h"
 #include "ddc_model.h"
 #include "tb_util.h"
@@ -32,6 +33,18 @@ constexpr int kResetCycles = 20;
 constexpr int kGainReset = 48;
 constexpr size_t kGainHistory = 8;
 constexpr int kGainDelayFrames[6] = {497, 305, 209, 161, 41, 21};
+
+// Input span of lane 1's taps in slots, and the saturating presence count
+constexpr int kSearchMemory = 298;
+constexpr int kTrackMemory[6] = {970, 586, 394, 298, 58, 18};
+constexpr int kPresenceFull = 1023;
+
+// Shortest power block that CTRL accepts
+#ifdef WR_CTRL_POWER_LOG2_MIN
+constexpr int kPowerLog2Min = WR_CTRL_POWER_LOG2_MIN;
+#else
+constexpr int kPowerLog2Min = 10;
+#endif
 
 // Antenna settings; code 3 is reserved and acts as A
 constexpr int kAntennaA = 0;
@@ -125,9 +138,12 @@ struct Token {
   int gain = 0;
   int lane1_gain = 0;
   bool lane1_valid = false;
+  int exact_gain = -1;
+  int gain_cell = -1;
   uint64_t accept_cycle = 0;
   ddc::SlotResult expected;
   ddc::SlotResult lane1_expected;
+  ddc::SlotResult lane1_clean;
 };
 
 struct TapRecord {
@@ -151,11 +167,38 @@ class Harness {
     Idle();
   }
 
+  VerilatedContext* context() { return context_; }
   std::vector<Stimulus>& stimulus() { return stimulus_; }
   std::vector<Stimulus>& stimulus_b() { return stimulus_b_; }
 
   // Let antenna B's gain step on its own and its presence drop out in some frames
   void EnableLaneB() { lane_b_ = true; }
+
+  // Take B's presence from a list of outages (frame index ranges) instead, with B's samples zero
+  // in those frames as the channelizer delivers them, and keep a model of lane 1 that sees B's
+  // samples in every frame
+  void SetOutages(const std::vector<std::pair<uint64_t, uint64_t>>& outages) {
+    outages_ = outages;
+    lane_b_ = true;
+    for (int channel = 0; channel < kChannels; ++channel) clean_.emplace_back(new ddc::Channel());
+  }
+
+  // Step A's gain once a power block of 2^log2 samples (16 samples a frame) instead of the usual
+  // pattern, and check every tap's gain against the exact gain of the frame D frames before
+  void SetPowerBlocks(int log2) {
+    power_log2_ = log2;
+    next_gain_change_ = frame_number_;
+  }
+
+  // Lane 1 outage counts: slots with lane1_valid set whose checked tap still holds an outage's
+  // zeros, the same for the other tap, and slots with lane1_valid clear and a clean tap
+  uint64_t tainted_valid() const { return tainted_valid_; }
+  uint64_t tainted_other() const { return tainted_other_; }
+  uint64_t clean_invalid() const { return clean_invalid_; }
+  uint64_t outage_slots() const { return outage_slots_; }
+
+  // Exact gain checks by power block size
+  std::map<int, std::pair<uint64_t, uint64_t>>& gain_checks() { return gain_checks_; }
   uint64_t lane1_slots() const { return lane1_slots_; }
   uint64_t lane1_absent_slots() const { return lane1_absent_slots_; }
   std::vector<std::vector<TapRecord>>& records() { return records_; }
@@ -206,7 +249,20 @@ class Harness {
 
     // Step the AGC gain by one now and then, at most once in 64 frames as with 1,024-sample
     // blocks, except in a stretch of fast steps every 1,024 frames that overfills the history
-    if (frame_number_ >= next_gain_change_) {
+    if (power_log2_ >= 0) {
+      // Up by one or down by up to 16 at every block end, as fast as the AGC may move
+      const int blocks = power_log2_ >= 4 ? 1 : 1 << (4 - power_log2_);
+      if (frame_number_ >= next_gain_change_) {
+        for (int block = 0; block < blocks; ++block) {
+          const uint64_t bits = Hash(bench_->seed(), frame_index_, block, 29);
+          const int step = (bits & 3) != 0 ? ((bits >> 2) & 1 ? 1 : -1) : -1 - int((bits >> 3) % 16);
+          gain_ = std::max(8, std::min(120, gain_ + step));
+        }
+        next_gain_change_ = frame_number_ + (power_log2_ >= 4 ? 1u << (power_log2_ - 4) : 1u);
+      }
+      exact_gain_[frame_number_ & 0xffff] = gain_;
+      gain_cell_[frame_number_ & 0xffff] = power_log2_;
+    } else if (frame_number_ >= next_gain_change_) {
       const uint64_t bits = Hash(bench_->seed(), frame_index_, 0, 9);
       const bool fast = (frame_number_ % 1024) >= 512 && (frame_number_ % 1024) < 600;
       gain_ = std::max(0, std::min(127, gain_ + ((bits & 1) ? 1 : -1)));
@@ -229,6 +285,18 @@ class Harness {
       }
       const uint64_t presence = Hash(bench_->seed(), frame_index_ / 40, 0, 21);
       b_present = (presence % 4) != 0 && (Hash(bench_->seed(), frame_index_, 0, 22) % 23) != 0;
+      if (!clean_.empty()) {
+        b_present = true;
+        for (const auto& outage : outages_) {
+          if (frame_index_ >= outage.first && frame_index_ < outage.second) b_present = false;
+        }
+        for (int channel = 0; channel < kChannels; ++channel) {
+          clean_b_[bank][channel] = frame_data_b_[bank][channel];
+        }
+        if (!b_present) {
+          for (int channel = 0; channel < kChannels; ++channel) frame_data_b_[bank][channel] = {};
+        }
+      }
     }
     gain_b_history_.Announce(uint16_t(frame_number_), gain_b_);
 
@@ -270,7 +338,12 @@ class Harness {
       const int gain_b = gain_b_history_.At(uint16_t(frame_number_), delay);
       token.gain = (token.antenna == kAntennaB) ? gain_b : gain_a;
       token.lane1_gain = gain_b;
-      token.lane1_valid = (token.antenna == kCombined) && b_present;
+      token.lane1_valid = (token.antenna == kCombined) && Presence(channel, token, b_present);
+      token.exact_gain = -1;
+      if (power_log2_ >= 0 && frame_number_ >= uint32_t(delay)) {
+        token.exact_gain = exact_gain_[uint16_t(frame_number_ - delay)];
+        token.gain_cell = gain_cell_[uint16_t(frame_number_ - delay)];
+      }
       pending_.push_back(token);
     }
     frame_index_map_[uint16_t(frame_number_)] = frame_index_;
@@ -370,6 +443,20 @@ class Harness {
     }
   };
 
+  // Slots since B was last absent, counted in every slot of the channel. A clearing first slot
+  // starts from full, because the inputs from before the clear read as zero on both lanes.
+  // lane1_valid needs more present slots than the memory of the tap the state uses.
+  bool Presence(int channel, const Token& token, bool b_present) {
+    int& count = presence_[channel];
+    if (token.first && (token.state == ddc::kSearch || token.state == ddc::kTiming)) {
+      count = kPresenceFull;
+    }
+    count = b_present ? std::min(count + 1, kPresenceFull) : 0;
+    const int memory = token.state == ddc::kSearch ? kSearchMemory
+                                                   : kTrackMemory[std::min(token.rate, 5)];
+    return count > memory;
+  }
+
   static uint64_t StampOf(uint64_t frame_index) {
     return 0x0000123400000000ULL + frame_index * 15625ULL + (frame_index << 40);
   }
@@ -465,6 +552,10 @@ class Harness {
                                                   token.word, token.rate, token.state, token.first,
                                                   combined ? &in_b : nullptr,
                                                   combined ? &token.lane1_expected : nullptr);
+    if (!clean_.empty()) {
+      clean_[token.channel]->Slot(in_a, token.word, token.rate, token.state, token.first,
+                                  &clean_b_[token.bank][token.channel], &token.lane1_clean);
+    }
     if (last_accept_cycle_ != 0 && back_to_back_) {
       uint64_t period = token.accept_cycle - last_accept_cycle_;
       max_slot_cycles_ = std::max(max_slot_cycles_, period);
@@ -525,6 +616,18 @@ class Harness {
     Expect(dut_->taps_lane_shift, token.lane_shift, what, "lane_shift");
     Expect(dut_->taps_stamp, token.stamp, what, "stamp");
     Expect(dut_->taps_gain, token.gain, what, "gain");
+    if (token.exact_gain >= 0 && token.antenna != kAntennaB) {
+      auto& cell = gain_checks_[token.gain_cell];
+      ++cell.first;
+      if (dut_->taps_gain != token.exact_gain) {
+        if (++cell.second <= 3) {
+          bench_->progress("%s: gain %d, the frame's gain %d frames before was %d (power blocks of "
+                           "2^%d samples)", what, int(dut_->taps_gain),
+                           kGainDelayFrames[std::min(token.rate, 5)], token.exact_gain,
+                           token.gain_cell);
+        }
+      }
+    }
     Expect(dut_->lane1_valid, token.lane1_valid, what, "lane1_valid");
     CheckLane1(token, what);
     const ddc::SlotResult& expected = token.expected;
@@ -578,6 +681,7 @@ class Harness {
     }
     ++lane1_slots_;
     if (!token.lane1_valid) ++lane1_absent_slots_;
+    if (!clean_.empty()) CheckOutage(token, seen, what);
     Expect(seen.gain, token.lane1_gain, what, "lane1_gain");
     const ddc::SlotResult& expected = token.lane1_expected;
     if (expected.search_valid) {
@@ -589,6 +693,37 @@ class Harness {
       Expect(uint16_t(seen.track_q), uint16_t(expected.track.q), what, "lane1_track_q");
     }
     lane1_held_ = seen;
+  }
+
+  // A tap holds an outage's zeros when it differs from the tap of a lane 1 that saw B throughout.
+  // SEARCH uses the search tap and the later states the tracking tap.
+  void CheckOutage(const Token& token, const Lane1Outputs& seen, const char* what) {
+    const ddc::SlotResult& clean = token.lane1_clean;
+    const bool search = token.state == ddc::kSearch;
+    bool checked = false;
+    bool tainted = false;
+    bool other = false;
+    if (clean.search_valid) {
+      const bool differs = seen.search_i != clean.search.i || seen.search_q != clean.search.q;
+      (search ? tainted : other) |= differs;
+      checked |= search;
+    }
+    if (clean.track_valid) {
+      const bool differs = seen.track_i != clean.track.i || seen.track_q != clean.track.q;
+      (search ? other : tainted) |= differs;
+      checked |= !search;
+    }
+    if (!checked) return;
+    if (tainted) ++outage_slots_;
+    if (dut_->lane1_valid && tainted) {
+      if (++tainted_valid_ <= 5) {
+        bench_->progress("%s: lane1_valid set in %s with lane 1's %s tap still holding an outage's "
+                         "zeros", what, search ? "SEARCH" : "a tracking state",
+                         search ? "search" : "tracking");
+      }
+    }
+    if (dut_->lane1_valid && other) ++tainted_other_;
+    if (!dut_->lane1_valid && !tainted) ++clean_invalid_;
   }
 
   bool Expect(uint64_t seen, uint64_t expected, const char* what, const char* field) {
@@ -623,6 +758,18 @@ class Harness {
   uint32_t next_gain_b_change_ = 0;
   GainHistory gain_b_history_;
   Lane1Outputs lane1_held_;
+  std::array<int, kChannels> presence_{};
+  std::vector<std::pair<uint64_t, uint64_t>> outages_;
+  std::vector<std::unique_ptr<ddc::Channel>> clean_;
+  ddc::Sample clean_b_[2][kChannels];
+  uint64_t tainted_valid_ = 0;
+  uint64_t tainted_other_ = 0;
+  uint64_t clean_invalid_ = 0;
+  uint64_t outage_slots_ = 0;
+  int power_log2_ = -1;
+  std::array<int, 65536> exact_gain_{};
+  std::array<int, 65536> gain_cell_{};
+  std::map<int, std::pair<uint64_t, uint64_t>> gain_checks_;
   uint64_t lane1_slots_ = 0;
   uint64_t lane1_absent_slots_ = 0;
   int max_gap_ = 0;
@@ -1199,6 +1346,86 @@ int RunBudgetCombined(Harness& harness, tb::Bench& bench) {
   return 0;
 }
 
+// B lost and found again, single slips and short gaps while combined channels search and track
+// at every rate. B's samples are zero in its absent frames, as the channelizer gives them. A slot
+// with lane1_valid set must carry lane 1 taps free of those zeros, the search tap in SEARCH and
+// the tracking tap in the later states.
+int RunOutage(Harness& harness, tb::Bench& bench) {
+  const uint64_t seed = bench.seed();
+  const int frames = 5200;
+  DualStimulus(harness, seed);
+  const std::vector<std::pair<uint64_t, uint64_t>> outages = {
+      {900, 1250}, {1700, 1701}, {2100, 2101}, {2400, 2405}, {2900, 3500}, {4300, 4301}};
+  harness.SetOutages(outages);
+  harness.SetGaps(2, 8);
+  for (int frame = 0; frame < frames && bench.running(); ++frame) {
+    FramePlan plan;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      Slot& slot = plan[channel];
+      slot.on = true;
+      slot.antenna = kCombined;
+      slot.rate = channel % 6;
+      slot.epoch = 1;
+      slot.state = channel < 12 ? ddc::kSearch : ddc::kTrack;
+      slot.word = slot.state == ddc::kSearch ? 0u : uint32_t(Hash(seed, channel, 4)) >> 3;
+    }
+    harness.RunFrame(plan, false);
+    if (frame % 1000 == 0) {
+      bench.progress("outage: frame %d of %d, %llu slots with lane1_valid set and an outage's zeros "
+                     "in the tap", frame, frames, (unsigned long long)harness.tainted_valid());
+    }
+  }
+  bench.progress("outage: %llu combined slots, %llu of them with lane1_valid clear, %llu with an "
+                 "outage's zeros in the tap the state uses", (unsigned long long)harness.lane1_slots(),
+                 (unsigned long long)harness.lane1_absent_slots(),
+                 (unsigned long long)harness.outage_slots());
+  bench.progress("outage: lane1_valid set with zeros in the tap %llu times (in the other tap %llu), "
+                 "clear with a clean tap %llu times", (unsigned long long)harness.tainted_valid(),
+                 (unsigned long long)harness.tainted_other(),
+                 (unsigned long long)harness.clean_invalid());
+  if (harness.outage_slots() == 0) bench.error("no tap held an outage's zeros");
+  if (harness.tainted_valid() != 0) {
+    bench.error("%llu slots with lane1_valid set carried an outage's zeros in lane 1's tap",
+                (unsigned long long)harness.tainted_valid());
+  }
+  return 0;
+}
+
+// The AGC at every POWER_LOG2 that CTRL accepts, stepping once a power block: every tap's gain
+// must be the gain of the frame D frames before, so that the tracker follows each step exactly
+int RunGainBlocks(Harness& harness, tb::Bench& bench) {
+  const uint64_t seed = bench.seed();
+  const int low = int(tb::plusarg(harness.context(), "power_log2_low", kPowerLog2Min));
+  const int high = int(tb::plusarg(harness.context(), "power_log2_high", 15));
+  const int frames_each = 1100;
+  RandomStimulus(harness, seed);
+  for (int log2 = low; log2 <= high && bench.running(); ++log2) {
+    harness.SetPowerBlocks(log2);
+    for (int frame = 0; frame < frames_each && bench.running(); ++frame) {
+      FramePlan plan;
+      for (int channel = 0; channel < kChannels; ++channel) {
+        Slot& slot = plan[channel];
+        slot.on = true;
+        slot.rate = channel % 6;
+        slot.state = channel < 6 ? ddc::kSearch : ddc::kTrack;
+        slot.epoch = 1;
+      }
+      harness.RunFrame(plan, false);
+    }
+  }
+  bool all = true;
+  for (int log2 = low; log2 <= high; ++log2) {
+    const auto& cell = harness.gain_checks()[log2];
+    bench.progress("gain_blocks: POWER_LOG2 %2d, blocks of %5d samples: %llu tap gains, %llu not "
+                   "the frame's gain D frames before", log2, 1 << log2,
+                   (unsigned long long)cell.first, (unsigned long long)cell.second);
+    if (cell.first == 0) bench.error("POWER_LOG2 %d: no tap gain checked", log2);
+    if (cell.second != 0) all = false;
+  }
+  if (!all) bench.error("tap gains differ from the exact gain at some accepted POWER_LOG2");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1230,6 +1457,10 @@ int main(int argc, char** argv) {
     RunAntenna(harness, bench);
   } else if (test == "budget_combined") {
     RunBudgetCombined(harness, bench);
+  } else if (test == "outage") {
+    RunOutage(harness, bench);
+  } else if (test == "gain_blocks") {
+    RunGainBlocks(harness, bench);
   } else {
     bench.error("unknown test '%s'", test.c_str());
   }
