@@ -40,6 +40,8 @@ class RegsTest {
       antenna_b();
     } else if (scenario_ == "regs_readback") {
       readback();
+    } else if (scenario_ == "regs_power_log2") {
+      power_log2_values();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -218,9 +220,9 @@ class RegsTest {
 
     bench_.progress("read-write registers");
     write(WR_CTRL, 0x0000035Fu);
-    expect_read(WR_CTRL, 0x00000351u, "CTRL masked");
+    expect_read(WR_CTRL, 0x00000301u | (power_log2_stored(5) << WR_CTRL_POWER_LOG2_SHIFT), "CTRL masked");
     bench_.expect(dut_->agc_freeze, 1, "agc_freeze");
-    bench_.expect(dut_->power_log2, 5, "power_log2");
+    bench_.expect(dut_->power_log2, power_log2_stored(5), "power_log2");
     bench_.expect(dut_->dc_shift, 3, "dc_shift");
     write(WR_GAIN_TARGET, 0xFFFF1234u);
     expect_read(WR_GAIN_TARGET, 0x1234u, "GAIN_TARGET masked");
@@ -662,6 +664,52 @@ class RegsTest {
       expect_read(WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_SEARCH, active_search(channel) & 0xFFFF03FFu,
                   "ACTIVE_SEARCH");
     }
+  }
+
+  // Every POWER_LOG2 from 0 to 15, written with each of the other CTRL fields set and clear.
+  // An accepted value reads back and reaches the front end as written, and a refused one as the
+  // value that CTRL stores in its place.
+  void power_log2_values() {
+    const uint32_t others[2] = {WR_CTRL_AGC_FREEZE | (7u << WR_CTRL_DC_SHIFT_SHIFT) | WR_CTRL_B_ENABLE,
+                                0u};
+    unsigned accepted = 0;
+    for (const uint32_t other : others) {
+      write(WR_CTRL, WR_CTRL_RESET);
+      for (unsigned value = 0; value < 16; ++value) {
+        const uint32_t word = other | (value << WR_CTRL_POWER_LOG2_SHIFT);
+        write(WR_CTRL, word);
+        const bool takes = power_log2_accepted(value);
+        const unsigned expected = takes ? value : power_log2_stored(value);
+        accepted += takes && other == 0;
+        expect_read(WR_CTRL, (word & ~WR_CTRL_POWER_LOG2_MASK) | (expected << WR_CTRL_POWER_LOG2_SHIFT),
+                    takes ? "CTRL with an accepted POWER_LOG2" : "CTRL after a refused POWER_LOG2");
+        bench_.expect(dut_->power_log2, expected, "power_log2 output");
+        bench_.expect(dut_->agc_freeze, (other & WR_CTRL_AGC_FREEZE) ? 1 : 0, "agc_freeze beside POWER_LOG2");
+        bench_.expect(dut_->dc_shift, (other >> WR_CTRL_DC_SHIFT_SHIFT) & 15u, "dc_shift beside POWER_LOG2");
+      }
+    }
+    bench_.progress("POWER_LOG2: %u of 16 values accepted", accepted);
+    write(WR_CTRL, WR_CTRL_RESET);
+    expect_read(WR_CTRL, WR_CTRL_RESET, "CTRL back at its reset value");
+  }
+
+  // A refused value stores the shortest accepted block
+  static unsigned power_log2_stored(unsigned value) {
+#ifdef WR_CTRL_POWER_LOG2_MIN
+    return value < WR_CTRL_POWER_LOG2_MIN ? WR_CTRL_POWER_LOG2_MIN : value;
+#else
+    return value;
+#endif
+  }
+
+  // Values that the register header lets CTRL take
+  static bool power_log2_accepted(unsigned value) {
+#ifdef WR_CTRL_POWER_LOG2_MIN
+    return value >= WR_CTRL_POWER_LOG2_MIN;
+#else
+    (void)value;
+    return true;
+#endif
   }
 
   VerilatedContext* context_;
