@@ -67,6 +67,25 @@ def floor_log2_ratio(total, count):
     return result
 
 
+def floor_bins(power, in_range):
+    """Peak of P in range and the bins left out of its floor: the peak and its neighbours in range."""
+    points = power.size
+    peak = int(np.argmax(np.where(in_range, power, -1.0)))
+    left, right = (peak - 1) % points, (peak + 1) % points
+    return peak, [peak] + [k for k in (left, right) if in_range[k]]
+
+
+def noise_level(total, count):
+    """floor(log2(total / count)) of a floor without the peak bins, a total of 0 taken as 1.
+
+    With no floor bins the level is the position of the total's leading one.
+    """
+    total = max(int(total), 1)
+    if count == 0:
+        return total.bit_length() - 1
+    return floor_log2_ratio(total, count)
+
+
 def detection(power, in_range, threshold):
     """Peak, floor, hit, spread and interpolated frequency of one power spectrum."""
     points = power.size
@@ -100,19 +119,29 @@ def exact_model(window, output):
     in_range = in_range_mask(window, points)
     count = int(in_range.sum())
     active = [True, bool(window["combined"] and window["present"])]
-    weighted, levels, terms = [], [], []
+    weighted, powers, totals, terms = [], [], [], []
     for lane in range(2):
         power = bins[:, 2 * lane] ** 2 + bins[:, 2 * lane + 1] ** 2
         total = int(power[in_range].sum())
         weighted.append(active[lane] and total > 0)
+        powers.append(power)
+        totals.append(total)
         if weighted[-1]:
-            levels.append(2 * output["exponents"][lane] + floor_log2_ratio(total, count))
             terms.append(power.astype(np.float64) * 4096.0 * count / total)
+    combined = np.minimum(sum(terms), PEAK_LIMIT) if terms else np.zeros(points)
+
+    # Lane levels for the shifts from each floor without the peak of P and its neighbours
+    _, excluded = floor_bins(combined, in_range)
+    floor_count = count - len(excluded)
+    levels = []
+    for lane in range(2):
+        if weighted[lane]:
+            noise = totals[lane] - int(sum(int(powers[lane][k]) for k in excluded))
+            levels.append(2 * output["exponents"][lane] + noise_level(noise, floor_count))
         else:
             levels.append(None)
     lowest = min(level for level in levels if level is not None) if any(weighted) else 0
     shifts = [min(31, levels[lane] - lowest) if weighted[lane] else 0 for lane in range(2)]
-    combined = np.minimum(sum(terms), PEAK_LIMIT) if terms else np.zeros(points)
     model = detection(combined, in_range, window["threshold"])
     model["saturated"] = int(np.sum(combined >= PEAK_LIMIT))
     model.update(weighted=int(weighted[0]) | int(weighted[1]) << 1, shifts=shifts,
@@ -138,7 +167,7 @@ def ideal_model(window):
     points = 1 << window["log2"]
     in_range = in_range_mask(window, points)
     active = [True, bool(window["combined"] and window["present"])]
-    terms, raw, levels = [], np.zeros(points), []
+    terms, raw, levels, weighted = [], np.zeros(points), [], []
     for lane in range(2):
         spectrum, low = reference_lane(window, lane)
         power = np.abs(spectrum) ** 2
@@ -146,8 +175,14 @@ def ideal_model(window):
         if active[lane] and mean > 1e-9:
             terms.append(4096.0 * power / mean)
             raw += power * 4.0 ** (low + 3)
-            levels.append(np.log2(mean) + 2 * low)
+            weighted.append((power, low))
     combined = np.minimum(sum(terms), PEAK_LIMIT) if terms else np.zeros(points)
+    _, excluded = floor_bins(combined, in_range)
+    keep = in_range.copy()
+    keep[excluded] = False
+    for power, low in weighted:
+        if keep.any():
+            levels.append(np.log2(max(power[keep].mean(), 1e-9)) + 2 * low)
     model = detection(combined, in_range, window["threshold"])
     model["raw"] = detection(raw, in_range, window["threshold"])
     model["level_step"] = levels[1] - levels[0] if len(levels) == 2 else None
@@ -177,12 +212,14 @@ def expected_results(windows, models):
     A hit whose peak is spread is sent as no hit and kept. The channel's next window, if it ends at
     most N frames later, is sent as a hit with the fields of the stronger of the two, unless it is
     itself a stronger spread hit and the kept hit has not been passed on; it is then kept instead.
+    Peaks are compared only between windows that weight the same lanes, and otherwise the newer
+    window is the stronger whenever it is a hit.
     A decision within 2% of a limit leaves the window, and the one that may take its kept hit,
     uncertain.
     """
     expected = {}
     kept = {}
-    cases = dict(kept=0, passed=0, taken=0)
+    cases = dict(kept=0, passed=0, taken=0, lanes_differ=0)
     for ident, window in sorted(windows.items()):
         model = models[ident]
         if model is None:
@@ -197,13 +234,16 @@ def expected_results(windows, models):
         entry = dict(hit=hit and not spread, source=ident, sure=True, source_sure=True)
         if previous is not None and 0 < distance <= 1 << window["log2"]:
             level, kept_level = model["peak"], models[previous["ident"]]["peak"]
-            own = hit and level >= kept_level
+            same_lanes = model["weighted"] == models[previous["ident"]]["weighted"]
+            own = hit and (level >= kept_level or not same_lanes)
             passes = own and spread and not previous["passed"]
             entry["hit"] = not passes
             entry["source"] = ident if own else previous["ident"]
             entry["sure"] = previous["sure"] and not near_threshold and \
-                abs(level - kept_level) > 0.02 * max(level, kept_level) and \
+                (not same_lanes or abs(level - kept_level) > 0.02 * max(level, kept_level)) and \
                 not (own and near_spread and not previous["passed"])
+            if not same_lanes and entry["sure"]:
+                cases["lanes_differ"] += 1
             entry["source_sure"] = entry["sure"]
             if entry["sure"]:
                 cases["passed" if passes else "taken"] += 1
@@ -345,7 +385,7 @@ class Checker:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["combined", "absent", "dead"])
+    parser.add_argument("mode", choices=["combined", "absent", "dead", "kept_lanes"])
     parser.add_argument("run_dir")
     options = parser.parse_args()
     try:
@@ -395,7 +435,7 @@ def main():
                   f"{window['threshold'] / 256:.1f}")
     checker.summary()
     print(f"kept-hit cases: kept {cases['kept']}, passed on {cases['passed']}, taken "
-          f"{cases['taken']}")
+          f"{cases['taken']}, taken by a window that weights other lanes {cases['lanes_differ']}")
 
     # Cases that each mode must contain
     if options.mode == "combined":
@@ -410,6 +450,30 @@ def main():
             checker.fail("a window meant to saturate P did not")
         if cases["kept"] == 0 or cases["taken"] == 0:
             checker.fail("the windows did not keep a hit and report it with a later window")
+    elif options.mode == "kept_lanes":
+        # Each pair keeps a hit and answers the next window, whose lanes differ from the kept one's
+        pairs = 0
+        for ident, window in sorted(windows.items()):
+            if not window["kind"].startswith("next-") or models[ident] is None:
+                continue
+            previous = ident - 1
+            output, kept = outputs[ident], outputs.get(previous)
+            source = expected[ident]["source"]
+            fuller = window["kind"].endswith("-full")
+            print(f"window {ident} ({window['kind']}): lanes {models[ident]['weighted']:02b} after "
+                  f"{models[previous]['weighted']:02b}, hit {output['hit']}, fields of window "
+                  f"{source}, result lanes {output['weighted']:02b}")
+            if kept is None or kept["hit"]:
+                checker.fail(f"window {previous}: the hit before window {ident} was not kept")
+                continue
+            pairs += 1
+            if expected[ident]["sure"] and output["weighted"] != models[source]["weighted"]:
+                checker.fail(f"window {ident}: lanes weighted {output['weighted']:02b}, those of "
+                             f"window {source} are {models[source]['weighted']:02b}")
+            if fuller and expected[ident]["sure"] and source != ident:
+                checker.fail(f"window {ident}: the fuller window's fields were not sent")
+        if pairs == 0 or cases["lanes_differ"] == 0:
+            checker.fail("no kept hit was taken by a window that weights other lanes")
     elif options.mode == "absent":
         expected = {"lane1-absent": 1, "lane1-zero": 1, "lane0-zero": 2, "both-zero": 0,
                     "absent-zero": 0}

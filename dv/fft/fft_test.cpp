@@ -996,6 +996,73 @@ int test_dead(Harness& harness) {
   return harness.bench().finish();
 }
 
+// Kept hits taken by a window that weights other lanes: a spread hit with both lanes followed by
+// a full window with lane 1 absent or all zeros, and a spread hit with lane 1 absent followed by a
+// full window with both lanes. Lane 1 is the stronger antenna in the kept windows, so that their P
+// would outweigh the newer window's if the peaks were compared across lane sets.
+int test_kept_lanes(Harness& harness) {
+  CombinedRecord record;
+  if (!record.ok()) {
+    harness.bench().error("cannot write the record files");
+    return harness.bench().finish();
+  }
+  wr::Rng rng(harness.bench().seed() + 71);
+  std::vector<CombinedJob> jobs;
+  Window zeros;
+  zeros.scale_first = zeros.scale_second = 2;
+  zeros.qi.assign(2048, 0);
+  zeros.qq.assign(2048, 0);
+
+  // A window with a tone in its last fill share on each lane, amplitudes in noise units
+  auto window_of = [&](int channel, const double fill[2], const double amplitude[2], double bins,
+                       bool present, bool lane1_zero, int gap, const char* kind) {
+    Window lanes[2];
+    for (int lane = 0; lane < 2; ++lane) {
+      const int scale = lane == 0 ? 2 : 3;
+      const double noise = 2.0 * std::ldexp(1.0, scale + kShiftBase);
+      std::vector<double> i, q, tone_i, tone_q;
+      make_signal(rng, 2048, 0.0, 0.0, noise, i, q);
+      make_signal(rng, 2048, amplitude[lane] * noise, bins, 0.0, tone_i, tone_q);
+      for (int k = 2048 - static_cast<int>(fill[lane] * 2048); k < 2048; ++k) {
+        i[k] += tone_i[k];
+        q[k] += tone_q[k];
+      }
+      lanes[lane].scale_first = lanes[lane].scale_second = scale;
+      lanes[lane].quantize_from(i, q);
+    }
+    if (lane1_zero) lanes[1] = zeros;
+    CombinedJob job = combined_job(rng, channel, lanes[0], lanes[1], kind, present);
+    job.request.threshold = 6144;
+    job.request.frame_gap = gap;
+    jobs.push_back(job);
+  };
+  const double partial[2] = {0.06, 0.06};
+  const double full[2] = {1.0, 1.0};
+  const double kept_levels[2] = {3.0, 6.0};
+  const double next_levels[2] = {0.3, 0.3};
+  const double silent[2] = {0.0, 0.0};
+  for (int round = 0; round < 2; ++round) {
+    const int base = 16 + 4 * round;
+    double bins = rng.uniform(-600.0, 600.0);
+    window_of(base, partial, kept_levels, bins, true, false, 0, "kept-both");
+    window_of(base, full, next_levels, bins, false, false, 1024, "next-absent-full");
+    bins = rng.uniform(-600.0, 600.0);
+    window_of(base + 1, partial, kept_levels, bins, false, false, 0, "kept-absent");
+    window_of(base + 1, full, next_levels, bins, true, false, 1024, "next-both-full");
+    bins = rng.uniform(-600.0, 600.0);
+    window_of(base + 2, partial, kept_levels, bins, true, false, 0, "kept-both");
+    window_of(base + 2, full, silent, bins, false, false, 1024, "next-absent-noise");
+    bins = rng.uniform(-600.0, 600.0);
+    window_of(base + 3, partial, kept_levels, bins, true, false, 0, "kept-both");
+    window_of(base + 3, full, next_levels, bins, true, true, 1024, "next-zero-full");
+  }
+  harness.bench().progress("running %zu combined windows: kept hits answered by windows that "
+                           "weight other lanes", jobs.size());
+  run_combined(harness, record, jobs);
+  harness.bench().progress("recorded %zu windows for the NumPy check", harness.results().size());
+  return harness.bench().finish();
+}
+
 // Scheduling: deadline with every channel at 2,048 points, EDF order, replacement, clear, reset
 int test_sched(Harness& harness) {
   tb::Bench& bench = harness.bench();
@@ -1232,6 +1299,7 @@ int main(int argc, char** argv) {
   if (test == "sched") return test_sched(harness);
   if (test == "combined") return test_combined(harness);
   if (test == "absent") return test_absent(harness);
+  if (test == "kept_lanes") return test_kept_lanes(harness);
   if (test == "dead") return test_dead(harness);
   if (test == "sched_combined") return test_sched_combined(harness);
   harness.bench().error("unknown test '%s'", test.c_str());

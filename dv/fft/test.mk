@@ -56,3 +56,12 @@ fft_sched_combined_F       := dv/fft/tb_fft.f
 fft_sched_combined_CPP     := dv/fft/fft_test.cpp
 fft_sched_combined_ARGS    := +seed=1 +test=sched_combined
 fft_sched_combined_TIMEOUT := 300
+
+TESTS += fft_kept_lanes
+
+fft_kept_lanes_TOP     := tb_fft
+fft_kept_lanes_F       := dv/fft/tb_fft.f
+fft_kept_lanes_CPP     := dv/fft/fft_test.cpp
+fft_kept_lanes_ARGS    := +seed=1 +test=kept_lanes
+fft_kept_lanes_POST    := python3 dv/fft/check_combined.py kept_lanes $(RUN_DIR)
+fft_kept_lanes_TIMEOUT := 300
