@@ -29,3 +29,8 @@ $(eval $(call tsrch_lanes_test,drop,3))
 
 # A dead lane 13 dB above the live one, against the live lane alone
 $(eval $(call tsrch_lanes_test,dead,4))
+
+# The same at 6 to 12 dB, where the live lane alone can miss: the weighted pair must find the
+# generator's boundary wherever the live lane alone does
+$(eval $(call tsrch_lanes_test,dead_low,5))
+tsrch_lanes_dead_low_ARGS := +seed=5 +test=dead_low +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1

@@ -104,6 +104,7 @@ class LanesTest {
     const int rounds = int(lane::plusarg(context_, "rounds", 6000));
     live_low_db_ = double(lane::plusarg(context_, "live_low_db", 12));
     live_high_db_ = double(lane::plusarg(context_, "live_high_db", 16));
+    judge_truth_ = lane::plusarg(context_, "judge_truth", 0) != 0;
     for (int c = 0; c < kChannels; ++c) {
       channels_[size_t(c)].wait_slots = random_.range(1, 40);
     }
@@ -193,6 +194,12 @@ class LanesTest {
                         "boundaries equal to the live lane's alone, %llu with both lanes unweighted",
                         kDeadGainDb, live_low_db_, live_high_db_, ull(trios_), ull(trios_equal_),
                         ull(trios_unweighted_equal_));
+        bench_.progress("dead lane's noise after its shift: %.2f to %.2f times the live lane's "
+                        "(limits 0.5 and 2)", worst_after_[0], worst_after_[1]);
+        if (judge_truth_) {
+          bench_.progress("live lane alone more than a sample from the generator's boundary in "
+                          "%llu bursts", ull(alone_missed_));
+        }
         for (size_t shift = 0; shift < dead_shift_.size(); ++shift) {
           if (dead_shift_[shift] > 0) {
             bench_.progress("dead lane shifted by %zu in %llu bursts", shift, ull(dead_shift_[shift]));
@@ -403,7 +410,7 @@ class LanesTest {
       LaneSource& source = ch.lanes[size_t(l)];
       source.pattern = Pattern::kBurst;
       source.generator.start(link, bits, ch.stream, random_.next());
-      floor[size_t(l)] = power_floor(link);
+      floor[size_t(l)] = noise_floor(link);
     }
 
     // Shifts from the floors, or any value up to 31
@@ -437,11 +444,9 @@ class LanesTest {
     }
   }
 
-  // Mean power of a lane's samples, noise and burst
-  static double power_floor(const Link& link) {
-    const double noise = 2.0 * link.noise_rms * link.noise_rms;
-    return noise * (1.0 + std::pow(10.0, link.esn0_db / 10.0) / tsrchref::kOffsets);
-  }
+  // Noise power of a lane's samples, without its burst, as wr_fft's floors for the shifts leave
+  // the hit's peak bins out
+  static double noise_floor(const Link& link) { return 2.0 * link.noise_rms * link.noise_rms; }
 
   // Start the three channels of a trio on the same streams
   void start_trio(int trio) {
@@ -466,8 +471,17 @@ class LanesTest {
     silent.noise_rms = dead_rms;
     const uint64_t live_seed = random_.next();
     const uint64_t dead_seed = random_.next();
-    const int shift = leading_one(power_floor(silent)) - leading_one(power_floor(live));
+    const int shift = leading_one(noise_floor(silent)) - leading_one(noise_floor(live));
     ++dead_shift_[size_t(std::min(std::max(shift, 0), 7))];
+
+    // The dead lane's noise after its shift must lie within a factor of 2 of the live lane's
+    const double after = noise_floor(silent) / noise_floor(live) / std::ldexp(1.0, shift);
+    worst_after_[0] = std::min(worst_after_[0], after);
+    worst_after_[1] = std::max(worst_after_[1], after);
+    if (after < 0.5 || after > 2.0) {
+      bench_.error("trio %d: dead lane's noise %.2f times the live lane's after a shift of %d", trio,
+                   after, shift);
+    }
 
     for (int role = 0; role < 3; ++role) {
       Channel& ch = channels_[size_t(3 * trio + role)];
@@ -516,20 +530,31 @@ class LanesTest {
       bench_.error("trio %d: the live lane alone found no boundary", trio);
       return;
     }
-    check_boundary(alone, alone.offset);
-    if (weighted.code != tsrchref::kTimingDone || weighted.offset != alone.offset) {
-      bench_.error("trio %d: weighted lanes gave code %d offset %d, the live lane alone %d", trio,
-                   weighted.code, weighted.offset, alone.offset);
+    const bool alone_found = boundary_near(alone, alone.offset);
+    const bool same = weighted.code == tsrchref::kTimingDone && weighted.offset == alone.offset;
+    trios_equal_ += same;
+    if (judge_truth_) {
+      // The live lane alone may miss at low Es/N0; the weighted pair must not miss more
+      if (!alone_found) ++alone_missed_;
+      if (alone_found && !(weighted.code == tsrchref::kTimingDone && boundary_near(weighted, weighted.offset))) {
+        bench_.error("trio %d: weighted lanes gave code %d offset %d, more than a sample from the "
+                     "generator's, where the live lane alone gave %d", trio, weighted.code,
+                     weighted.offset, alone.offset);
+      }
     } else {
-      ++trios_equal_;
+      if (!alone_found) bench_.error("trio %d: live lane alone at offset %d, more than a sample from the generator's", trio, alone.offset);
+      if (!same) {
+        bench_.error("trio %d: weighted lanes gave code %d offset %d, the live lane alone %d", trio,
+                     weighted.code, weighted.offset, alone.offset);
+      }
     }
     if (unweighted.code == tsrchref::kTimingDone && unweighted.offset == alone.offset) {
       ++trios_unweighted_equal_;
     }
   }
 
-  // The live lane alone must find the generator's boundary to within a sample
-  void check_boundary(const Channel& ch, int offset) {
+  // A boundary within a sample of the generator's
+  bool boundary_near(const Channel& ch, int offset) {
     const Generator& generator = ch.lanes[0].generator;
     int truth = -1;
     for (uint64_t k = ch.timing_start; k < ch.timing_start + 64; ++k) {
@@ -542,9 +567,7 @@ class LanesTest {
     if (error > 8) {
       error -= 16;
     }
-    if (truth < 0 || error < -1 || error > 1) {
-      bench_.error("boundary %d, generator's %d", offset, truth);
-    }
+    return truth >= 0 && error >= -1 && error <= 1;
   }
 
   // Lane 1 presence: single slips, short gaps and long losses
@@ -705,6 +728,9 @@ class LanesTest {
   std::array<uint64_t, 2> junk_none_{};
   uint64_t junk_lane1_ = 0;
   std::array<uint64_t, 8> dead_shift_{};
+  std::array<double, 2> worst_after_{1e9, 0.0};
+  bool judge_truth_ = false;
+  uint64_t alone_missed_ = 0;
 };
 
 }  // namespace
@@ -719,13 +745,13 @@ int main(int argc, char** argv) {
     mode = Mode::kShift;
   } else if (test == "drop") {
     mode = Mode::kDrop;
-  } else if (test == "dead") {
+  } else if (test == "dead" || test == "dead_low") {
     mode = Mode::kDead;
   }
   const std::string name = "tsrch_lanes_" + test;
   auto top = std::make_unique<Vtb_tsrch_lanes>(context.get());
   Bench bench(context.get(), name.c_str(), 200000000ull);
-  if (test != "full" && test != "shift" && test != "drop" && test != "dead") {
+  if (test != "full" && test != "shift" && test != "drop" && test != "dead" && test != "dead_low") {
     bench.error("unknown test %s", test.c_str());
     return bench.finish();
   }
