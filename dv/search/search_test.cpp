@@ -21,6 +21,7 @@ constexpr uint64_t kHitApplyFrames = 512;
 constexpr int kStateSearch = 1;
 constexpr int kStateTiming = 2;
 constexpr int kAntennaA = 0;
+constexpr int kAntennaB = 1;
 constexpr int kAntennaCombined = 2;
 
 // Threshold, 8.8: 24.0 at every rate but 31.25 symbols/s, where a window spans only 16 symbols
@@ -82,7 +83,8 @@ struct Channel {
   uint64_t restart = 0;  // frame of the last first slot in SEARCH
   std::unique_ptr<search::TapSource> source;
 
-  // Antenna B, sent on lane 1 with lane1_valid while b_present is set
+  // Antenna B, sent on lane 0 in the B setting and on lane 1 with lane1_valid while b_present is
+  // set in the combined setting
   int antenna = kAntennaA;
   bool b_present = true;
   std::unique_ptr<search::TapSource> source_b;
@@ -175,8 +177,8 @@ class Lane {
     dut_->tap_threshold = chan.threshold;
     dut_->tap_stamp = slot_ * kSlotCycles * 25 / 2;
     dut_->search_valid = 1;
-    dut_->search_i = static_cast<uint16_t>(i);
-    dut_->search_q = static_cast<uint16_t>(q);
+    dut_->search_i = static_cast<uint16_t>(chan.antenna == kAntennaB ? b_i : i);
+    dut_->search_q = static_cast<uint16_t>(chan.antenna == kAntennaB ? b_q : q);
     dut_->tap_antenna = chan.antenna;
     dut_->lane1_valid = chan.antenna == kAntennaCombined && chan.b_present;
     dut_->lane1_search_i = static_cast<uint16_t>(b_i);
@@ -1212,6 +1214,142 @@ int test_combined_absent(Lane& lane) {
   return bench.finish();
 }
 
+// Antennas 13 dB apart, every channel adopted from the A setting to the B setting and back. Each
+// adoption restarts the search, and a burst at 3 dB on the adopted antenna begins within the first
+// window after it, so that the first windows over the carrier are quantised while the scale finds
+// the new antenna's level. Channels 0 to 15 have the stronger B and channels 16 to 31 the stronger
+// A.
+int test_antenna_switch(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int rate = 1;
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 2));
+  const double apart_db = 13.0;
+  const int log2_points = window_log2(rate);
+  const uint64_t points = 1ULL << log2_points;
+  const double samples_per_symbol = search::kTapRate / symbol_rate(rate);
+  const double burst_length = kBurstSymbols * samples_per_symbol;
+  wr::Rng rng(bench.seed() * 11 + 5);
+  const double strong = kNoiseRms * std::pow(10.0, apart_db / 20.0);
+  for (int index = 0; index < kChannels; ++index) {
+    Channel& chan = lane.channel(index);
+    chan.rate = rate;
+    chan.threshold = threshold_for(rate);
+    chan.antenna = kAntennaA;
+    chan.source->set_noise(index < kChannels / 2 ? kNoiseRms : strong);
+    chan.source_b->set_noise(index < kChannels / 2 ? strong : kNoiseRms);
+    lane.search(index);
+  }
+  bench.progress("antenna switch: %d adoptions a channel, antennas %.0f dB apart, bursts at 3 dB "
+                 "from the first window after each adoption", per_channel, apart_db);
+
+  // Settle every channel's scale on antenna A first
+  lane.run_frames(kSettleSamples + 4 * points);
+  struct Switch {
+    int channel = 0;
+    int antenna = 0;
+    uint64_t restart = 0;
+    uint64_t end = 0;
+    double start = 0.0;
+    double carrier_hz = 0.0;
+  };
+  std::vector<Switch> switches;
+  std::vector<int> remaining(kChannels, per_channel);
+  std::vector<uint64_t> ends(kChannels, lane.frame());
+  bool active = true;
+  while (active && bench.running()) {
+    lane.run_frames(64, [&](uint64_t frame) {
+      active = false;
+      for (int index = 0; index < kChannels; ++index) {
+        Channel& chan = lane.channel(index);
+        if (frame >= ends[index] && remaining[index] > 0) {
+          Switch item;
+          item.channel = index;
+          item.antenna = chan.antenna == kAntennaA ? kAntennaB : kAntennaA;
+          item.restart = frame;
+          item.start = static_cast<double>(frame + kSettleSamples) +
+                       rng.uniform(0.0, static_cast<double>(points / 2));
+          item.end = static_cast<uint64_t>(std::ceil(item.start + burst_length)) + points / 2;
+          item.carrier_hz = rng.uniform(-1500.0, 1500.0);
+          search::TapBurst burst;
+          burst.start = item.start;
+          burst.symbol_rate = symbol_rate(rate);
+          burst.esn0_db = 3.0;
+          burst.carrier_hz = item.carrier_hz;
+          burst.phase = rng.uniform(0.0, 6.283185307179586);
+          burst.bits = search::burst_symbols(rng, 8);
+          burst.bits.resize(kBurstSymbols);
+          (item.antenna == kAntennaB ? chan.source_b : chan.source)->add_burst(burst);
+          chan.antenna = item.antenna;
+          chan.epoch += 1;
+          lane.search(index);
+          ends[index] = item.end;
+          switches.push_back(item);
+          --remaining[index];
+        }
+        if (frame < ends[index] || remaining[index] > 0) active = true;
+      }
+    });
+  }
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+
+  // First hit of each burst, and the scales of the first windows after each adoption
+  int detected[2][2] = {};
+  int trials[2][2] = {};
+  double error_sum = 0.0;
+  int first_scales[2][2][8] = {};
+  for (const Switch& item : switches) {
+    const int stronger = (item.channel < kChannels / 2) == (item.antenna == kAntennaB) ? 1 : 0;
+    const int to_b = item.antenna == kAntennaB ? 1 : 0;
+    ++trials[to_b][stronger];
+    const auto answered = results_of(lane, item.channel, item.restart, item.end);
+    check_schedule(lane, item.channel, item.restart, item.end, true, answered);
+    for (const Request& request : lane.requests()) {
+      if (request.channel == item.channel && request.window_end == window_end(item.restart, log2_points, 0)) {
+        ++first_scales[to_b][stronger][request.scale_first & 7];
+      }
+    }
+    const double truth = item.carrier_hz * static_cast<double>(points) / search::kTapRate;
+    for (const Result* result : answered) {
+      if (!result->hit) continue;
+      if (static_cast<double>(result->window_end) < item.start) {
+        bench.progress("channel %d: hit on a window before the burst", item.channel);
+        break;
+      }
+      ++detected[to_b][stronger];
+      const double error = result_bins(*result, log2_points) - truth;
+      error_sum += error * error;
+      break;
+    }
+  }
+  int total = 0;
+  int found = 0;
+  for (int to_b = 0; to_b < 2; ++to_b) {
+    for (int stronger = 0; stronger < 2; ++stronger) {
+      total += trials[to_b][stronger];
+      found += detected[to_b][stronger];
+      std::string scales;
+      for (int scale = 0; scale < 8; ++scale) {
+        if (first_scales[to_b][stronger][scale]) {
+          scales += " " + std::to_string(first_scales[to_b][stronger][scale]) + " at " +
+                    std::to_string(scale);
+        }
+      }
+      bench.progress("adopting %s, %s by %.0f dB: %d of %d bursts detected; first window's older "
+                     "half at scale:%s", to_b ? "B" : "A", stronger ? "stronger" : "weaker",
+                     apart_db, detected[to_b][stronger], trials[to_b][stronger], scales.c_str());
+    }
+  }
+  const double probability = static_cast<double>(found) / std::max(1, total);
+  const double rms = found ? std::sqrt(error_sum / found) : 1.0;
+  bench.progress("antenna switch: detected %d of %d (%.3f), frequency error %.3f bin rms", found,
+                 total, probability, rms);
+  if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);
+  if (rms > 0.25) bench.error("frequency error %.3f bin rms, target at most 0.25", rms);
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1235,6 +1373,7 @@ int main(int argc, char** argv) {
   if (test == "combined_detect") return test_combined_detect(lane);
   if (test == "combined_dead") return test_combined_dead(lane);
   if (test == "combined_absent") return test_combined_absent(lane);
+  if (test == "antenna_switch") return test_antenna_switch(lane);
   lane.bench().error("unknown test '%s'", test.c_str());
   return lane.bench().finish();
 }

@@ -2,7 +2,7 @@
 
 SEARCH_CPP := dv/search/search_test.cpp dv/search/search_source.cpp dv/common/wr_air.cpp
 
-TESTS += search_false search_detect search_agc search_rates search_strong
+TESTS += search_false search_detect search_agc search_rates search_strong search_antenna_switch
 
 search_false_TOP     := tb_search
 search_false_F       := dv/search/tb_search.f
@@ -21,6 +21,12 @@ search_agc_F       := dv/search/tb_search.f
 search_agc_CPP     := $(SEARCH_CPP)
 search_agc_ARGS    := +seed=1 +test=agc
 search_agc_TIMEOUT := 600
+
+search_antenna_switch_TOP     := tb_search
+search_antenna_switch_F       := dv/search/tb_search.f
+search_antenna_switch_CPP     := $(SEARCH_CPP)
+search_antenna_switch_ARGS    := +seed=1 +test=antenna_switch +trials=2
+search_antenna_switch_TIMEOUT := 600
 
 search_rates_TOP     := tb_search
 search_rates_F       := dv/search/tb_search.f
