@@ -1010,11 +1010,29 @@ Requirements and findings
    * - AGC steps with power blocks of 256 samples (more than eight changes within 512 frames) at 125, 62.5 and 31.25 symbols/s, with the gain from the DDC's gain history. Outside CI (``make FULL=1 run-lane_gain_short_blocks``). Fails with seed 1, see the known issues.
      - ``lane_gain_short_blocks``
      -
-   * - The second lane of the DDC: lane 0 on B's samples in the B setting, lane 1 bit for bit in combined slots, a gain history for each antenna, ``lane1_valid`` from ``b_present``, and the slot budget with every channel combined
+   * - The second lane of the DDC: lane 0 on B's samples in the B setting, lane 1 bit for bit in combined slots, a gain history for each antenna, ``lane1_valid`` from the presence count, and the slot budget with every channel combined
      - ``ddc_antenna``, ``ddc_budget_combined``
      -
-   * - The second lane of the search buffer: lane 1's ring and scales bit for bit, lane 1's scale restarting with the channel after a stale scale (C3), and ``lane1_present`` cleared by one absent slot in the window
+   * - B lost for 350 and 600 frames, single slips and a gap of 5 frames while 12 combined channels search and 20 track at every rate: no slot with ``lane1_valid`` set carries an outage's zeros in the tap its state uses, judged against a model of lane 1 that sees B in every frame
+     - ``ddc_outage``
+     -
+   * - The second lane of the search buffer: lane 1's ring and scales bit for bit, lane 1's scale restarting with the channel after a stale scale (C3), and ``lane1_present`` cleared by one absent slot in the window's hops, with or without a search sample
      - ``acqbuf_lanes``, ``acqbuf_restart``, ``acqbuf_present``
+     -
+   * - Search samples every 16th slot and ``lane1_valid`` clear in 1 to 15 slots without a sample, at a hop's middle and its end and in the settling samples: exactly the windows whose hops hold those slots lose ``lane1_present``
+     - ``acqbuf_slip``
+     -
+   * - Channels adopted from the A setting to the B setting and back with antennas 13 dB apart: the first window after each adoption at scale 2 (``acqbuf_antenna``), and detection at 3 dB of bursts that begin in the first window after the adoption, against the targets of 0.9 and 0.25 bin RMS over 64 bursts (``search_antenna_switch``)
+     - ``acqbuf_antenna``, ``search_antenna_switch``
+     -
+   * - Every POWER_LOG2 from 0 to 15 written to CTRL reads back and reaches the front end as the register header allows, and the DDC's tap gain equals the gain of the frame D frames before at every accepted POWER_LOG2 with the AGC stepping once a block (up by one or down by up to 16)
+     - ``regs_power_log2``, ``ddc_gain_blocks``
+     -
+   * - Kept combined hits answered by a window that weights other lanes (lane 1 absent or all zeros after a hit with both lanes, and the reverse), and lane shifts from floors without the peak bins, against the NumPy model of the combined search
+     - ``fft_kept_lanes``, ``fft_combined``, ``fft_combined_dead``
+     -
+   * - A dead lane with 13 dB more gain in the timing search, weighted by shifts from noise floors without the burst: its noise after the shift within a factor of 2 of the live lane's in every burst, the weighted pair on the live lane's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB
+     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``
      -
    * - The tracker's combiner (C1 to C3): both lanes at full scale equal to a model of the combiner, a change of the reference lane, a relative phase through antiphase with no inverted stretch, lane 1 absent and returning, and a dead lane 1 with 13 dB more gain. The combined tracking targets are measured in the tracking-lane harness.
      - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``
