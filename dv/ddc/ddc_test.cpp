@@ -338,7 +338,8 @@ class Harness {
       const int gain_b = gain_b_history_.At(uint16_t(frame_number_), delay);
       token.gain = (token.antenna == kAntennaB) ? gain_b : gain_a;
       token.lane1_gain = gain_b;
-      token.lane1_valid = (token.antenna == kCombined) && Presence(channel, token, b_present);
+      const bool present = Presence(channel, token, b_present);
+      token.lane1_valid = token.antenna == kCombined && present;
       token.exact_gain = -1;
       if (power_log2_ >= 0 && frame_number_ >= uint32_t(delay)) {
         token.exact_gain = exact_gain_[uint16_t(frame_number_ - delay)];
