@@ -74,7 +74,7 @@ The figures are measured by the unit tests named in the last column.
      - ``ddc_budget_combined``
    * - ``wr_fft``
      - 32 windows of 2,048 points, each result within 8 ms of its window's end
-     - 13,912 cycles per job, worst result 5.55 ms after its window's end; with every channel combined 16,114 cycles per job, worst 6.43 ms
+     - 13,912 cycles per job, worst result 5.55 ms after its window's end; with every channel combined 16,121 cycles per job, worst 6.44 ms
      - ``fft_sched``, ``fft_sched_combined``
    * - ``wr_tsrch``, ``wr_trk``
      - One tap sample per slot, context update within 1,088 cycles

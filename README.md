@@ -85,7 +85,7 @@ Each figure names the make target that measured it.
 | Combined: false detections over 2,003 noise-only windows, threshold 16.0 | at most 1e-3 per window | 0 | `make run-search_combined_false` |
 | Combined: frequency error of the first hit at 1.5 dB on each antenna | at most 0.25 bin RMS | 0.164 bin (0.206 at +/-1.5 kHz) | `make run-search_combined_detect` |
 | Combined: detection with B noise only at 13 dB more gain than A, A at 3 dB | at least 0.9 | 0.969, 0 false detections in 2,003 windows | `make run-search_combined_dead` |
-| Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.43 ms | `make run-fft_sched_combined` |
+| Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.44 ms | `make run-fft_sched_combined` |
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.3 % of branches, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
 | Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 5 proved equivalent, 1 waived (M38, by reasoning from a proved bound) | `make mutants` |
