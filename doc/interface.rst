@@ -119,7 +119,7 @@ An eight-entry FIFO follows the port.
 A sample that arrives while the FIFO is full is dropped, counted in OVERFLOWS, and sets the overflow bit of IRQ_STATUS.
 The DC remover, power meter and AGC act on the whole stream.
 Each channel's tracker follows every AGC step as it reaches the channel through the filters, so a burst in progress keeps its lock and its Es/N0 estimate while the gain moves, whether the host changes GAIN_TARGET or the input power changes.
-This holds for power blocks of 1,024 samples or more (POWER_LOG2 of 10 or more, the reset value).
+This holds at every power block that CTRL accepts, which is 1,024 samples or more.
 
 The stream is split into 32 channels 32 kHz apart.
 Channel k is centred at (k + 1/2) x 32 kHz from the stream's 0 Hz for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.
@@ -170,7 +170,8 @@ Slips are not counted while B is lost, before it first starts, or while B_ENABLE
 Lane B is absent in a frame while B_ENABLE is clear, before B first starts, while B is lost, and in a frame that is a slip.
 For a channel in the B setting an absent B gives zero samples, so the channel finds nothing.
 For a combined channel an absent lane has weight zero, so the channel receives as with A alone, and a commit, B_ENABLE or a B outage never silences it.
-A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples.
+A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples, including the earlier frames whose input reaches them through the channel's filters.
+The tracker likewise takes B back after an outage only once the outage has left the channel's filters.
 
 Nothing that antenna B does changes a sample, state, timing or record of a channel whose ANTENNA setting is A.
 
@@ -561,7 +562,7 @@ Global registers:
      - CTRL
      - RW
      - 0x00000AA0
-     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off. 12: B_ENABLE, antenna B's front end runs.
+     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples, n = 10 to 15. A write of a value below 10 stores 10. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off. 12: B_ENABLE, antenna B's front end runs.
    * - 0x008
      - GAIN_TARGET
      - RW

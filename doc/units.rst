@@ -105,12 +105,13 @@ In ``wr_ddc`` lane 0 mixes ``rd_i`` and ``rd_q`` in the A and combined settings 
 Both lanes use the channel's one NCO phase.
 Each lane's delay lines and partial sums are cleared with lane 0's.
 ``gain`` on the tap bus is the gain of lane 0's antenna and ``lane1_gain`` that of B, each found as described for ``gain`` below from that antenna's frame gains.
-``lane1_valid`` is set in a slot of a combined channel whose frame had ``b_present`` set.
+``lane1_valid`` is set in a slot of a combined channel when B was present in the slot's frame and in every earlier frame whose input reaches the tap that the slot's state uses (the search tap in SEARCH, the tracking tap otherwise), as ``wr_ddc`` describes under Presence of B.
 ``lane1_search_i``, ``lane1_search_q``, ``lane1_track_i`` and ``lane1_track_q`` are lane 1's taps, valid with ``search_valid`` and ``track_valid`` in such a slot.
 
 ``wr_acqbuf`` keeps a ring and a quantiser scale for each lane.
 Lane 1's ring and scale follow lane 0's rules and restart with them, so a lane that was unused never starts at a stale scale.
-A window request of a combined channel has ``combined`` set, and ``lane1_present`` when every slot that wrote one of the window's samples had ``lane1_valid`` set.
+A window request of a combined channel has ``combined`` set, and ``lane1_present`` when every slot in SEARCH of the window's two hops, with or without a search sample, had ``lane1_valid`` set.
+A restart that moves lane 0 between antennas A and B also restarts lane 0's scale.
 ``lane1_scale_first`` and ``lane1_scale_second`` are lane 1's scales.
 A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
 
@@ -140,7 +141,7 @@ Taps
 ``wr_ddc`` ends every slot with exactly one ``taps.valid`` pulse, in token order, carrying the token, the frame stamp and ``gain``.
 ``gain`` is the AGC gain step in force at the centre of the channel's tracking tap sample.
 It is the gain of the frame D frames before the slot's frame, where D is 12 for the channelizer plus the cascade's delay in frames (485, 293, 197, 149, 29 and 9 for r = 0 to 5).
-It is exact while the gain changes at most once in 64 frames (power blocks of 1,024 samples or more).
+It is exact while the gain changes at most once in 64 frames, which holds at every POWER_LOG2 that CTRL accepts (power blocks of 1,024 samples or more).
 ``search_valid`` is set when stage 4 produced an output in the slot (4 kS/s, every 16th frame of the channel).
 ``track_valid`` is set when stage 7 - r produced an output (16 samples per symbol).
 Both taps are complex 16-bit values.

@@ -39,6 +39,7 @@
 #define WR_CTRL_AGC_FREEZE        (1u << 0)
 #define WR_CTRL_POWER_LOG2_SHIFT  4
 #define WR_CTRL_POWER_LOG2_MASK   (0xFu << 4)
+#define WR_CTRL_POWER_LOG2_MIN    10u
 #define WR_CTRL_DC_SHIFT_SHIFT    8
 #define WR_CTRL_DC_SHIFT_MASK     (0xFu << 8)
 #define WR_CTRL_B_ENABLE          (1u << 12)

@@ -42,7 +42,12 @@ Over each hop the unit sums |q_I| + |q_Q|.
 If the mean is above 5 (rail RMS above about 3.1 steps) the scale goes up by one, and if it is below 2 (about 1.25 steps) it goes down by one.
 A step of one halves or doubles the level, so the band between the two limits is wide enough that a step never lands beyond the opposite limit.
 The scale resets to 2 and is kept across restarts, so a channel that searches again starts at the level it last saw.
-Lane 1 follows the same rule on its own level sum, except that a restart sets its scale back to 2.
+A restart that moves lane 0 to the other antenna sets the scale back to 2, because the level it holds was seen on that other antenna.
+The context keeps a flag for this, set when lane 0's scale belongs to antenna B.
+A restart slot whose token has ANTENNA = 1 (B) while the flag is clear, or any other ANTENNA while it is set, sets the scale and the previous scale to 2 and sets or clears the flag to match.
+Every other restart keeps the scale, and a change between the A, combined and reserved settings keeps it too, because lane 0 carries antenna A in each of them.
+Reset clears the flag.
+Lane 1 follows the same rule on its own level sum, except that every restart sets its scale back to 2.
 Lane 1 may have been unused since its last combined search, or used for another antenna setting, so the scale it holds can be stale by several steps.
 At the search-tap noise of 20 to 100 LSBs per rail that the DDC budget gives, the scale settles at 0 to 3.
 
@@ -82,13 +87,18 @@ Because N/2 is a multiple of 4 and writing starts at byte 0, every window ends o
    * - ``combined``
      - Set for a combined channel.
    * - ``lane1_present``
-     - Set for a combined channel when every slot that wrote one of the window's samples had ``lane1_valid`` set.
+     - Set for a combined channel when every slot of the window's two hops had ``lane1_valid`` set.
    * - ``lane1_scale_first``, ``lane1_scale_second``
      - Lane 1's scales of the two hops, as for lane 0.
 
 The four lane 1 fields are zero for a channel in the A or B setting.
+A hop's slots are every slot of the channel in SEARCH after the last sample of the hop before, up to and including the slot of its own last sample, whether they bring a search sample or not.
+The first hop after a restart begins with the slot after the last settling sample.
+The restart slot and every slot up to and including the last settling sample belong to no hop.
 ``lane1_present`` comes from two flags in the context: one collects the current hop's slots, and the other holds the previous hop's.
-A slot without a search sample, or one of the 24 settling samples, does not affect it.
+A slot of a combined channel in a hop whose ``lane1_valid`` is clear sets the current hop's flag.
+At the hop's last sample the flag, including that slot, moves to the previous hop's flag and the current one is cleared, and a restart clears both.
+With the DDC's rule for ``lane1_valid``, a set ``lane1_present`` means that B was present in every frame whose input reaches one of the window's samples.
 
 Requests wait in a four-entry FIFO (``wr_fifo``) for ``req_ready``.
 ``wr_fft`` takes every request in the cycle it is offered, so the FIFO never holds more than one entry in practice, and an assertion flags a request lost to a full FIFO.
@@ -112,9 +122,9 @@ Ring memory
      - Single port (``wr_ram_1p``)
      - Lane 1's samples in the same layout, at the same address as lane 0's.
    * - Contexts
-     - 32 x 70
+     - 32 x 71
      - Flops, reset
-     - Scale, previous scale, settle count, write word and byte, hop count, hop-full flag, level sum, and lane 1's scale, previous scale, level sum and two absence flags.
+     - Scale, previous scale, antenna B flag, settle count, write word and byte, hop count, hop-full flag, level sum, and lane 1's scale, previous scale, level sum and two absence flags.
    * - Pending writes
      - 32 x 30
      - Flops, reset
@@ -148,6 +158,8 @@ Assertions
      - No channel is in two pipeline stages at once.
    * - ``a_scale_at_hop``
      - The scale changes only at a hop end, by one step.
+   * - ``a_scale_restart``
+     - A restart that moves lane 0 to the other antenna sets the scale to 2, and every other restart keeps it.
    * - ``a_clear_on_restart``
      - ``clear_valid`` follows a restart slot.
    * - ``a_lane1_scale_at_hop``
@@ -176,7 +188,7 @@ A restart drops the reads still to come for its channel, as ``wr_fft`` drops the
    * - ``acqbuf_restart``
      - Lane 1 of four combined channels driven to scale 7, then two channels restarted into the A setting and back, and one restarted while combined. The first combined window after each restart has lane 1 scales of 2 and 2.
    * - ``acqbuf_present``
-     - One slot with ``lane1_valid`` clear in each of six combined channels: in the middle of a hop, at a hop's last sample and at the next hop's first, at the last sample of the first hop, in a slot without a sample and in a settling sample. Exactly the windows that hold the sample have ``lane1_present`` clear.
+     - One slot with ``lane1_valid`` clear in each of six combined channels: in the middle of a hop, at a hop's last sample and at the next hop's first, at the last sample of the first hop, in a slot without a sample and in a settling sample. Exactly the windows whose hops hold the slot have ``lane1_present`` clear.
 
 Each takes about 2 s in the simulator and about 20 s with Verilator, build included.
 

@@ -124,13 +124,49 @@ Code 3 is reserved and acts as A.
      - ``rd_i``, ``rd_q``
      - Mixes ``rd_i_b``, ``rd_q_b``
      - A's history
-     - ``b_present`` of the slot's frame
+     - B present through the tap's memory (below)
 
 Lane 1's partial sum and chain start only in combined slots, and its mixer inputs and tap outputs (``lane1_gain``, ``lane1_search_*``, ``lane1_track_*``) are registered only in those slots, so they hold their last values through every other slot.
 A clearing first slot clears both lanes through the shared count and primed flag.
 The adoption of a new ANTENNA setting always restarts the search with such a slot, so a lane never mixes the history of two antennas.
 Lane 1 keeps running in a combined slot whose frame had ``b_present`` clear, on the zeros that the channelizer then delivers, so its delay lines stay in step with the frames.
 ``b_present`` is kept for each bank on ``clk``, like the stamp.
+
+Presence of B
+~~~~~~~~~~~~~
+
+A tap sample is formed from the input of its slot and of the M slots before it, where M is the sum of (N - 1) x 2^(s - 1) over the stages s up to the tap (N taps in stage s).
+After B returns from an outage, lane 1's taps therefore carry the outage's zeros and the filters' transient for M more slots, and ``lane1_valid`` stays clear until they are gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - Search
+     - Track, r = 0
+     - r = 1
+     - r = 2
+     - r = 3
+     - r = 4
+     - r = 5
+   * - Memory M (slots)
+     - 298
+     - 970
+     - 586
+     - 394
+     - 298
+     - 58
+     - 18
+
+Each channel counts its slots since B was last absent, in a presence count of 10 bits in the control word.
+A slot whose frame had ``b_present`` clear sets the count to 0, and every other slot adds 1 to it, saturating at 1,023.
+A clearing first slot first sets the count to 1,023 and then applies its own update, because every input from before the clear reads as zero, as lane 0's does.
+The count is updated in every slot of the channel, whatever its antenna setting.
+
+``lane1_valid`` is set in a combined slot when the updated count is greater than M of the tap that the slot's state uses: the search tap in SEARCH and the tracking tap of the channel's rate in every other state.
+A set ``lane1_valid`` therefore means that B was present in the slot's frame and in the M frames before it, so that every input of lane 1's tap sample came from B.
+For example, a channel searching at any rate sees ``lane1_valid`` again in the 299th slot that has B present after an outage, and a channel tracking at r = 0 in the 971st.
+The presence count of a channel is undefined after reset until its first clearing slot, which the scheduler always sends first.
 
 Halfband stages
 ---------------
@@ -341,9 +377,8 @@ Each instance keeps the last eight gain changes with the frame that brought each
 A change older than 512 frames, or pushed out by a ninth, folds into that base gain.
 For a slot it answers with the newest change that is at least D frames older than the slot's frame, or the base gain.
 The answer is exact while the gain changes at most once in 64 frames, which the AGC guarantees with power blocks of 1,024 samples or more.
-With shorter blocks a run of more than eight steps within 512 frames can reach a channel below 250 symbols/s too early.
-With blocks of 256 samples, a walk of one step a block reaches a 62.5 symbols/s channel up to 177 frames early, and in ``lane_gain_short_blocks`` (with ``wr_trk``) that moved the worst Es/N0 error of six bursts at 20 dB from 1.05 dB with the exact gain to 1.56 dB.
-A history of 32 changes would be exact down to blocks of 256 samples, but it takes the unit from 24,770 to 30,410 cells and its timing estimate from +0.09 to +0.03 ns, because the retiring of old changes is already the unit's latest path.
+CTRL accepts no shorter block (POWER_LOG2 of 10 to 15), so the answer is exact at every setting.
+Shorter blocks were refused rather than served by a longer history, because a history of 32 changes, which would be exact down to blocks of 256 samples, took the unit from 24,770 to 30,410 cells in synthesis and its timing estimate from +0.09 to +0.03 ns, on the retiring of old changes, which is already the unit's latest path.
 Reset clears the history to the reset gain of 48.
 
 Numeric formats
@@ -433,9 +468,9 @@ Memories
      - 256 x 48 (8 words per channel, word 0 unused)
      - The 24-bit I and Q partial sum of each stage.
    * - Control (``u_control_ram``)
-     - ``wr_ram_1p``, kept in flops (1,344 bits)
-     - 32 x 42
-     - Phase (bits 41:10), input count (9:1), primed flag (0).
+     - ``wr_ram_1p``, kept in flops (1,664 bits)
+     - 32 x 52
+     - Phase (bits 51:20), presence count (19:10), input count (9:1), primed flag (0).
    * - Lane 1 delay lines (``u_lane1_line_ram``)
      - ``wr_ram_2p``, as lane 0's
      - 2,048 x 32
@@ -525,6 +560,8 @@ Assertions
      - Lane 1's partial sum and chain are busy only in a slot of a combined channel.
    * - ``a_lane1_valid_combined``
      - ``lane1_valid`` is set only in a slot of a combined channel.
+   * - ``a_lane1_valid_present``
+     - ``lane1_valid`` is set only in a slot whose frame had ``b_present`` set.
 
 The checker also has three cover points: ``c_combined_slot``, ``c_b_setting_slot`` and ``c_lane1_absent`` (a combined slot with ``lane1_valid`` clear).
 
@@ -558,7 +595,7 @@ In every slot that is not combined the harness checks that lane 1's outputs have
    * - ``ddc_reset``
      - Four resets at 2, 37, 150 and 333 cycles into a frame. In the first cycle after each, ``frames.done`` and a token arrive together. The ports stay quiet in reset and the engine clock runs through it.
    * - ``ddc_antenna``
-     - 1,200 frames of random traffic with every channel in the A, B, combined or reserved setting, changed at clearing first slots. Both antennas carry different tones and noise, a third of the channels at 0.9 of full scale. B's gain steps by one to three on its own, and ``b_present`` is clear in runs of 40 frames and in single frames. Lane 0 is checked on B's samples in the B setting, lane 1 bit for bit in combined slots, ``gain`` and ``lane1_gain`` against one gain history model for each antenna, and ``lane1_valid`` against ``b_present``.
+     - 1,200 frames of random traffic with every channel in the A, B, combined or reserved setting, changed at clearing first slots. Both antennas carry different tones and noise, a third of the channels at 0.9 of full scale. B's gain steps by one to three on its own, and ``b_present`` is clear in runs of 40 frames and in single frames. Lane 0 is checked on B's samples in the B setting, lane 1 bit for bit in combined slots, ``gain`` and ``lane1_gain`` against one gain history model for each antenna, and ``lane1_valid`` against the presence rule above.
    * - ``ddc_budget_combined``
      - ``ddc_budget`` with every channel combined and both lanes at full scale, lane 1 checked in each of the 8,704 slots.
 

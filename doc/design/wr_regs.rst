@@ -5,6 +5,10 @@ The register block is an APB4 target on ``clk``.
 Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states).
 The active words are packed from ``status_cfg`` by ``settings_words`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
+CTRL stores POWER_LOG2 as written when it is 10 or more and stores 10 for a smaller value, so the AGC never runs power blocks shorter than 1,024 samples.
+The DDC follows the AGC's gain steps exactly only down to that length (``wr_ddc``, Gain at the tracking tap).
+The other fields of CTRL are stored as written.
+
 The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
 Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET`` and ``WR_LOOP_RESET``.
 A write to COMMIT increments the epoch and pulses ``commit_valid`` one cycle later, with the mask and abort bit of that write.
