@@ -8,6 +8,7 @@ The active words are packed from ``status_cfg`` by ``settings_words`` as they co
 CTRL stores POWER_LOG2 as written when it is 10 or more and stores 10 for a smaller value, so the AGC never runs power blocks shorter than 1,024 samples.
 The DDC follows the AGC's gain steps exactly only down to that length (``wr_ddc``, Gain at the tracking tap).
 The other fields of CTRL are stored as written.
+The bound checker's ``a_power_log2_min`` flags a POWER_LOG2 below 10 on ``global_cfg``.
 
 The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
 Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET`` and ``WR_LOOP_RESET``.

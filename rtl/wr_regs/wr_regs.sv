@@ -51,6 +51,7 @@ module wr_regs
   localparam logic [31:0] CTRL_RESET = 32'h0000_0AA0;
   localparam logic [31:0] CTRL_MASK = 32'h0000_1FF1;
   localparam int unsigned CTRL_B_ENABLE = 12;
+  localparam logic [3:0] POWER_LOG2_MIN = 4'd10;
   localparam logic [7:0] B_LOSS_FRAMES_RESET = 8'h10;
 
   // Register offsets
@@ -363,7 +364,16 @@ module wr_regs
   end
 
   // Write global registers
-  logic commit_write;
+  logic        commit_write;
+  logic [31:0] ctrl_written;
+
+  // Raise a power block below 1,024 samples to that length, the shortest the DDC's gain follows exactly
+  always_comb begin
+    ctrl_written = pwdata & CTRL_MASK;
+    if (ctrl_written[7:4] < POWER_LOG2_MIN) begin
+      ctrl_written[7:4] = POWER_LOG2_MIN;
+    end
+  end
 
   assign commit_write = write_access && is_global && (global_offset == A_COMMIT);
 
@@ -379,7 +389,7 @@ module wr_regs
       b_loss_frames <= B_LOSS_FRAMES_RESET;
     end else if (write_access && is_global) begin
       unique case (global_offset)
-        A_CTRL: ctrl <= pwdata & CTRL_MASK;
+        A_CTRL: ctrl <= ctrl_written;
         A_GAIN_TARGET: gain_target <= pwdata[15:0];
         A_IRQ_ENABLE: irq_enable <= pwdata[IRQ_W-1:0];
         A_COMMIT_MASK: commit_mask <= pwdata;

@@ -13,5 +13,6 @@ bind wr_regs wr_regs_checker u_regs_checker (
     .b_lost            (b_lost),
     .b_lost_enabled    (irq_enable[IRQ_B_LOST]),
     .overflow_event_b  (overflow_event_b),
-    .b_overflow_enabled(irq_enable[IRQ_B_OVERFLOW])
+    .b_overflow_enabled(irq_enable[IRQ_B_OVERFLOW]),
+    .power_log2        (global_cfg.power_log2)
 );

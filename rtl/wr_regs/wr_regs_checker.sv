@@ -15,8 +15,14 @@ module wr_regs_checker
     input logic b_lost,
     input logic b_lost_enabled,
     input logic overflow_event_b,
-    input logic b_overflow_enabled
+    input logic b_overflow_enabled,
+    input logic [3:0] power_log2
 );
+
+  // Never run a power block shorter than 1,024 samples
+  a_power_log2_min :
+  assert property (@(posedge clk) disable iff (!rst_n) power_log2 >= 4'd10)
+  else $error("%m: POWER_LOG2 %0d below 10", power_log2);
 
   // Accept nothing in reset
   a_no_ready_in_reset :
