@@ -64,9 +64,17 @@ module wr_ddc
   logic        [        NCO_W-1:0] context_phase;
   logic        [      COUNT_W-1:0] context_count;
   logic                            context_primed;
+  logic        [    PRESENT_W-1:0] context_present;
   logic        [        NCO_W-1:0] read_phase;
   logic        [      COUNT_W-1:0] read_count;
   logic                            read_primed;
+  logic        [    PRESENT_W-1:0] read_present;
+
+  // B's presence through the filters
+  logic                            slot_b_present;
+  logic        [    PRESENT_W-1:0] present_next;
+  logic        [    PRESENT_W-1:0] slot_present;
+  logic        [    PRESENT_W-1:0] tap_memory;
 
   // Stage plan
   stage_t                          tap_stage;
@@ -247,21 +255,49 @@ module wr_ddc
   assign read_count = clear ? '0 : control_read.count;
   assign read_primed = clear ? 1'b0 : control_read.primed;
 
+  // A clear makes every older input read as zero, so B's earlier outages no longer count
+  assign read_present = clear ? '1 : control_read.present;
+
   always_ff @(posedge engine_clk) begin
     if (!rst_n) begin
-      context_phase  <= '0;
-      context_count  <= '0;
-      context_primed <= 1'b0;
+      context_phase   <= '0;
+      context_count   <= '0;
+      context_primed  <= 1'b0;
+      context_present <= '0;
     end else if (slot_active && slot_cycle == CYCLE_W'(CONTEXT_CYCLE)) begin
-      context_phase  <= read_phase;
-      context_count  <= read_count;
-      context_primed <= read_primed;
+      context_phase   <= read_phase;
+      context_count   <= read_count;
+      context_primed  <= read_primed;
+      context_present <= read_present;
+    end
+  end
+
+  // Count the slots since B was last absent, in every setting
+  assign slot_b_present = bank_b_present[slot_token.bank];
+
+  always_comb begin
+    present_next = '0;
+    if (slot_b_present) begin
+      present_next = (&context_present) ? context_present : context_present + 1'b1;
     end
   end
 
   assign control_write.phase = context_phase + slot_token.nco_word;
+  assign control_write.present = present_next;
   assign control_write.count = context_count + 1'b1;
   assign control_write.primed = context_primed || (&context_count);
+
+  always_ff @(posedge engine_clk) begin
+    if (!rst_n) begin
+      slot_present <= '0;
+    end else if (slot_active && slot_cycle == CYCLE_W'(WRITE_BACK_CYCLE)) begin
+      slot_present <= present_next;
+    end
+  end
+
+  // Take B in a tap only once every input that reaches the tap came from B
+  assign tap_memory = (slot_token.state == ST_SEARCH) ? SEARCH_MEMORY
+                                                      : track_memory(slot_token.cfg.rate);
 
   // Stage 1 computes on odd counts, stage s when the low s bits are all ones
   assign tap_stage = track_stage(slot_token.cfg.rate);
@@ -489,7 +525,7 @@ module wr_ddc
         taps.token        <= slot_token;
         taps.stamp        <= bank_stamp[slot_token.bank];
         taps.gain         <= lane0_b ? track_gain_b : track_gain_a;
-        taps.lane1_valid  <= combined && bank_b_present[slot_token.bank];
+        taps.lane1_valid  <= combined && (slot_present > tap_memory);
         taps.search_valid <= (finals >= 3'(SEARCH_STAGE));
         taps.search_i     <= search_sample.i;
         taps.search_q     <= search_sample.q;

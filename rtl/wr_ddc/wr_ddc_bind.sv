@@ -23,5 +23,6 @@ bind wr_ddc wr_ddc_checker u_ddc_checker (
     .slot_antenna     (slot_token.cfg.antenna),
     .lane1_busy       (lane1_partial_busy || lane1_chain_busy),
     .taps_antenna     (taps.token.cfg.antenna),
-    .taps_lane1_valid (taps.lane1_valid)
+    .taps_lane1_valid (taps.lane1_valid),
+    .taps_b_present   (bank_b_present[taps.token.bank])
 );

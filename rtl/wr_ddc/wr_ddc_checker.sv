@@ -26,7 +26,8 @@ module wr_ddc_checker
     input logic   [        1:0] slot_antenna,
     input logic                 lane1_busy,
     input logic   [        1:0] taps_antenna,
-    input logic                 taps_lane1_valid
+    input logic                 taps_lane1_valid,
+    input logic                 taps_b_present
 );
 
   localparam int unsigned FRAME_BUDGET = 1100;
@@ -184,6 +185,11 @@ module wr_ddc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       taps_valid && taps_lane1_valid |-> (taps_antenna == ANTENNA_COMBINED))
   else $error("%m: lane1_valid in a slot of antenna setting %0d", taps_antenna);
+
+  a_lane1_valid_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps_valid && taps_lane1_valid |-> taps_b_present)
+  else $error("%m: lane1_valid in a slot whose frame had B absent");
 
   // Cover points
   c_combined_slot :

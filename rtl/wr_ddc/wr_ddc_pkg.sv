@@ -17,11 +17,14 @@ package wr_ddc_pkg;
   localparam int unsigned COUNT_W = 9;
   localparam int unsigned INDEX_W = COUNT_W - 1;
 
+  // Slots since antenna B was last absent, saturating
+  localparam int unsigned PRESENT_W = 10;
+
   // Context memories
   localparam int unsigned WORD_ADDR_W = 6;
   localparam int unsigned SAMPLE_ADDR_W = CHANNEL_W + WORD_ADDR_W;
   localparam int unsigned PARTIAL_ADDR_W = CHANNEL_W + 3;
-  localparam int unsigned CONTROL_W = NCO_W + COUNT_W + 1;
+  localparam int unsigned CONTROL_W = NCO_W + PRESENT_W + COUNT_W + 1;
 
   // Slot timing, in cycles after the token is taken. The context and the channel sample are read
   // in cycle 0, the partial sum starts its reads in cycle 2 and writes its result in cycle
@@ -46,10 +49,25 @@ package wr_ddc_pkg;
   } partial_t;
 
   typedef struct packed {
-    logic [NCO_W-1:0]   phase;
-    logic [COUNT_W-1:0] count;
-    logic               primed;
+    logic [NCO_W-1:0]     phase;
+    logic [PRESENT_W-1:0] present;
+    logic [COUNT_W-1:0]   count;
+    logic                 primed;
   } control_t;
+
+  // Slots before the newest one whose inputs reach a tap: (N - 1) x 2^(s - 1) summed over its stages
+  localparam logic [PRESENT_W-1:0] SEARCH_MEMORY = 10'd298;
+
+  function automatic logic [PRESENT_W-1:0] track_memory(input wr_pkg::rate_t rate);
+    case (rate)
+      3'd0: track_memory = 10'd970;
+      3'd1: track_memory = 10'd586;
+      3'd2: track_memory = 10'd394;
+      3'd3: track_memory = 10'd298;
+      3'd4: track_memory = 10'd58;
+      default: track_memory = 10'd18;
+    endcase
+  endfunction
 
   // Delay-line layout within a channel's 64 words. Every buffer is a power of two aligned to its
   // size, so a sample index masked to the buffer size is ORed onto the base.
