@@ -35,6 +35,7 @@ module wr_acqbuf
   typedef struct packed {
     logic [SCALE_W-1:0]     scale;
     logic [SCALE_W-1:0]     scale_previous;
+    logic                   scale_b;
     logic [SETTLE_W-1:0]    settle;
     logic [RING_ADDR_W-1:0] word;
     logic [LANE_W-1:0]      lane;
@@ -59,8 +60,9 @@ module wr_acqbuf
   typedef struct packed {
     logic                  valid;
     logic                  first;
-    logic sample;
+    logic                  sample;
     logic                  combined;
+    logic                  lane0_b;
     logic                  lane1_valid;
     logic [CHANNEL_W-1:0]  channel;
     logic [EPOCH_W-1:0]    epoch;
@@ -88,6 +90,7 @@ module wr_acqbuf
       capture.first        <= taps.token.first;
       capture.sample       <= taps.search_valid;
       capture.combined     <= (taps.token.cfg.antenna == ANTENNA_COMBINED);
+      capture.lane0_b      <= (taps.token.cfg.antenna == ANTENNA_B);
       capture.lane1_valid  <= taps.lane1_valid;
       capture.channel      <= taps.token.channel;
       capture.epoch        <= taps.token.epoch;
@@ -199,7 +202,7 @@ module wr_acqbuf
   assign post_window = hop_end && quant_context.hop_full;
   assign lane1_accept = accept_sample && quant_slot.combined;
 
-  // Note a slot without B among the samples of this hop and the one before
+  // Note a slot without B among the slots of this hop, with or without a sample
   assign lane1_absent = quant_context.lane1_absent || !quant_slot.lane1_valid;
 
   // Step the scale by one at most, and only at a hop end
@@ -236,6 +239,10 @@ module wr_acqbuf
     end else if (quant_slot.valid && quant_slot.sample && quant_context.settle != '0) begin
       context_write       = 1'b1;
       context_next.settle = quant_context.settle - 1'b1;
+    end else if (quant_slot.valid && quant_slot.combined && !quant_slot.sample &&
+                 quant_context.settle == '0) begin
+      context_write             = 1'b1;
+      context_next.lane1_absent = lane1_absent;
     end else if (accept_sample) begin
       context_write     = 1'b1;
       context_next.lane = quant_context.lane + 1'b1;
@@ -262,6 +269,13 @@ module wr_acqbuf
         context_next.lane1_level  = lane1_level_sum;
         context_next.lane1_absent = lane1_absent;
       end
+    end
+
+    // Restart lane 0's scale when the restart moves it to the other antenna
+    if (quant_slot.valid && quant_slot.first && (quant_slot.lane0_b != quant_context.scale_b)) begin
+      context_next.scale          = SCALE_RESET;
+      context_next.scale_previous = SCALE_RESET;
+      context_next.scale_b        = quant_slot.lane0_b;
     end
 
     // Restart lane 1's scale too, which may be left from a time the lane was unused

@@ -19,6 +19,8 @@ bind wr_acqbuf wr_acqbuf_checker u_acqbuf_checker (
     .context_write           (context_write),
     .scale                   (quant_context.scale),
     .scale_next_written      (context_next.scale),
+    .quant_lane0_b           (quant_slot.lane0_b),
+    .scale_b                 (quant_context.scale_b),
     .clear_valid             (windows.clear_valid),
     .lane1_scale             (quant_context.lane1_scale),
     .lane1_scale_next_written(context_next.lane1_scale),

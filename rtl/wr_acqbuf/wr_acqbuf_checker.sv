@@ -21,6 +21,8 @@ module wr_acqbuf_checker
     input logic                    context_write,
     input logic [             2:0] scale,
     input logic [             2:0] scale_next_written,
+    input logic                    quant_lane0_b,
+    input logic                    scale_b,
     input logic                    clear_valid,
     input logic [             2:0] lane1_scale,
     input logic [             2:0] lane1_scale_next_written,
@@ -62,6 +64,13 @@ module wr_acqbuf_checker
       context_write && !quant_first && (scale_next_written != scale) |->
           hop_end && ((scale_next_written == scale + 3'd1) || (scale_next_written + 3'd1 == scale)))
   else $error("%m: scale moved from %0d to %0d outside a hop end", scale, scale_next_written);
+
+  // Restart the scale only when lane 0 moves to the other antenna
+  a_scale_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      context_write && quant_valid && quant_first |->
+          scale_next_written == ((quant_lane0_b != scale_b) ? 3'd2 : scale))
+  else $error("%m: scale %0d after a restart from %0d", scale_next_written, scale);
 
   // Clear only after a restart
   a_clear_on_restart :
