@@ -96,7 +96,7 @@ A hop's slots are every slot of the channel in SEARCH after the last sample of t
 The first hop after a restart begins with the slot after the last settling sample.
 The restart slot and every slot up to and including the last settling sample belong to no hop.
 ``lane1_present`` comes from two flags in the context: one collects the current hop's slots, and the other holds the previous hop's.
-A slot of a combined channel in a hop whose ``lane1_valid`` is clear sets the current hop's flag.
+A slot of a combined channel that belongs to a hop and has ``lane1_valid`` clear sets the current hop's flag.
 At the hop's last sample the flag, including that slot, moves to the previous hop's flag and the current one is cleared, and a restart clears both.
 With the DDC's rule for ``lane1_valid``, a set ``lane1_present`` means that B was present in every frame whose input reaches one of the window's samples.
 
