@@ -63,7 +63,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Timing error
      - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
    * - Slip
-     - The 22-bit accumulator adds e_t. At 2^(``timing_gain`` + 4) or more the next symbol takes 17 samples, at -2^(``timing_gain`` + 4) or less 15, and the accumulator restarts at 0.
+     - At each timing error the 22-bit accumulator t leaks and adds e_t: t' = t + e_t - (t >>> ``timing_gain``), the shift arithmetic (rounded toward minus infinity). At t' >= 2^(``timing_gain`` + 4) the next symbol takes 17 samples, at t' <= -2^(``timing_gain`` + 4) 15, and the accumulator restarts at 0. Otherwise it takes t'. Symbols without a timing error leave t unchanged.
    * - Amplitude
      - a += (\|Re P\| - a) >> 4, rounded down.
    * - Lock detector
@@ -71,7 +71,9 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Loss of lock
      - In TRACK and FRAME, ``lock_windows`` consecutive windows below the threshold send ``EV_LOSS_OF_LOCK``, once per burst. ``lock_windows`` = 0 turns the report off.
    * - Es/N0 moments
-     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + 4.5 x (transitions beside the symbol) is taken one symbol late, once the next decision is known. They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
+     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + (L if a transition leads the symbol) + (T if one trails it) is taken one symbol late, once the next decision is known, and L and T are the symbol's transition losses learned from the burst (below). They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
+   * - Transition losses
+     - L (leading side) and T (trailing side) are signed 15-bit values with 8 fraction bits, updated at every symbol end that steps the moments, from the start of TRACK on, as given under Es/N0 estimate.
    * - Es/N0
      - esn0 = 132 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 33/32, as an unsigned 8.8 ratio through the reciprocal table. The 33/32 is applied as r^2 + (r^2 >> 5). It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
    * - Loop word
@@ -89,10 +91,32 @@ The rounding error of a step depends on the moment's own low bits rather than on
 With 8 fraction bits the first moment can drift by 0.17 of a unit or more, which at 20 dB moves the variance by a quarter and the estimate by up to 1.8 dB.
 With 18 fraction bits its drift stays below 2^-9, or 0.3 % of the variance at 20 dB.
 
-The DDC's halfbands smooth every transition, and a symbol loses about 1.75 % of its amplitude (4.5 at the mean amplitude of 256) for each transition on either side of it, much the same at every rate.
-Left in, the loss lowers the mean and adds to the variance, which pulls the estimate down by about 0.2 dB at 12 to 15 dB and 0.3 dB at 20 dB (``lane_estimates_ddc``).
-The moments therefore add 4.5 back for each transition beside the symbol, which needs the next symbol's decision, so each symbol enters the moments one symbol late.
-On bursts without the halfbands (``lane_estimates``) the addition reads up to 0.2 dB high at 3 dB, where the variance is large against it.
+The DDC's halfbands smooth every transition, and a symbol loses some of its amplitude for each transition beside it, about 1.75 % of it (4.5 at the mean amplitude of 256) on average over both sides.
+How the loss splits between the leading and the trailing side depends on where the transition lies between two tap samples, which is fixed for a burst apart from the slow drift of its symbol clock.
+Left in, the loss lowers the mean and adds to the variance, which pulls the estimate down by about 0.2 dB at 12 to 15 dB and more as the Es/N0 rises.
+The moments therefore add each side's loss back, L for a transition that leads the symbol and T for one that trails it, which needs the next symbol's decision, so each symbol enters the moments one symbol late.
+L and T are learned from the burst as a least-squares fit of the normalised value to 256 - L (a - 1/2) - T (b - 1/2), where a and b are 1 for a transition on the leading and the trailing side.
+The indicators are centred, so the fit does not depend on the mean of \|Re P_n\|, and bits that are equally likely make the two fits independent.
+
+At every symbol end the held symbol, with \|Re P_n\| = h (12 bits), a from the held transition and b from the new decision, takes these steps in this order:
+
+#. If the moments are not valid and their count is 0 (the first symbol end after the start of TIMING or TRACK), L and T start at 1,152 (4.5 with 8 fraction bits). Otherwise they are the stored values.
+#. The moment value, with one fraction bit, is 2 h + a ((L + 64) >>> 7) + b ((T + 64) >>> 7), and 0 if that is negative.
+#. The residual, with 9 fraction bits, is r = 512 (h - 256) + (L if a, else -L) + (T if b, else -T).
+#. L takes L + ((-r if a, else r) + 64) >>> 7 and T takes T + ((-r if b, else r) + 64) >>> 7, each saturated to -2^14 to 2^14 - 1. This is a step of 2^-6 in each side's loss.
+#. The moment value of step 2 enters the moments, and the new L and T are written with them.
+
+The shifts are arithmetic (rounded toward minus infinity).
+The first symbol end after a restart uses the symbol that was held before it, whose transition flag may come from before the restart, as the moments always have.
+The learning noise of the 2^-6 step adds about 1/128 of the variance of \|Re P_n\| to that of v and lowers the estimate by about 0.03 dB.
+
+The fit leaves out what a transition on both sides costs beyond the two single losses, and it learns a loss only while the window stays at one sample.
+The slip loop therefore has a leak, so that it holds its sample at high Es/N0.
+Without it the accumulator integrates the small timing error left at the best sample until it slips to a neighbouring sample and comes back some 8 transitions later, so that a fifth to a third of the windows sit a whole sample off and a transition inside the window costs up to 1/8 of the symbol.
+With a leak of 2^-g, where g is ``timing_gain``, a steady timing error e_t settles the accumulator at e_t x 2^g against the threshold of 2^(g + 4), so it slips only for a mean error above 16, half a sample at the mean amplitude, whatever the setting.
+The symbol clock's drift of 20 ppm moves the transition by a sample in some 3,000 symbols, which the loop follows by slipping as the mean error passes half a sample.
+A boundary a whole sample off gives a mean error of about 32 and slips after about 11 transitions, against 8 without the leak, and one two samples off after 5, as before.
+On noise alone the leak bounds the accumulator's spread, so noise slips are rarer than with the plain integrator, for which every path reaches the threshold in the end.
 
 Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
 That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, so the factor 33/32 removes it.
@@ -122,13 +146,9 @@ It pools three runs of each test: the test's own arguments (seed 1, 32 bursts pe
      - -0.02, 0.29, -0.99 dB
      - -0.45, 0.30, -1.39 dB
 
-Only the bursts through the halfbands look like those the block receives.
-At 20 dB they read 0.45 dB low, and the error does not shrink with the noise.
-On the smoothed transitions the timing loop never settles, and a fifth to a third of the windows sit a whole sample off, where a transition inside the window loses up to 1/8 of the symbol.
-The loss of a transition also falls on one side of the symbol, depending on where the transition lies between two tap samples, while the moments add 4.5 on either side.
-Above 20 dB the reading therefore falls further below the true value (Verification plan, Es/N0 of strong bursts).
-At the other points the mean error stays within 0.2 dB.
-The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes, and leaves the worst of some 660 bursts at 1.4 dB.
+The table was measured with a fixed 4.5 added for each transition and with a slip loop without a leak.
+On the bursts through the halfbands, which are the ones that look like those the block receives, that design read 0.45 dB low at 20 dB, and its error grew above 20 dB (Verification plan, Es/N0 of strong bursts).
+The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
 
 AGC gain steps
 --------------
@@ -315,7 +335,7 @@ Channel settings
      - Integral gain 0.0123. Each step down doubles the integral gain.
    * - ``timing_gain``
      - 4
-     - Slip threshold 256, about 8 transitions at one sample of timing error. Lower values follow the 20 ppm clock faster but slip on noise, higher values recover more slowly from a boundary that is off by two or more samples.
+     - Slip threshold 256 and a leak of 1/16 a transition, so the loop slips at a mean error above half a sample, about 11 transitions after a whole sample of timing error. Lower values average fewer transitions and slip on noise, higher values recover more slowly from a boundary that is off by a sample or more.
    * - ``lock_windows``
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
@@ -385,7 +405,7 @@ Pipeline and cycle budget
    * - 8
      - Saturate the normalised values. Write lane 1's state.
    * - 9
-     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
+     - Loop filter, slip, amplitude, lock detector, soft symbol, transition losses, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
    * - 10
      - Write the oscillator and the symbol state; queue an event; form Es/N0.
    * - 11
@@ -425,7 +445,7 @@ The work of the stages is shared with the modules below, which take the types an
      - Lock windows and the loss-of-lock report.
    * - ``wr_trk_moments``
      - 9 to 11
-     - First and second Es/N0 moments.
+     - Transition losses and the first and second Es/N0 moments.
    * - ``wr_trk_esn0``
      - 5 to 10
      - Variance of v, its reciprocal and the Es/N0 ratio.
@@ -483,9 +503,9 @@ Memories
      - ``wr_fifo``
      - Symbol ends waiting for the combiner.
    * - Moments
-     - 32 x 89
+     - 32 x 119
      - ``wr_ram_2p``, read and write port (flops)
-     - Es/N0 moments, their count, and the previous symbol's \|Re P_n\| and transition.
+     - Es/N0 moments, their count, the two transition losses, and the previous symbol's \|Re P_n\| and transition.
    * - Event queue
      - 32 x 37
      - ``wr_fifo``

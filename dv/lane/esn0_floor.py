@@ -15,6 +15,9 @@ SAMPLES_PER_SYMBOL = 16
 SLIP_THRESHOLD = 256
 EDGE_LOSS = 4.5
 MOMENT_HOLDOFF = 48
+LEARN_SHIFT = 6
+LOOPS = (("integrating slip loop", True, None), ("leak 2^-4", True, 4), ("leak 2^-3", True, 3),
+         ("window at the transitions", False, None))
 NOISE_RMS = 600.0
 SYMBOLS = 600
 RATES = {1: "62.5 symbols/s", 5: "1,000 symbols/s"}
@@ -85,8 +88,11 @@ class Burst:
         return np.where(index < 0, 0.0, cumulative[np.clip(index, 0, len(cumulative) - 1)])
 
 
-def track(burst, slip_loop=True):
-    """Symbol values |Re P| x 256 / a, decisions and whole-sample window offsets."""
+def track(burst, slip_loop=True, leak=None):
+    """Symbol values |Re P| x 256 / a, decisions and whole-sample window offsets.
+
+    leak is the shift of the accumulator's leak at each transition, None for none.
+    """
     x = burst.samples
     position = int(math.ceil(burst.start(1)))
     accumulator = 0.0
@@ -115,7 +121,10 @@ def track(burst, slip_loop=True):
         # Add the timing error at a change of decision, from the boundary before the symbol
         if previous is not None and decision != previous:
             boundary = x[position - 2:position + 2].sum() * 256.0 / amplitude
-            accumulator += -boundary if previous else boundary
+            error = -boundary if previous else boundary
+            if leak is not None:
+                error -= math.floor(accumulator / 2 ** leak)
+            accumulator += error
 
         values.append(abs(prompt) * 256.0 / amplitude)
         decisions.append(decision)
@@ -136,6 +145,24 @@ def moment_values(values, decisions):
     """Moment values with the edge term, from the moment holdoff on."""
     lead, trail = transitions(decisions)
     moment = values + EDGE_LOSS * (lead + trail)
+    return moment[MOMENT_HOLDOFF:-1]
+
+
+def learned_values(values, decisions, step=LEARN_SHIFT):
+    """Moment values with each side's loss learned from the burst, from the moment holdoff on.
+
+    Each side's loss starts at EDGE_LOSS and follows the least-squares fit of |Re P| x 256 / a
+    to 256 less the two losses, with the indicators centred so the mean does not enter.
+    """
+    lead, trail = transitions(decisions)
+    losses = [EDGE_LOSS, EDGE_LOSS]
+    moment = np.empty(len(values))
+    for n, value in enumerate(values):
+        sides = (lead[n], trail[n])
+        moment[n] = value + losses[0] * sides[0] + losses[1] * sides[1]
+        residual = value - 256.0 + sum(loss * (side - 0.5) for loss, side in zip(losses, sides))
+        for k in range(2):
+            losses[k] += (-residual if sides[k] else residual) * 2.0 ** -step
     return moment[MOMENT_HOLDOFF:-1]
 
 
@@ -183,34 +210,56 @@ def main():
     print(f"floor: relative variance of the moment value at 60 dB, {args.bursts // 2} bursts of {SYMBOLS} symbols",
           flush=True)
     for rate, name in RATES.items():
-        for slip_loop, label in ((True, "slip loop"), (False, "window at the transitions")):
-            floors, class_floors, off_grid = [], [], []
+        for label, slip_loop, leak in LOOPS:
+            floors, class_floors, learned_floors, off_grid = [], [], [], []
             for _ in range(max(1, args.bursts // 2)):
-                values, decisions, offsets = track(Burst(rate, 60.0, rng), slip_loop)
+                values, decisions, offsets = track(Burst(rate, 60.0, rng), slip_loop, leak)
                 moment = moment_values(values, decisions)
+                learned = learned_values(values, decisions)
                 floors.append(moment.var() / moment.mean() ** 2)
                 class_floors.append(class_floor(moment, decisions))
+                learned_floors.append(learned.var() / learned.mean() ** 2)
                 off_grid.append(np.mean(offsets[MOMENT_HOLDOFF:] != 0))
             floor = float(np.mean(floors))
             print(f"  {name}, {label}: floor {floor:.2e} ({256.0 * math.sqrt(floor):.1f} of 256 RMS, "
                   f"ceiling {10.0 * math.log10(1.0 / (2.0 * floor)):.1f} dB), "
+                  f"{float(np.mean(learned_floors)):.2e} with each side's loss learned, "
                   f"{float(np.mean(class_floors)):.2e} with a mean for each side of transition, "
                   f"windows a whole sample off {100.0 * float(np.mean(off_grid)):.0f} %", flush=True)
 
-    # Compare the error with and without the halfbands and the slip loop
+    # Count the windows off the grid on noisy bursts
+    print(f"timing: windows a whole sample off, {args.bursts} bursts of {SYMBOLS} symbols", flush=True)
+    for rate, name in RATES.items():
+        for esn0_db in (3.0, 7.8, 12.0):
+            cells = []
+            for label, slip_loop, leak in LOOPS[:-1]:
+                off_grid = []
+                for _ in range(args.bursts):
+                    _, _, offsets = track(Burst(rate, esn0_db, rng), slip_loop, leak)
+                    off_grid.append(np.mean(offsets[MOMENT_HOLDOFF:] != 0))
+                cells.append(f"{label} {100.0 * float(np.mean(off_grid)):.1f} %")
+            print(f"  {name} at {esn0_db:.1f} dB: " + ", ".join(cells), flush=True)
+
+    # Compare the error of each loop and estimator, with and without the halfbands
     print(f"Es/N0 error: mean and standard deviation over {args.bursts} bursts of {SYMBOLS} symbols", flush=True)
     for rate, name in RATES.items():
-        for esn0_db in (12.0, 20.0, 22.0, 24.0):
+        for esn0_db in (3.0, 12.0, 20.0, 22.0, 24.0):
             cells = []
-            for halfbands, slip_loop, label in ((True, True, "slip loop"),
-                                                (True, False, "window at the transitions"),
-                                                (False, True, "no halfbands")):
-                errors = []
-                for _ in range(args.bursts):
-                    values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop)
-                    errors.append(esn0_error_db(moment_values(values, decisions), esn0_db))
-                cells.append(f"{label} {np.mean(errors):+.2f} / {np.std(errors):.2f} dB")
-            print(f"  {name} at {esn0_db:.0f} dB: " + ", ".join(cells), flush=True)
+            for halfbands in (True, False):
+                for label, slip_loop, leak in LOOPS:
+                    if not halfbands and not slip_loop:
+                        continue
+                    fixed, learned = [], []
+                    for _ in range(args.bursts):
+                        values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop, leak)
+                        fixed.append(esn0_error_db(moment_values(values, decisions), esn0_db))
+                        learned.append(esn0_error_db(learned_values(values, decisions), esn0_db))
+                    cells.append(f"{label}{'' if halfbands else ', no halfbands'}: "
+                                 f"fixed {np.mean(fixed):+.2f} / {np.std(fixed):.2f} dB, "
+                                 f"learned {np.mean(learned):+.2f} / {np.std(learned):.2f} dB")
+            print(f"  {name} at {esn0_db:.0f} dB:", flush=True)
+            for cell in cells:
+                print(f"    {cell}", flush=True)
 
     # Bound the ratio's own arithmetic
     print("fixed-point ratio: rounding of mu, m2 and the reciprocal table", flush=True)
