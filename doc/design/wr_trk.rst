@@ -101,7 +101,7 @@ The indicators are centred, so the fit does not depend on the mean of \|Re P_n\|
 At every symbol end the held symbol, with \|Re P_n\| = h (12 bits), a from the held transition and b from the new decision, takes these steps in this order:
 
 #. If the moments are not valid and their count is 0 (the first symbol end after the start of TIMING or TRACK), L and T start at 1,152 (4.5 with 8 fraction bits). Otherwise they are the stored values.
-#. The moment value, with one fraction bit, is 2 h + a ((L + 64) >>> 7) + b ((T + 64) >>> 7), and 0 if that is negative.
+#. The moment value, with one fraction bit, is 2 h + a (L >>> 7) + b (T >>> 7), and 0 if that is negative.
 #. The residual, with 9 fraction bits, is r = 512 (h - 256) + (L if a, else -L) + (T if b, else -T).
 #. L takes L + ((-r if a, else r) + 64) >>> 7 and T takes T + ((-r if b, else r) + 64) >>> 7, each saturated to -2^14 to 2^14 - 1. This is a step of 2^-6 in each side's loss.
 #. The moment value of step 2 enters the moments, and the new L and T are written with them.
