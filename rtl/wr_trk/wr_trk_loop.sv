@@ -35,7 +35,9 @@ module wr_trk_loop
   assign phase_step = NCO_W'((37'(carrier_error) <<< 24) >>> loop_kp);
   assign freq_sum = (NCO_W + 1)'(s9_oscillator.freq) +
       (NCO_W + 1)'((33'(carrier_error) <<< 20) >>> loop_ki);
-  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_error);
+  // Leak the accumulator by 2^-timing_gain, so a steady error below half a sample never slips
+  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_error) -
+      (s9_ctx.timing_acc >>> timing_gain);
   assign timing_threshold = TIMING_ACC_W'(1) << (5'(timing_gain) + 5'(TIMING_SHIFT));
   assign soft_full = s9_norm_i >>> SOFT_SHIFT;
 

@@ -14,6 +14,13 @@ module wr_trk_moments
     output moments_t              s11_moments_next
 );
 
+  // Transition loss constants
+  localparam logic signed [LOSS_W-1:0] START_LOSS = LOSS_W'(LOSS_START);
+  localparam logic signed [RESIDUAL_W-1:0] STEP_HALF = RESIDUAL_W'(1 << (LOSS_STEP_SHIFT - 1));
+  localparam logic signed [RESIDUAL_W-1:0] MEAN_VALUE = RESIDUAL_W'(1 << NORM_BITS);
+  localparam logic signed [RESIDUAL_W-1:0] MAX_LOSS = RESIDUAL_W'((1 << (LOSS_W - 1)) - 1);
+  localparam logic signed [RESIDUAL_W-1:0] MIN_LOSS = -RESIDUAL_W'(1 << (LOSS_W - 1));
+
   // Stage 9 moment step
   logic           [            MU_W-1:0] s9_mu_next;
   logic           [  MOMENT_COUNT_W-1:0] s9_count_next;
@@ -22,6 +29,24 @@ module wr_trk_moments
   logic           [  MOMENT_VALUE_W-1:0] s9_moment_value;
   moment_action_e                        s9_moment_action;
   logic signed    [            MU_W+1:0] moment_half;
+
+  // Stage 9 transition losses
+  logic                                  s9_loss_restart;
+  logic signed    [          LOSS_W-1:0] s9_lead_loss;
+  logic signed    [          LOSS_W-1:0] s9_trail_loss;
+  logic signed    [          NORM_W+3:0] held_value;
+  logic signed    [          NORM_W+3:0] lead_value;
+  logic signed    [          NORM_W+3:0] trail_value;
+  logic signed    [          NORM_W+3:0] value_sum;
+  logic signed    [      RESIDUAL_W-1:0] held_wide;
+  logic signed    [      RESIDUAL_W-1:0] residual;
+  logic signed    [      RESIDUAL_W-1:0] residual_sum;
+  logic signed    [      RESIDUAL_W-1:0] lead_step;
+  logic signed    [      RESIDUAL_W-1:0] trail_step;
+  logic signed    [      RESIDUAL_W-1:0] lead_sum;
+  logic signed    [      RESIDUAL_W-1:0] trail_sum;
+  logic signed    [          LOSS_W-1:0] lead_next;
+  logic signed    [          LOSS_W-1:0] trail_next;
 
   // Stages 10 and 11: second moment
   moments_t                              s10_moments;
@@ -36,10 +61,49 @@ module wr_trk_moments
 
   assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
 
+  // Take the losses as stored, or restart them with the moments
+  assign s9_loss_restart = !s9_moments.valid && (s9_moments.count == '0);
+  assign s9_lead_loss = s9_loss_restart ? START_LOSS : s9_moments.lead_loss;
+  assign s9_trail_loss = s9_loss_restart ? START_LOSS : s9_moments.trail_loss;
+
   // Weigh the previous symbol, now that the transitions on both sides of it are known
   assign s9_trail = decision_valid && (s9_negative != decision);
-  assign s9_moment_value = {1'b0, s9_moments.held_abs, 1'b0} +
-      MOMENT_VALUE_W'(EDGE_LOSS * (32'(s9_moments.held_lead) + 32'(s9_trail)));
+  assign held_value = {3'b000, s9_moments.held_abs, 1'b0};
+  assign lead_value = (NORM_W + 4)'(s9_lead_loss >>> LOSS_VALUE_SHIFT);
+  assign trail_value = (NORM_W + 4)'(s9_trail_loss >>> LOSS_VALUE_SHIFT);
+  assign value_sum = held_value + (s9_moments.held_lead ? lead_value : '0) +
+      (s9_trail ? trail_value : '0);
+  assign s9_moment_value = (value_sum < 0) ? '0 : MOMENT_VALUE_W'(value_sum);
+
+  // Fit each side's loss to the symbol by a step of 2^-6, the sides centred on one half
+  assign held_wide = {{(RESIDUAL_W - NORM_W) {1'b0}}, s9_moments.held_abs};
+  assign residual = (held_wide - MEAN_VALUE) <<< RESIDUAL_FRACTION;
+  assign residual_sum = residual +
+      (s9_moments.held_lead ? RESIDUAL_W'(s9_lead_loss) : -RESIDUAL_W'(s9_lead_loss)) +
+      (s9_trail ? RESIDUAL_W'(s9_trail_loss) : -RESIDUAL_W'(s9_trail_loss));
+  assign lead_step = ((s9_moments.held_lead ? -residual_sum : residual_sum) + STEP_HALF) >>>
+      LOSS_STEP_SHIFT;
+  assign trail_step = ((s9_trail ? -residual_sum : residual_sum) + STEP_HALF) >>> LOSS_STEP_SHIFT;
+  assign lead_sum = RESIDUAL_W'(s9_lead_loss) + lead_step;
+  assign trail_sum = RESIDUAL_W'(s9_trail_loss) + trail_step;
+
+  // Saturate the losses
+  always_comb begin
+    if (lead_sum > MAX_LOSS) begin
+      lead_next = LOSS_W'(MAX_LOSS);
+    end else if (lead_sum < MIN_LOSS) begin
+      lead_next = LOSS_W'(MIN_LOSS);
+    end else begin
+      lead_next = LOSS_W'(lead_sum);
+    end
+    if (trail_sum > MAX_LOSS) begin
+      trail_next = LOSS_W'(MAX_LOSS);
+    end else if (trail_sum < MIN_LOSS) begin
+      trail_next = LOSS_W'(MIN_LOSS);
+    end else begin
+      trail_next = LOSS_W'(trail_sum);
+    end
+  end
 
   // Weigh a symbol's moments by about 1 / (count + 1), and by no less than 1/1,024
   always_comb begin
@@ -83,8 +147,10 @@ module wr_trk_moments
     s10_moments.mu    <= s9_mu_next;
     s10_moments.count <= s9_count_next;
     if (symbol_end) begin
-      s10_moments.held_abs  <= abs_norm_i;
-      s10_moments.held_lead <= s9_trail;
+      s10_moments.lead_loss  <= lead_next;
+      s10_moments.trail_loss <= trail_next;
+      s10_moments.held_abs   <= abs_norm_i;
+      s10_moments.held_lead  <= s9_trail;
     end
     s10_moment_shift  <= s9_moment_shift;
     s10_moment_action <= s9_moment_action;

@@ -44,11 +44,19 @@ package wr_trk_pkg;
   localparam int unsigned ESN0_PRODUCT_W = MU_SQUARE_W + 17;
   localparam int unsigned MOMENT_HOLDOFF = 48;
 
-  // The DDC's halfbands smooth every transition, so a symbol loses about 4.5/256 of the mean
-  // amplitude for each transition beside it. The moments add that back to each symbol, with
-  // one fraction bit, so the loss counts neither as noise nor against the signal.
-  localparam int unsigned EDGE_LOSS = 9;
+  // The DDC's halfbands smooth every transition, so a symbol loses some of its amplitude for
+  // each transition beside it. The moments add each side's loss, learned from the burst, back
+  // to the symbol with one fraction bit, so the loss counts neither as noise nor against the
+  // signal. Both losses start at 4.5, the mean loss of a transition.
   localparam int unsigned MOMENT_VALUE_W = NORM_W + 2;
+  localparam int unsigned LOSS_W = 15;
+  localparam int unsigned LOSS_FRACTION = 8;
+  localparam int unsigned LOSS_START = 9 << (LOSS_FRACTION - 1);
+  localparam int unsigned LOSS_VALUE_SHIFT = LOSS_FRACTION - 1;
+  localparam int unsigned LEARN_SHIFT = 6;
+  localparam int unsigned RESIDUAL_FRACTION = LOSS_FRACTION + 1;
+  localparam int unsigned LOSS_STEP_SHIFT = RESIDUAL_FRACTION - LOSS_FRACTION + LEARN_SHIFT;
+  localparam int unsigned RESIDUAL_W = 24;
   localparam int unsigned COUNT_W = 5;
 
   // Lane combiner. Estimates keep 12 fraction bits, so the longest average (2^11 symbols) never
@@ -213,6 +221,8 @@ package wr_trk_pkg;
     logic [MOMENT_COUNT_W-1:0] count;
     logic [MU_W-1:0]           mu;
     logic [M2_W-1:0]           m2;
+    logic signed [LOSS_W-1:0]  lead_loss;
+    logic signed [LOSS_W-1:0]  trail_loss;
     logic [NORM_W-1:0]         held_abs;
     logic                      held_lead;
   } moments_t;
