@@ -63,7 +63,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Timing error
      - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
    * - Slip
-     - At each timing error the 22-bit accumulator t leaks and adds e_t: t' = t + e_t - (t >>> ``timing_gain``), the shift arithmetic (rounded toward minus infinity). At t' >= 2^(``timing_gain`` + 4) the next symbol takes 17 samples, at t' <= -2^(``timing_gain`` + 4) 15, and the accumulator restarts at 0. Otherwise it takes t'. Symbols without a timing error leave t unchanged.
+     - At each timing error the 22-bit accumulator t leaks and adds e_t less a dead band of 4: t' = t + d - (t >>> ``timing_gain``), where d is e_t - 4 for e_t > 4, e_t + 4 for e_t < -4 and 0 otherwise, and the shift is arithmetic (rounded toward minus infinity). At t' >= 2^(``timing_gain`` + 4) the next symbol takes 17 samples, at t' <= -2^(``timing_gain`` + 4) 15, and the accumulator restarts at 0. Otherwise it takes t'. Symbols without a timing error leave t unchanged.
    * - Amplitude
      - a += (\|Re P\| - a) >> 4, rounded down.
    * - Lock detector
@@ -113,9 +113,11 @@ The learning noise of the 2^-6 step adds about 1/128 of the variance of \|Re P_n
 The fit leaves out what a transition on both sides costs beyond the two single losses, and it learns a loss only while the window stays at one sample.
 The slip loop therefore has a leak, so that it holds its sample at high Es/N0.
 Without it the accumulator integrates the small timing error left at the best sample until it slips to a neighbouring sample and comes back some 8 transitions later, so that a fifth to a third of the windows sit a whole sample off and a transition inside the window costs up to 1/8 of the symbol.
-With a leak of 2^-g, where g is ``timing_gain``, a steady timing error e_t settles the accumulator at e_t x 2^g against the threshold of 2^(g + 4), so it slips only for a mean error above 16, half a sample at the mean amplitude, whatever the setting.
-The symbol clock's drift of 20 ppm moves the transition by a sample in some 3,000 symbols, which the loop follows by slipping as the mean error passes half a sample.
-A boundary a whole sample off gives a mean error of about 32 and slips after about 11 transitions, against 8 without the leak, and one two samples off after 5, as before.
+With a leak of 2^-g, where g is ``timing_gain``, a steady step d settles the accumulator at d x 2^g against the threshold of 2^(g + 4), so it slips only for a mean step above 16, whatever the setting.
+A boundary off by x samples gives a timing error of about 32 x at the mean amplitude, so with the dead band of 4 the loop slips once the boundary is about 5/8 of a sample off and then sits about 3/8 of a sample off on the other side.
+The margin of 1/8 of a sample on either side keeps a transition that lies halfway between two samples from moving the window back and forth, which mixes the two sides' losses.
+The symbol clock's drift of 20 ppm moves the transition by a sample in some 3,000 symbols, which the loop follows with a slip each time the boundary passes 5/8 of a sample.
+A boundary a whole sample off gives a step of about 28 and slips after about 13 transitions, against 8 without the leak, and one two samples off after about 5, as before.
 On noise alone the leak bounds the accumulator's spread, so noise slips are rarer than with the plain integrator, for which every path reaches the threshold in the end.
 
 Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
@@ -335,7 +337,7 @@ Channel settings
      - Integral gain 0.0123. Each step down doubles the integral gain.
    * - ``timing_gain``
      - 4
-     - Slip threshold 256 and a leak of 1/16 a transition, so the loop slips at a mean error above half a sample, about 11 transitions after a whole sample of timing error. Lower values average fewer transitions and slip on noise, higher values recover more slowly from a boundary that is off by a sample or more.
+     - Slip threshold 256 and a leak of 1/16 a transition, so the loop slips once the boundary is about 5/8 of a sample off, about 13 transitions after a whole sample of timing error. Lower values average fewer transitions and slip on noise, higher values recover more slowly from a boundary that is off by a sample or more.
    * - ``lock_windows``
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.

@@ -22,21 +22,36 @@ module wr_trk_loop
   logic                           s9_negative;
   logic signed [     ERROR_W-1:0] carrier_error;
   logic signed [     ERROR_W-1:0] timing_error;
+  logic signed [     ERROR_W-1:0] timing_step;
   logic        [       NCO_W-1:0] phase_step;
   logic signed [         NCO_W:0] freq_sum;
   logic signed [TIMING_ACC_W-1:0] timing_sum;
   logic signed [TIMING_ACC_W-1:0] timing_threshold;
   logic signed [      NORM_W-1:0] soft_full;
 
+  localparam logic signed [ERROR_W-1:0] DEAD_BAND = ERROR_W'(TIMING_DEAD_BAND);
+
   // Form the phase and timing errors
-  assign s9_negative = s9_work.negative;
+  assign s9_negative   = s9_work.negative;
   assign carrier_error = s9_negative ? -ERROR_W'(s9_norm_q) : ERROR_W'(s9_norm_q);
-  assign timing_error = s9_ctx.decision ? -ERROR_W'(s9_norm_boundary) : ERROR_W'(s9_norm_boundary);
+  assign timing_error  = s9_ctx.decision ? -ERROR_W'(s9_norm_boundary) : ERROR_W'(s9_norm_boundary);
+
+  // Take a dead band off the timing error, so the loop holds a boundary between two samples
+  always_comb begin
+    if (timing_error > DEAD_BAND) begin
+      timing_step = timing_error - DEAD_BAND;
+    end else if (timing_error < -DEAD_BAND) begin
+      timing_step = timing_error + DEAD_BAND;
+    end else begin
+      timing_step = '0;
+    end
+  end
+
   assign phase_step = NCO_W'((37'(carrier_error) <<< 24) >>> loop_kp);
   assign freq_sum = (NCO_W + 1)'(s9_oscillator.freq) +
       (NCO_W + 1)'((33'(carrier_error) <<< 20) >>> loop_ki);
   // Leak the accumulator by 2^-timing_gain, so a steady error below half a sample never slips
-  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_error) -
+  assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_step) -
       (s9_ctx.timing_acc >>> timing_gain);
   assign timing_threshold = TIMING_ACC_W'(1) << (5'(timing_gain) + 5'(TIMING_SHIFT));
   assign soft_full = s9_norm_i >>> SOFT_SHIFT;

@@ -18,6 +18,7 @@ package wr_trk_pkg;
   localparam int unsigned MOMENT_COUNT_W = 10;
   localparam int unsigned LOCK_WINDOW = 32;
   localparam int unsigned TIMING_SHIFT = 4;
+  localparam int unsigned TIMING_DEAD_BAND = 4;
 
   // Word widths
   localparam int unsigned ROTATED_W = TAP_W + 1;
