@@ -16,8 +16,13 @@ SLIP_THRESHOLD = 256
 EDGE_LOSS = 4.5
 MOMENT_HOLDOFF = 48
 LEARN_SHIFT = 6
-LOOPS = (("integrating slip loop", True, None), ("leak 2^-4", True, 4), ("leak 2^-3", True, 3),
-         ("window at the transitions", False, None))
+DEAD_BAND = 4.0
+PREAMBLE_CARRIER = 64
+PREAMBLE_ALTERNATING = 32
+TRACK_START = 80
+LOOPS = (("integrating slip loop", True, None, 0.0), ("leak 2^-4", True, 4, 0.0),
+         ("leak 2^-3", True, 3, 0.0), ("leak 2^-4, dead band 4", True, 4, DEAD_BAND),
+         ("window at the transitions", False, None, 0.0))
 NOISE_RMS = 600.0
 SYMBOLS = 600
 RATES = {1: "62.5 symbols/s", 5: "1,000 symbols/s"}
@@ -57,10 +62,15 @@ def step_response(rate):
 class Burst:
     """Tap samples of one burst, as the lane's generator makes them."""
 
-    def __init__(self, rate, esn0_db, rng, halfbands=True):
+    def __init__(self, rate, esn0_db, rng, halfbands=True, preamble=False):
         self.ppm = rng.uniform(-20.0, 20.0)
         self.phase = rng.uniform(0.0, 1.0)
         bits = rng.integers(0, 2, SYMBOLS)
+        if preamble:
+            # Carrier, then alternating symbols, as the burst format starts
+            bits[:PREAMBLE_CARRIER] = 0
+            alternating = np.arange(PREAMBLE_ALTERNATING) % 2 == 0
+            bits[PREAMBLE_CARRIER:PREAMBLE_CARRIER + PREAMBLE_ALTERNATING] = alternating
         levels = np.concatenate(([0.0], np.where(bits == 1, -1.0, 1.0), [0.0]))
         amplitude = math.sqrt(10.0 ** (esn0_db / 10.0) * 2.0 * NOISE_RMS ** 2 / SAMPLES_PER_SYMBOL)
 
@@ -88,10 +98,11 @@ class Burst:
         return np.where(index < 0, 0.0, cumulative[np.clip(index, 0, len(cumulative) - 1)])
 
 
-def track(burst, slip_loop=True, leak=None):
+def track(burst, slip_loop=True, leak=None, dead_band=0.0):
     """Symbol values |Re P| x 256 / a, decisions and whole-sample window offsets.
 
-    leak is the shift of the accumulator's leak at each transition, None for none.
+    leak is the shift of the accumulator's leak at each transition, None for none, and
+    dead_band is taken off the size of every timing error.
     """
     x = burst.samples
     position = int(math.ceil(burst.start(1)))
@@ -122,6 +133,7 @@ def track(burst, slip_loop=True, leak=None):
         if previous is not None and decision != previous:
             boundary = x[position - 2:position + 2].sum() * 256.0 / amplitude
             error = -boundary if previous else boundary
+            error = math.copysign(max(abs(error) - dead_band, 0.0), error)
             if leak is not None:
                 error -= math.floor(accumulator / 2 ** leak)
             accumulator += error
@@ -148,22 +160,25 @@ def moment_values(values, decisions):
     return moment[MOMENT_HOLDOFF:-1]
 
 
-def learned_values(values, decisions, step=LEARN_SHIFT):
+def learned_values(values, decisions, step=LEARN_SHIFT, start=0):
     """Moment values with each side's loss learned from the burst, from the moment holdoff on.
 
-    Each side's loss starts at EDGE_LOSS and follows the least-squares fit of |Re P| x 256 / a
-    to 256 less the two losses, with the indicators centred so the mean does not enter.
+    Each side's loss starts at EDGE_LOSS at symbol start and follows the least-squares fit of
+    |Re P| x 256 / a to 256 less the two losses, with the indicators centred so the mean does
+    not enter.
     """
     lead, trail = transitions(decisions)
     losses = [EDGE_LOSS, EDGE_LOSS]
-    moment = np.empty(len(values))
+    moment = np.zeros(len(values))
     for n, value in enumerate(values):
+        if n < start:
+            continue
         sides = (lead[n], trail[n])
         moment[n] = value + losses[0] * sides[0] + losses[1] * sides[1]
         residual = value - 256.0 + sum(loss * (side - 0.5) for loss, side in zip(losses, sides))
         for k in range(2):
             losses[k] += (-residual if sides[k] else residual) * 2.0 ** -step
-    return moment[MOMENT_HOLDOFF:-1]
+    return moment[start + MOMENT_HOLDOFF:-1]
 
 
 def class_floor(moment, decisions):
@@ -210,10 +225,10 @@ def main():
     print(f"floor: relative variance of the moment value at 60 dB, {args.bursts // 2} bursts of {SYMBOLS} symbols",
           flush=True)
     for rate, name in RATES.items():
-        for label, slip_loop, leak in LOOPS:
+        for label, slip_loop, leak, dead_band in LOOPS:
             floors, class_floors, learned_floors, off_grid = [], [], [], []
             for _ in range(max(1, args.bursts // 2)):
-                values, decisions, offsets = track(Burst(rate, 60.0, rng), slip_loop, leak)
+                values, decisions, offsets = track(Burst(rate, 60.0, rng), slip_loop, leak, dead_band)
                 moment = moment_values(values, decisions)
                 learned = learned_values(values, decisions)
                 floors.append(moment.var() / moment.mean() ** 2)
@@ -232,10 +247,10 @@ def main():
     for rate, name in RATES.items():
         for esn0_db in (3.0, 7.8, 12.0):
             cells = []
-            for label, slip_loop, leak in LOOPS[:-1]:
+            for label, slip_loop, leak, dead_band in LOOPS[:-1]:
                 off_grid = []
                 for _ in range(args.bursts):
-                    _, _, offsets = track(Burst(rate, esn0_db, rng), slip_loop, leak)
+                    _, _, offsets = track(Burst(rate, esn0_db, rng), slip_loop, leak, dead_band)
                     off_grid.append(np.mean(offsets[MOMENT_HOLDOFF:] != 0))
                 cells.append(f"{label} {100.0 * float(np.mean(off_grid)):.1f} %")
             print(f"  {name} at {esn0_db:.1f} dB: " + ", ".join(cells), flush=True)
@@ -246,17 +261,37 @@ def main():
         for esn0_db in (3.0, 12.0, 20.0, 22.0, 24.0):
             cells = []
             for halfbands in (True, False):
-                for label, slip_loop, leak in LOOPS:
+                for label, slip_loop, leak, dead_band in LOOPS:
                     if not halfbands and not slip_loop:
                         continue
                     fixed, learned = [], []
                     for _ in range(args.bursts):
-                        values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop, leak)
+                        values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop, leak, dead_band)
                         fixed.append(esn0_error_db(moment_values(values, decisions), esn0_db))
                         learned.append(esn0_error_db(learned_values(values, decisions), esn0_db))
                     cells.append(f"{label}{'' if halfbands else ', no halfbands'}: "
                                  f"fixed {np.mean(fixed):+.2f} / {np.std(fixed):.2f} dB, "
                                  f"learned {np.mean(learned):+.2f} / {np.std(learned):.2f} dB")
+            print(f"  {name} at {esn0_db:.0f} dB:", flush=True)
+            for cell in cells:
+                print(f"    {cell}", flush=True)
+
+    # Follow the burst format: learning from the start of tracking in the alternating symbols
+    print(f"with the preamble: Es/N0 error, losses learned from symbol {TRACK_START}, "
+          f"{args.bursts} bursts of {SYMBOLS} symbols", flush=True)
+    for rate, name in RATES.items():
+        for esn0_db in (20.0, 24.0):
+            cells = []
+            for label, slip_loop, leak, dead_band in LOOPS[:-1]:
+                fixed, learned = [], []
+                for _ in range(args.bursts):
+                    values, decisions, _ = track(Burst(rate, esn0_db, rng, preamble=True), slip_loop, leak,
+                                                 dead_band)
+                    fixed.append(esn0_error_db(moment_values(values[TRACK_START:], decisions[TRACK_START:]),
+                                               esn0_db))
+                    learned.append(esn0_error_db(learned_values(values, decisions, start=TRACK_START), esn0_db))
+                cells.append(f"{label}: fixed {np.mean(fixed):+.2f} / {np.std(fixed):.2f} dB, "
+                             f"learned {np.mean(learned):+.2f} / {np.std(learned):.2f} dB")
             print(f"  {name} at {esn0_db:.0f} dB:", flush=True)
             for cell in cells:
                 print(f"    {cell}", flush=True)
