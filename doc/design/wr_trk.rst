@@ -73,9 +73,9 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Es/N0 moments
      - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + (L if a transition leads the symbol) + (T if one trails it) is taken one symbol late, once the next decision is known, and L and T are the symbol's transition losses learned from the burst (below). They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
    * - Transition losses
-     - L (leading side) and T (trailing side) are signed 15-bit values with 8 fraction bits, updated at every symbol end that steps the moments, from the start of TRACK on, as given under Es/N0 estimate.
+     - L (leading side) and T (trailing side) are signed 15-bit values with 8 fraction bits. They restart as the moments start and are updated at every symbol that enters the moments, as given under Es/N0 estimate.
    * - Es/N0
-     - esn0 = 132 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 33/32, as an unsigned 8.8 ratio through the reciprocal table. The 33/32 is applied as r^2 + (r^2 >> 5). It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
+     - esn0 = 134 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 67/64, as an unsigned 8.8 ratio through the reciprocal table. The 67/64 is applied as r^2 + (r^2 >> 5) + (r^2 >> 6), each shift rounded down. It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
    * - Loop word
      - ``nco_word`` + (w >>> (7 - r)), r = min(``rate``, 5), which converts w to a 64 kS/s NCO word.
 
@@ -100,15 +100,19 @@ The indicators are centred, so the fit does not depend on the mean of \|Re P_n\|
 
 At every symbol end the held symbol, with \|Re P_n\| = h (12 bits), a from the held transition and b from the new decision, takes these steps in this order:
 
-#. If the moments are not valid and their count is 0 (the first symbol end after the start of TIMING or TRACK), L and T start at 1,152 (4.5 with 8 fraction bits). Otherwise they are the stored values.
+#. When the moments start (they are not valid and their count has reached 48), L and T start at 1,152 (4.5 with 8 fraction bits). Otherwise they are the stored values.
 #. The moment value, with one fraction bit, is 2 h + a (L >>> 7) + b (T >>> 7), and 0 if that is negative.
-#. The residual, with 9 fraction bits, is r = 512 (h - 256) + (L if a, else -L) + (T if b, else -T).
-#. L takes L + ((-r if a, else r) + 64) >>> 7 and T takes T + ((-r if b, else r) + 64) >>> 7, each saturated to -2^14 to 2^14 - 1. This is a step of 2^-6 in each side's loss.
-#. The moment value of step 2 enters the moments, and the new L and T are written with them.
+#. If the moments start or are valid, the residual, with 9 fraction bits, is r = 512 (h - 256) + (L if a, else -L) + (T if b, else -T), and L takes L + ((-r if a, else r) + 64) >>> 7 and T takes T + ((-r if b, else r) + 64) >>> 7, each saturated to -2^14 to 2^14 - 1. This is a step of 2^-6 in each side's loss. During the 48 symbols before the moments start, L and T keep their stored values.
+#. The moment value of step 2 enters the moments, and L and T are written with them.
 
 The shifts are arithmetic (rounded toward minus infinity).
-The first symbol end after a restart uses the symbol that was held before it, whose transition flag may come from before the restart, as the moments always have.
-The learning noise of the 2^-6 step adds about 1/128 of the variance of \|Re P_n\| to that of v and lowers the estimate by about 0.03 dB.
+The losses are not learned before the moments start, for two reasons.
+The preamble holds a single class of symbol (no transition in the carrier, two in the alternating symbols), which the fit cannot split, and the window may still be pulling in from the timing search's boundary, with transitions inside it.
+Either would leave L and T far off when the moments start, and a short frame would not outlast the error.
+
+The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
+Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
+The squared mean is therefore scaled by 1/64 more than the 33/32 for the amplitude average (below), 67/64 in all.
 
 The fit leaves out what a transition on both sides costs beyond the two single losses, and it learns a loss only while the window stays at one sample.
 The slip loop therefore has a leak, so that it holds its sample at high Es/N0.
@@ -121,7 +125,7 @@ A boundary a whole sample off gives a step of about 28 and slips after about 13 
 On noise alone the leak bounds the accumulator's spread, so noise slips are rarer than with the plain integrator, for which every path reaches the threshold in the end.
 
 Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
-That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, so the factor 33/32 removes it.
+That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, which the 33/32 of the factor 67/64 removes.
 
 The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, over 658 to 664 bursts per point of 8 to 64 bytes at 62.5 and 1,000 symbols/s.
 It pools three runs of each test: the test's own arguments (seed 1, 32 bursts per point and rate), ``+seed=2 +bursts=200`` and ``+seed=3 +bursts=100``, the last two with ``+max_cycles=3000000000`` added and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=2 +mode=estimates +ddc=1 +bursts=200 +max_cycles=3000000000"``).
@@ -403,7 +407,7 @@ Pipeline and cycle budget
    * - 6, 7
      - Normalise the prompt and the boundary sum (two stages).
    * - 7
-     - Variance of v and its reciprocal; scale the squared mean by 33/32. Take the rescaled prompt and amplitude into the symbol state.
+     - Variance of v and its reciprocal; scale the squared mean by 67/64. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
      - Saturate the normalised values. Write lane 1's state.
    * - 9

@@ -49,9 +49,10 @@ module wr_trk_esn0
 
   // Carry the variance flags to the product
   always_ff @(posedge clk) begin
-    // Scale the squared mean by 33/32, which undoes the noise of the amplitude average. That
-    // noise adds 1/31 of the symbol noise to the variance of every normalised value.
-    s8_mu_square          <= mu_square + (mu_square >>> 5);
+    // Scale the squared mean by 1 + 1/32 + 1/64, which undoes two noises that add to the
+    // variance of every moment value: that of the amplitude average (1/31 of the symbol noise)
+    // and that of the learned transition losses (1/64 of it).
+    s8_mu_square          <= mu_square + (mu_square >>> 5) + (mu_square >>> 6);
     s8_no_variance        <= (s7_variance <= 0);
     s9_no_variance        <= s8_no_variance;
     s9_variance_exponent  <= variance_exponent;

@@ -32,6 +32,7 @@ module wr_trk_moments
 
   // Stage 9 transition losses
   logic                                  s9_loss_restart;
+  logic                                  s9_learning;
   logic signed    [          LOSS_W-1:0] s9_lead_loss;
   logic signed    [          LOSS_W-1:0] s9_trail_loss;
   logic signed    [          NORM_W+3:0] held_value;
@@ -61,8 +62,10 @@ module wr_trk_moments
 
   assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
 
-  // Take the losses as stored, or restart them with the moments
-  assign s9_loss_restart = !s9_moments.valid && (s9_moments.count == '0);
+  // Restart the losses as the moments start, and learn them only while the moments run
+  assign s9_loss_restart = !s9_moments.valid &&
+      (s9_moments.count >= MOMENT_COUNT_W'(MOMENT_HOLDOFF));
+  assign s9_learning = symbol_end && (s9_moments.valid || s9_loss_restart);
   assign s9_lead_loss = s9_loss_restart ? START_LOSS : s9_moments.lead_loss;
   assign s9_trail_loss = s9_loss_restart ? START_LOSS : s9_moments.trail_loss;
 
@@ -146,11 +149,13 @@ module wr_trk_moments
     s10_moments       <= s9_moments;
     s10_moments.mu    <= s9_mu_next;
     s10_moments.count <= s9_count_next;
-    if (symbol_end) begin
+    if (s9_learning) begin
       s10_moments.lead_loss  <= lead_next;
       s10_moments.trail_loss <= trail_next;
-      s10_moments.held_abs   <= abs_norm_i;
-      s10_moments.held_lead  <= s9_trail;
+    end
+    if (symbol_end) begin
+      s10_moments.held_abs  <= abs_norm_i;
+      s10_moments.held_lead <= s9_trail;
     end
     s10_moment_shift  <= s9_moment_shift;
     s10_moment_action <= s9_moment_action;
