@@ -163,15 +163,15 @@ def moment_values(values, decisions):
 def learned_values(values, decisions, step=LEARN_SHIFT, start=0):
     """Moment values with each side's loss learned from the burst, from the moment holdoff on.
 
-    Each side's loss starts at EDGE_LOSS at symbol start and follows the least-squares fit of
-    |Re P| x 256 / a to 256 less the two losses, with the indicators centred so the mean does
-    not enter.
+    Tracking starts at symbol start. Each side's loss starts at EDGE_LOSS as the moments start
+    and follows the least-squares fit of |Re P| x 256 / a to 256 less the two losses, with the
+    indicators centred so the mean does not enter.
     """
     lead, trail = transitions(decisions)
     losses = [EDGE_LOSS, EDGE_LOSS]
     moment = np.zeros(len(values))
     for n, value in enumerate(values):
-        if n < start:
+        if n < start + MOMENT_HOLDOFF:
             continue
         sides = (lead[n], trail[n])
         moment[n] = value + losses[0] * sides[0] + losses[1] * sides[1]
@@ -189,9 +189,14 @@ def class_floor(moment, decisions):
     return within / len(moment) / moment.mean() ** 2
 
 
-def esn0_error_db(moment, esn0_db):
+def esn0_error_db(moment, esn0_db, scale=33.0 / 32.0):
     mean = moment.mean()
-    return 10.0 * math.log10(mean * mean * 33.0 / 32.0 / (2.0 * moment.var())) - esn0_db
+    return 10.0 * math.log10(mean * mean * scale / (2.0 * moment.var())) - esn0_db
+
+
+def learned_error_db(moment, esn0_db):
+    """Error with the 1/64 that undoes the noise of the learned losses."""
+    return esn0_error_db(moment, esn0_db, 67.0 / 64.0)
 
 
 def fixed_point_error_db(esn0_db, rng, trials=20000):
@@ -268,7 +273,7 @@ def main():
                     for _ in range(args.bursts):
                         values, decisions, _ = track(Burst(rate, esn0_db, rng, halfbands), slip_loop, leak, dead_band)
                         fixed.append(esn0_error_db(moment_values(values, decisions), esn0_db))
-                        learned.append(esn0_error_db(learned_values(values, decisions), esn0_db))
+                        learned.append(learned_error_db(learned_values(values, decisions), esn0_db))
                     cells.append(f"{label}{'' if halfbands else ', no halfbands'}: "
                                  f"fixed {np.mean(fixed):+.2f} / {np.std(fixed):.2f} dB, "
                                  f"learned {np.mean(learned):+.2f} / {np.std(learned):.2f} dB")
@@ -276,8 +281,8 @@ def main():
             for cell in cells:
                 print(f"    {cell}", flush=True)
 
-    # Follow the burst format: learning from the start of tracking in the alternating symbols
-    print(f"with the preamble: Es/N0 error, losses learned from symbol {TRACK_START}, "
+    # Follow the burst format, with tracking from the alternating symbols on
+    print(f"with the preamble: Es/N0 error, tracking from symbol {TRACK_START}, "
           f"{args.bursts} bursts of {SYMBOLS} symbols", flush=True)
     for rate, name in RATES.items():
         for esn0_db in (20.0, 24.0):
@@ -289,7 +294,7 @@ def main():
                                                  dead_band)
                     fixed.append(esn0_error_db(moment_values(values[TRACK_START:], decisions[TRACK_START:]),
                                                esn0_db))
-                    learned.append(esn0_error_db(learned_values(values, decisions, start=TRACK_START), esn0_db))
+                    learned.append(learned_error_db(learned_values(values, decisions, start=TRACK_START), esn0_db))
                 cells.append(f"{label}: fixed {np.mean(fixed):+.2f} / {np.std(fixed):.2f} dB, "
                              f"learned {np.mean(learned):+.2f} / {np.std(learned):.2f} dB")
             print(f"  {name} at {esn0_db:.0f} dB:", flush=True)
