@@ -127,34 +127,38 @@ On noise alone the leak bounds the accumulator's spread, so noise slips are rare
 Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
 That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, which the 33/32 of the factor 67/64 removes.
 
-The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, over 658 to 664 bursts per point of 8 to 64 bytes at 62.5 and 1,000 symbols/s.
-It pools three runs of each test: the test's own arguments (seed 1, 32 bursts per point and rate), ``+seed=2 +bursts=200`` and ``+seed=3 +bursts=100``, the last two with ``+max_cycles=3000000000`` added and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=2 +mode=estimates +ddc=1 +bursts=200 +max_cycles=3000000000"``).
+The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, with ``make run-lane_estimates_ddc`` (seed 1, 32 bursts of 8 to 64 bytes per point and rate, through the DDC's halfbands).
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - ``lane_estimates``: mean, standard deviation, worst
-     - ``lane_estimates_ddc``: mean, standard deviation, worst
+     - 62.5 symbols/s: mean, standard deviation, worst
+     - 1,000 symbols/s: mean, standard deviation, worst
    * - 3 dB
-     - +0.20, 0.31, +1.13 dB
-     - +0.16, 0.31, +1.07 dB
+     - +0.22, 0.37, +1.13 dB
+     - +0.16, 0.29, +0.68 dB
    * - 7.8 dB
-     - -0.03, 0.32, +1.23 dB
-     - -0.12, 0.32, +1.35 dB
+     - -0.05, 0.34, -0.83 dB
+     - -0.15, 0.32, -0.82 dB
    * - 12 dB
-     - +0.03, 0.30, -1.04 dB
-     - -0.11, 0.30, -1.09 dB
+     - -0.03, 0.35, -0.82 dB
+     - -0.08, 0.30, -0.96 dB
    * - 15 dB
-     - +0.06, 0.28, -1.20 dB
-     - -0.14, 0.29, -1.40 dB
+     - +0.01, 0.22, -0.48 dB
+     - +0.05, 0.31, +0.94 dB
    * - 20 dB
-     - -0.02, 0.29, -0.99 dB
-     - -0.45, 0.30, -1.39 dB
+     - -0.03, 0.29, +0.67 dB
+     - -0.04, 0.24, -0.63 dB
 
-The table was measured with a fixed 4.5 added for each transition and with a slip loop without a leak.
-On the bursts through the halfbands, which are the ones that look like those the block receives, that design read 0.45 dB low at 20 dB, and its error grew above 20 dB (Verification plan, Es/N0 of strong bursts).
 The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
+With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
+
+``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
+With seed 1 (16 bursts a point and rate) and seeds 2 and 3 (``+bursts=32``), every one of the 1,440 bursts read within 1.5 dB of the true value or of full scale, whichever is lower.
+At 20 to 24 dB the mean error was -0.19 to +0.03 dB, the standard deviation 0.12 to 0.37 dB and the worst reading 1.03 dB low (62.5 symbols/s, 24 dB, seed 1).
+From 26 dB on every reading was 0xFFFF.
+The earlier design read 0.97 to 1.20 dB low at 24 dB in this test and had 16 of the 1,440 bursts outside.
 
 AGC gain steps
 --------------
@@ -225,6 +229,8 @@ The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's
 
 Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
+The table was measured before the slip loop's leak and the learned transition losses.
+With them, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.57 and -0.64 dB at 62.5 symbols/s and +0.49, +0.28, +0.45 and -0.33 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 7.4e-4 (``make run-lane_gain_steps``).
 
 Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
 They run with ``FULL=1`` and are outside CI.
@@ -361,8 +367,8 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 1,000 symbols/s
    * - ``lane_ber``
      - Uncoded BER at Es/N0 = 7.8 dB, over 50,000 symbols (theory at 7.8 dB: 2.6e-4, target 1e-3)
-     - 3.6e-4
-     - 3.0e-4
+     - 2.8e-4
+     - 2.8e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
      - 0.86 dB
@@ -373,8 +379,12 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 4.8 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
-     - 0.98 dB
-     - 1.08 dB
+     - 1.13 dB
+     - 0.96 dB
+   * - ``lane_estimates_strong``
+     - Readings more than 1.5 dB from the true value or full scale, whichever is lower, at 20 to 40 dB, 16 bursts per point
+     - 0 of 144
+     - 0 of 144
    * - ``lane_lock``
      - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
      - 16 of 16, 16 of 16 (both rates together)
@@ -526,6 +536,8 @@ A channel has at most one symbol end in the combiner's queue, so that queue neve
 With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 190,064 cells, 24,586 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.27 ns on a path of the combiner into its reciprocal.
 Lane 1's state and the combiner's state take 20 of the macros, and the combiner's word and queue most of the new registers.
 The layout and the equivalence check have not been run on this RTL.
+The slip loop's leak and dead band, the learned transition losses and the 67/64 scale came later, and synthesis has not been run on them.
+They add 30 bits a channel to the moments memory and to its seven pipeline stages (about 1,170 register bits) and some ten adders, which is estimated at about 4,000 cells, 2 % of the tracker.
 
 Verification
 ------------
