@@ -155,7 +155,7 @@ The spread comes from the number of symbols in the average, 220 to 280 for an 8-
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
 
 ``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
-With seed 1 (16 bursts a point and rate) and seeds 2 and 3 (``+bursts=32``), every one of the 1,440 bursts read within 1.5 dB of the true value or of full scale, whichever is lower.
+With seed 1 (16 bursts a point and rate) and seeds 2 and 3 with 32 bursts (for example ``make run-lane_estimates_strong lane_estimates_strong_TIMEOUT=2400 lane_estimates_strong_ARGS="+seed=2 +mode=strong +ddc=1 +bursts=32 +max_cycles=3000000000"``), every one of the 1,440 bursts read within 1.5 dB of the true value or of full scale, whichever is lower.
 At 20 to 24 dB the mean error was -0.19 to +0.03 dB, the standard deviation 0.12 to 0.37 dB and the worst reading 1.03 dB low (62.5 symbols/s, 24 dB, seed 1).
 From 26 dB on every reading was 0xFFFF.
 The earlier design read 0.97 to 1.20 dB low at 24 dB in this test and had 16 of the 1,440 bursts outside.
