@@ -50,7 +50,7 @@ module wr_trk_loop
   assign phase_step = NCO_W'((37'(carrier_error) <<< 24) >>> loop_kp);
   assign freq_sum = (NCO_W + 1)'(s9_oscillator.freq) +
       (NCO_W + 1)'((33'(carrier_error) <<< 20) >>> loop_ki);
-  // Leak the accumulator by 2^-timing_gain, so a steady error below half a sample never slips
+  // Leak the accumulator by 2^-timing_gain, so only a steady step above 16 reaches the threshold
   assign timing_sum = s9_ctx.timing_acc + TIMING_ACC_W'(timing_step) -
       (s9_ctx.timing_acc >>> timing_gain);
   assign timing_threshold = TIMING_ACC_W'(1) << (5'(timing_gain) + 5'(TIMING_SHIFT));
