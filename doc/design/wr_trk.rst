@@ -371,11 +371,11 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 2.8e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
-     - 0.86 dB
-     - 1.03 dB
+     - 1.23 dB
+     - 0.94 dB
    * - ``lane_estimates``
      - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
-     - 0.30 Hz
+     - 0.31 Hz
      - 4.8 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
