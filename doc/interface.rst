@@ -411,7 +411,11 @@ Payload, node, length, status, channel, epoch and sequence number must match exa
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
 The true value takes as noise everything else that the antenna receives within half the symbol rate of the burst's carrier, so the sidelobes of other bursts count as well as the antenna's noise.
-For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst), or A's alone where B was absent at the end of the frame.
+For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst).
+Where B is absent for part of the frame, the true value is 1 / mean(1 / E_k) over the frame's symbols from the start of the sync word to the end of the frame, or over the last 1,024 of them in a longer frame.
+E_k is the sum of the two antennas' Es/N0 for a symbol in which B is present, and A's Es/N0 for a symbol in which B is absent or that is one of the first 8 symbols after B returns.
+The estimate measures the mean noise of the combined symbols, each scaled to the same amplitude, so a stretch with A alone counts by its larger noise rather than by its lower Es/N0.
+A burst whose B is absent from the sync word to the end of the frame therefore has A's Es/N0 as its true value.
 The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.

@@ -281,6 +281,8 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
      - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+   * - Combined prompt
+     - The weighted sum at the prompt's scale, (z << 4) >>> offset, saturates at +/-(2^21 - 1) before its \|Re\| and its magnitude are taken for the amplitude average. The normalisation for the loop, the lock detector, the moments and the soft symbol takes z itself with its offset and saturates only its 12-bit result, as for lane 0. The limit is 2^6 above the mean amplitude of 2^15 and is reached only when a lane's prompt is far above its estimate, such as after a sudden rise of a faded lane.
    * - Amplitude
      - The weighted sum is in no antenna's units, so no AGC step rescales its amplitude average. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at 2^15, and on the way back from the symbol's own magnitude.
    * - Gain
@@ -292,7 +294,8 @@ S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
 A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
-The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read well below the sum (see the known issues).
+While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
+The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
 The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
