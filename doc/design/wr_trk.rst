@@ -286,14 +286,17 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Amplitude
      - The weighted sum is in no antenna's units, so no AGC step rescales its amplitude average. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at 2^15, and on the way back from the symbol's own magnitude.
    * - Gain
-     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
+     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units. The word holds the gain G_i that each lane's estimates were in when its weights were formed.
+   * - Weight scaling
+     - At a symbol end each weight is brought to the gain that its lane's prompt is in, so a step inside the symbol does not leave the symbol weighted for the old gain. With e_i the gain of lane i's symbol state after the channel's previous tap (the prompt's gain at the symbol end, because a sample that ends a symbol leaves its own change to the next sample) and d_i = e_i - G_i limited to +/-16, each rail becomes w_i' = (w_i x T(-d_i)) >> 14, rounded down, where T(k) = round(2^14 x 10^(k/40)) is the gain-ratio table. w_i' is 19 bits wide and equals w_i when d_i = 0. The weighted sums, B share and the rest of the word are unchanged.
    * - B share
      - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
 
 S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
-A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
+A step of more than 16 steps within one symbol leaves the weights scaled by 16 steps, and the estimates follow the rest at 16 steps an update.
+The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the gain-ratio table and 896 flops for the lane gains and the gains in the word, and synthesis has not been run on it.
 While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
@@ -366,11 +369,11 @@ Pipeline and cycle budget
    * - Cycle after the tap
      - Work
    * - 0
-     - Decode the token and update the channel flags. Read the oscillator.
+     - Decode the token and update the channel flags. Read the oscillator, and for a combined channel the combiner's word and the lanes' gains.
    * - 1
-     - Address the cosine table; a fresh channel takes phase and frequency zero.
+     - Address the cosine table; a fresh channel takes phase and frequency zero. Look up the ratio of each lane's gain to its weights' gain.
    * - 2, 3
-     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state and the combiner's word.
+     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state. Scale the four weights by their ratios (two stages).
    * - 3
      - Start or retime the channel as its state leaves the RAM.
    * - 4
@@ -386,7 +389,7 @@ Pipeline and cycle budget
    * - 7
      - Variance of v and its reciprocal; scale the squared mean by 33/32. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
-     - Saturate the normalised values. Write lane 1's state.
+     - Saturate the normalised values. Write lane 1's state and the lanes' gains.
    * - 9
      - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
    * - 10
@@ -439,8 +442,8 @@ The work of the stages is shared with the modules below, which take the types an
      - 1 to 8
      - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
    * - ``wr_trk_join``
-     - 4 to 10
-     - The combiner's word at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
+     - 0 to 10
+     - The combiner's word and its scaling to the lanes' gains at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
    * - ``wr_trk_weigh``
      - 4 to 6
      - Weighted sums of the prompts and boundary sums, inside ``wr_trk_join``.
@@ -478,9 +481,13 @@ Memories
      - ``wr_ram_2p``, read and write port
      - Estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
    * - Combiner word
-     - 32 x 116
+     - 32 x 130
      - ``wr_ram_2p``, read and write port (flops)
-     - Weights and their offset, the amplitude for a restart, the pending turn and the B share of the next symbol.
+     - Weights and their offset, the gains they are in, the amplitude for a restart, the pending turn and the B share of the next symbol.
+   * - Lane gains
+     - 32 x 14
+     - ``wr_ram_2p``, read and write port (flops)
+     - The gain of each lane's symbol state after a combined channel's last tap, written with lane 1's state.
    * - Combiner queue
      - 32 x 113
      - ``wr_fifo``

@@ -85,6 +85,7 @@ module wr_trk
   logic signed  [     PROMPT_W-1:0] s6_prompt1_i;
   logic signed  [     PROMPT_W-1:0] s6_prompt1_q;
   logic         [       GAIN_W-1:0] s6_gain1;
+  logic         [       GAIN_W-1:0] s8_gain1;
   logic                             s9_rotate;
   logic         [      ANGLE_W-1:0] s9_delta;
   logic         [      SHARE_W-1:0] s10_b_share;
@@ -432,15 +433,16 @@ module wr_trk
       .s4_absent     (s4_absent),
       .s6_prompt1_i  (s6_prompt1_i),
       .s6_prompt1_q  (s6_prompt1_q),
-      .s6_gain1      (s6_gain1)
+      .s6_gain1      (s6_gain1),
+      .s8_gain1      (s8_gain1)
   );
 
   // Weigh the lanes at a symbol end and run the combiner
   wr_trk_join u_join (
       .clk                (clk),
       .rst_n              (rst_n),
-      .s2_read            (s2_valid && s2_tag.combined),
-      .s2_channel         (s2_tag.channel),
+      .tap_read           (tap_accept && tap_combined),
+      .tap_channel        (taps.token.channel),
       .s4_combined        (s4_tag.combined),
       .s4_antenna_b       (s4_tag.antenna_b),
       .s4_amp_valid       (s4_symbol.amp_valid),
@@ -474,6 +476,10 @@ module wr_trk
       .s6_prompt1_i       (s6_prompt1_i),
       .s6_prompt1_q       (s6_prompt1_q),
       .s6_gain1           (s6_gain1),
+      .s8_write           (s8_valid && s8_tag.combined),
+      .s8_channel         (s8_tag.channel),
+      .s8_gain0           (s8_ctx.gain),
+      .s8_gain1           (s8_gain1),
       .s4_ctx_combined    (s4_ctx_combined),
       .s4_amp_use_combined(s4_amp_use_combined),
       .s6_value_i         (s6_value_i),

@@ -12,6 +12,7 @@ module wr_trk_combine
     input  logic                           read_enable,
     input  logic           [CHANNEL_W-1:0] read_channel,
     output weights_t                       read_word,
+    output logic           [   GAIN_W-1:0] read_gain          [2],
     output logic                           cover_both_weighted,
     output logic                           cover_switch,
     output logic                           cover_absent,
@@ -23,6 +24,7 @@ module wr_trk_combine
   localparam int unsigned SQUARE_W = COMBINE_SQUARE_W;
   localparam int unsigned CONJ_W = COMBINE_CONJ_W;
   localparam int unsigned ENTRY_W = $bits(combine_entry_t);
+  localparam int unsigned WORD_W = WEIGHTS_W + 2 * GAIN_W;
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam int unsigned MAG_W = COMBINE_MAG_W;
   localparam logic [VARIANCE_W_EST-1:0] VARIANCE_MAX = '1;
@@ -45,7 +47,7 @@ module wr_trk_combine
   logic           [   QUEUE_COUNT_W-1:0] queue_count;
   estimates_t                            estimates_read;
   estimates_t                            estimates_unused;
-  weights_t                              weights_unused;
+  logic           [          WORD_W-1:0] word_unused;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  write_enable;
   logic                                  write_blocked;
@@ -72,6 +74,7 @@ module wr_trk_combine
   logic signed    [          UNIT_W-1:0] unit             [2];
   logic signed    [          CONJ_W-1:0] conj             [2] [2];
   weights_t                              result;
+  logic           [          WORD_W-1:0] word_read;
 
   // Combinational helpers
   logic signed    [         MUL_P_W-1:0] product          [4];
@@ -192,8 +195,9 @@ module wr_trk_combine
   assign write_blocked = read_enable && (read_channel == work.channel);
   assign write_enable  = (step == STEP_WRITE) && !write_blocked;
 
+  // The word carries the gains that its weights are in
   wr_ram_2p #(
-      .WIDTH(WEIGHTS_W),
+      .WIDTH(WORD_W),
       .DEPTH(NUM_CHANNELS)
   ) u_weights_ram (
       .clk    (clk),
@@ -202,14 +206,18 @@ module wr_trk_combine
       .a_addr (read_channel),
       .a_wdata('0),
       .a_wmask('0),
-      .a_rdata(read_word),
+      .a_rdata(word_read),
       .b_en   (write_enable),
       .b_we   (1'b1),
       .b_addr (work.channel),
-      .b_wdata(result),
+      .b_wdata({result, lane_gain[0], lane_gain[1]}),
       .b_wmask('1),
-      .b_rdata(weights_unused)
+      .b_rdata(word_unused)
   );
+
+  assign read_word = word_read[WORD_W-1-:WEIGHTS_W];
+  assign read_gain[0] = word_read[2*GAIN_W-1-:GAIN_W];
+  assign read_gain[1] = word_read[GAIN_W-1:0];
 
   // Multipliers, reciprocals, tables and the selection of their operands
   wr_trk_combine_math u_math (

@@ -6,8 +6,8 @@ module wr_trk_join
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         s2_read,
-    input  logic        [ CHANNEL_W-1:0] s2_channel,
+    input  logic                         tap_read,
+    input  logic        [ CHANNEL_W-1:0] tap_channel,
     input  logic                         s4_combined,
     input  logic                         s4_antenna_b,
     input  logic                         s4_amp_valid,
@@ -41,6 +41,10 @@ module wr_trk_join
     input  logic signed [  PROMPT_W-1:0] s6_prompt1_i,
     input  logic signed [  PROMPT_W-1:0] s6_prompt1_q,
     input  logic        [    GAIN_W-1:0] s6_gain1,
+    input  logic                         s8_write,
+    input  logic        [ CHANNEL_W-1:0] s8_channel,
+    input  logic        [    GAIN_W-1:0] s8_gain0,
+    input  logic        [    GAIN_W-1:0] s8_gain1,
     output symbol_ctx_t                  s4_ctx_combined,
     output logic        [     AMP_W-1:0] s4_amp_use_combined,
     output logic signed [COMBINED_W-1:0] s6_value_i,
@@ -60,8 +64,31 @@ module wr_trk_join
     output logic                         cover_below_minimum
 );
 
+  localparam int unsigned RATIO_W = 17;
+  localparam int unsigned RATIO_SHIFT = 14;
+  localparam int unsigned SCALED_W = WEIGHT_W + 2;
+  localparam int unsigned SCALED_PRODUCT_W = WEIGHT_W + RATIO_W;
+  localparam logic signed [GAIN_W+1:0] STEP_LIMIT = 16;
+
   weights_t                        weights_read;
+  weights_t                        s2_weights;
+  // verilator lint_off UNUSEDSIGNAL
+  // The weights leave the word at stage 2 for their scaling, and the rest of it travels on.
+  weights_t                        s3_weights;
   weights_t                        s4_weights;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [    GAIN_W-1:0] word_gain       [2];
+  logic           [    GAIN_W-1:0] state_gain      [2];
+  logic           [           5:0] ratio_index     [2];
+  logic           [          15:0] ratio           [2];
+  logic           [          15:0] s2_ratio        [2];
+  logic signed    [  WEIGHT_W-1:0] s2_weight       [4];
+  logic signed    [SCALED_PRODUCT_W-1:0] s4_product[4];
+  logic signed    [  SCALED_W-1:0] s4_scaled       [4];
+  // verilator lint_off UNUSEDSIGNAL
+  // The write port of the gain memory never reads.
+  logic           [  2*GAIN_W-1:0] gain_unused;
+  // verilator lint_on UNUSEDSIGNAL
   combine_tag_t                    combine_stage   [4:10];
   logic signed    [COMBINED_W-1:0] s6_sum_i;
   logic signed    [COMBINED_W-1:0] s6_sum_q;
@@ -81,9 +108,72 @@ module wr_trk_join
     end
   endfunction
 
-  // Stage 4: the combiner's word of the last symbol, used from the channel's second symbol on
+  // Gains that each lane's state is in after a combined channel's last tap
+  wr_ram_2p #(
+      .WIDTH(2 * GAIN_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_gain_ram (
+      .clk    (clk),
+      .a_en   (tap_read),
+      .a_we   (1'b0),
+      .a_addr (tap_channel),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata({state_gain[0], state_gain[1]}),
+      .b_en   (s8_write),
+      .b_we   (1'b1),
+      .b_addr (s8_channel),
+      .b_wdata({s8_gain0, s8_gain1}),
+      .b_wmask('1),
+      .b_rdata(gain_unused)
+  );
+
+  // Stage 1: ratio of each lane's gain step since its weights, at most 16 steps
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic signed [GAIN_W+1:0] difference;
+      difference = $signed({2'b00, state_gain[lane]}) - $signed({2'b00, word_gain[lane]});
+      if (difference > STEP_LIMIT) begin
+        difference = STEP_LIMIT;
+      end else if (difference < -STEP_LIMIT) begin
+        difference = -STEP_LIMIT;
+      end
+      ratio_index[lane] = 6'(STEP_LIMIT - difference);
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_ratio
+    wr_trk_gain_rom u_ratio_rom (
+        .index(ratio_index[lane]),
+        .value(ratio[lane])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    s4_weights <= weights_read;
+    s2_weights <= weights_read;
+    s2_ratio   <= ratio;
+    s3_weights <= s2_weights;
+    s4_weights <= s3_weights;
+  end
+
+  // Stages 2 to 4: bring each weight to the gain of its lane's prompt
+  assign s2_weight[0] = s2_weights.weight0_i;
+  assign s2_weight[1] = s2_weights.weight0_q;
+  assign s2_weight[2] = s2_weights.weight1_i;
+  assign s2_weight[3] = s2_weights.weight1_q;
+
+  for (genvar index = 0; index < 4; index++) begin : g_scale
+    wr_mult #(
+        .A_W(WEIGHT_W),
+        .B_W(RATIO_W)
+    ) u_mult (
+        .clk    (clk),
+        .a      (s2_weight[index]),
+        .b      ($signed({1'b0, s2_ratio[index/2]})),
+        .product(s4_product[index])
+    );
+
+    assign s4_scaled[index] = SCALED_W'(s4_product[index] >>> RATIO_SHIFT);
   end
 
   always_comb begin
@@ -127,14 +217,16 @@ module wr_trk_join
   end
 
   // Stages 4 to 6: weigh the lanes
-  wr_trk_weigh u_weigh (
+  wr_trk_weigh #(
+      .FACTOR_W(SCALED_W)
+  ) u_weigh (
       .clk           (clk),
       .rst_n         (rst_n),
       .s4_enable     (combine_stage[4].weigh),
-      .s4_weight0_i  (s4_weights.weight0_i),
-      .s4_weight0_q  (s4_weights.weight0_q),
-      .s4_weight1_i  (s4_weights.weight1_i),
-      .s4_weight1_q  (s4_weights.weight1_q),
+      .s4_weight0_i  (s4_scaled[0]),
+      .s4_weight0_q  (s4_scaled[1]),
+      .s4_weight1_i  (s4_scaled[2]),
+      .s4_weight1_q  (s4_scaled[3]),
       .s4_offset     (s4_weights.offset),
       .s4_absent     (s4_absent),
       .s4_prompt0_i  (s4_prompt0_i),
@@ -206,9 +298,10 @@ module wr_trk_join
       .entry_valid        (combine_push),
       .entry              (combine_entry),
       .entry_ready        (combine_ready),
-      .read_enable        (s2_read),
-      .read_channel       (s2_channel),
+      .read_enable        (tap_read),
+      .read_channel       (tap_channel),
       .read_word          (weights_read),
+      .read_gain          (word_gain),
       .cover_both_weighted(cover_both_weighted),
       .cover_switch       (cover_switch),
       .cover_absent       (cover_absent),

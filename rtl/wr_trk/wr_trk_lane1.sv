@@ -32,7 +32,8 @@ module wr_trk_lane1
     output logic                        s4_absent,
     output logic signed [ PROMPT_W-1:0] s6_prompt1_i,
     output logic signed [ PROMPT_W-1:0] s6_prompt1_q,
-    output logic        [   GAIN_W-1:0] s6_gain1
+    output logic        [   GAIN_W-1:0] s6_gain1,
+    output logic        [   GAIN_W-1:0] s8_gain1
 );
 
   logic signed [    TAP_W-1:0] s1_sample_i;
@@ -170,6 +171,7 @@ module wr_trk_lane1
   end
 
   assign s6_gain1 = lane_stage[6].gain;
+  assign s8_gain1 = lane_stage[8].gain;
 
   // Stages 4 to 7: bring the prompt to a new gain of antenna B
   wr_trk_gain u_gain (

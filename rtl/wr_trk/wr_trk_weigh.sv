@@ -3,14 +3,16 @@
 module wr_trk_weigh
   import wr_pkg::*;
   import wr_trk_pkg::*;
-(
+#(
+    parameter int unsigned FACTOR_W = WEIGHT_W
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         s4_enable,
-    input  logic signed [  WEIGHT_W-1:0] s4_weight0_i,
-    input  logic signed [  WEIGHT_W-1:0] s4_weight0_q,
-    input  logic signed [  WEIGHT_W-1:0] s4_weight1_i,
-    input  logic signed [  WEIGHT_W-1:0] s4_weight1_q,
+    input  logic signed [  FACTOR_W-1:0] s4_weight0_i,
+    input  logic signed [  FACTOR_W-1:0] s4_weight0_q,
+    input  logic signed [  FACTOR_W-1:0] s4_weight1_i,
+    input  logic signed [  FACTOR_W-1:0] s4_weight1_q,
     input  logic        [  OFFSET_W-1:0] s4_offset,
     input  logic                         s4_absent,
     input  logic signed [  PROMPT_W-1:0] s4_prompt0_i,
@@ -30,9 +32,9 @@ module wr_trk_weigh
   // Each product is split at the middle of its second factor, as wr_mult splits it
   localparam int unsigned PROMPT_LOW_W = PROMPT_W / 2;
   localparam int unsigned EDGE_LOW_W = EDGE_W / 2;
-  localparam int unsigned PART_W = WEIGHT_W + PROMPT_LOW_W + 1;
+  localparam int unsigned PART_W = FACTOR_W + PROMPT_LOW_W + 1;
 
-  logic signed [WEIGHT_W-1:0] weight     [2][2];
+  logic signed [FACTOR_W-1:0] weight     [2][2];
   logic signed [PROMPT_W-1:0] prompt     [2][2];
   logic signed [  EDGE_W-1:0] boundary   [2][2];
   logic signed [  PART_W-1:0] prompt_low [2][4];
@@ -71,7 +73,7 @@ module wr_trk_weigh
     if (s4_enable) begin
       for (int lane = 0; lane < 2; lane++) begin
         for (int term = 0; term < 4; term++) begin
-          logic signed [WEIGHT_W-1:0] factor;
+          logic signed [FACTOR_W-1:0] factor;
           logic signed [PROMPT_W-1:0] value;
           factor = weight[lane][term/2];
           value  = prompt[lane][(term%2)^(term/2)];
