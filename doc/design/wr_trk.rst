@@ -280,7 +280,7 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - Reference
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
-     - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u the unit phasor of the reference's estimate. u is (C(a), S(a)) / 2^15, where a is the reference's angle, found as for a reference change at every update, and C and S are the cosine and sine from the 257-entry quarter-wave table of the rotator, so that \|u\| is 32,767/32,768 at every phase. u is 1 (2^15 / 2^15) when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+     - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
    * - Combined prompt
      - The weighted sum at the prompt's scale, (z << 4) >>> offset, saturates at +/-(2^21 - 1) before its \|Re\| and its magnitude are taken for the amplitude average. The normalisation for the loop, the lock detector, the moments and the soft symbol takes z itself with its offset and saturates only its 12-bit result, as for lane 0. The limit is 2^6 above the mean amplitude of 2^15 and is reached only when a lane's prompt is far above its estimate, such as after a sudden rise of a faded lane.
    * - Amplitude
@@ -291,8 +291,6 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - At a symbol end each weight is brought to the gain that its lane's prompt is in, so a step inside the symbol does not leave the symbol weighted for the old gain. With e_i the gain of lane i's symbol state after the channel's previous tap (the prompt's gain at the symbol end, because a sample that ends a symbol leaves its own change to the next sample) and d_i = e_i - G_i limited to +/-16, each rail becomes w_i' = (w_i x T(-d_i)) >> 14, rounded down, where T(k) = round(2^14 x 10^(k/40)) is the gain-ratio table. w_i' is 19 bits wide and equals w_i when d_i = 0. The weighted sums, B share and the rest of the word are unchanged.
    * - B share
      - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
-
-A unit phasor formed as h_ref / (max + min/2 of h_ref) is up to 11 % short, and at a small phase p of h_ref it is short by about \|p\| / 2, so the amplitude of z would follow the phase noise of the reference's estimate, which the Es/N0 moments count as noise.
 
 S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.

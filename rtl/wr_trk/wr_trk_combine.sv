@@ -62,7 +62,6 @@ module wr_trk_combine
   logic                                  stale1;
   logic                                  pending;
   logic           [         ANGLE_W-1:0] delta;
-  logic           [         ANGLE_W-1:0] unit_angle;
   logic           [        SQUARE_W-1:0] square           [2];
   logic           [           MAG_W-1:0] mag              [2];
   logic           [           SNR_W-1:0] snr              [2];
@@ -88,8 +87,6 @@ module wr_trk_combine
   logic                                  weighted         [2];
   logic                                  change;
   logic           [         ANGLE_W-1:0] angle            [2];
-  logic signed    [                15:0] cosine;
-  logic signed    [                15:0] sine;
   logic           [        OFFSET_W-1:0] lane_offset      [2];
   logic           [        OFFSET_W-1:0] common_offset;
   logic signed    [        WEIGHT_W-1:0] weight_raw       [2] [2];
@@ -236,7 +233,6 @@ module wr_trk_combine
       .reference_lane(reference_lane),
       .stale1        (stale1),
       .delta         (delta),
-      .unit_angle    (unit_angle),
       .square        (square),
       .mag           (mag),
       .snr           (snr),
@@ -262,9 +258,7 @@ module wr_trk_combine
       .share_shift   (share_shift),
       .lane_offset   (lane_offset),
       .common_offset (common_offset),
-      .angle         (angle),
-      .cosine        (cosine),
-      .sine          (sine)
+      .angle         (angle)
   );
 
   // Step through one update
@@ -480,11 +474,14 @@ module wr_trk_combine
           step <= STEP_DECIDE;
         end
 
-        // Angles of both lanes, and a change of the reference lane when the other lane is
-        // better by 3 dB
+        // Change the reference lane when the other lane is better by 3 dB
         STEP_DECIDE: begin
-          cover_switch <= change;
-          step <= STEP_ANGLE;
+          if (change) begin
+            cover_switch <= 1'b1;
+            step <= STEP_ANGLE;
+          end else begin
+            step <= STEP_UNIT_RECIP;
+          end
         end
         STEP_ANGLE: begin
           held_exponent <= recip_e;
@@ -492,22 +489,24 @@ module wr_trk_combine
           after_wait <= STEP_ANGLE_TAKE;
         end
         STEP_ANGLE_TAKE: begin
-          if (change) begin
-            pending <= 1'b1;
-            delta <= angle[0] - angle[1];
-          end
-          unit_angle <= angle[1];
+          pending <= 1'b1;
+          delta <= angle[0] - angle[1];
           step <= STEP_UNIT_RECIP;
         end
 
-        // Unit phasor of the reference lane from its angle, so that its magnitude is exact
+        // Unit phasor of the reference lane
         STEP_UNIT_RECIP: step <= STEP_UNIT;
         STEP_UNIT: begin
+          held_exponent <= recip_e;
           sum_mantissa <= recip_m[1];
           sum_exponent <= recip_e[1];
+          step <= STEP_WAIT;
+          after_wait <= STEP_UNIT_TAKE;
+        end
+        STEP_UNIT_TAKE: begin
           if (mag[reference_lane] >= MAG_W'(ESTIMATE_MIN << ESTIMATE_FRACTION)) begin
-            unit[0] <= UNIT_W'(cosine);
-            unit[1] <= UNIT_W'(sine);
+            unit[0] <= UNIT_W'(product[0] >>> held_exponent[0]);
+            unit[1] <= UNIT_W'(product[1] >>> held_exponent[0]);
           end else begin
             unit[0] <= UNIT_ONE;
             unit[1] <= '0;

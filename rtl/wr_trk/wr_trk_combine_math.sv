@@ -16,7 +16,6 @@ module wr_trk_combine_math
     input  logic                                  reference_lane,
     input  logic                                  stale1,
     input  logic          [          ANGLE_W-1:0] delta,
-    input  logic          [          ANGLE_W-1:0] unit_angle,
     input  logic          [ COMBINE_SQUARE_W-1:0] square        [2],
     input  logic          [    COMBINE_MAG_W-1:0] mag           [2],
     input  logic          [            SNR_W-1:0] snr           [2],
@@ -42,9 +41,7 @@ module wr_trk_combine_math
     output logic          [                  3:0] share_shift,
     output logic          [         OFFSET_W-1:0] lane_offset   [2],
     output logic          [         OFFSET_W-1:0] common_offset,
-    output logic          [          ANGLE_W-1:0] angle         [2],
-    output logic signed   [                 15:0] cosine,
-    output logic signed   [                 15:0] sine
+    output logic          [          ANGLE_W-1:0] angle         [2]
 );
 
   localparam int unsigned MUL_A_W = COMBINE_MUL_A_W;
@@ -67,7 +64,8 @@ module wr_trk_combine_math
   logic        [           16:0] power       [2];
   logic signed [ERROR_W_RAW-1:0] error_raw   [2] [2];
   logic                          other;
-  logic        [    ANGLE_W-1:0] table_angle;
+  logic signed [           15:0] cosine;
+  logic signed [           15:0] sine;
   logic        [           15:0] cosine_base;
   logic        [           15:0] sine_base;
   logic        [RECIP_EXP_W-1:0] normal_shift[2];
@@ -126,16 +124,13 @@ module wr_trk_combine_math
     );
   end
 
-  // The tables turn the estimates by the change's angle, and give the reference's unit phasor
-  assign table_angle = (step == STEP_UNIT) ? unit_angle : delta;
-
   wr_trk_cosine_rom u_cosine_rom (
-      .index({1'b0, table_angle[7:0]}),
+      .index({1'b0, delta[7:0]}),
       .value(cosine_base)
   );
 
   wr_trk_cosine_rom u_sine_rom (
-      .index(9'd256 - {1'b0, table_angle[7:0]}),
+      .index(9'd256 - {1'b0, delta[7:0]}),
       .value(sine_base)
   );
 
@@ -188,9 +183,9 @@ module wr_trk_combine_math
         (!weighted[reference_lane] || ({1'b0, snr[other]} > {snr[reference_lane], 1'b0}));
   end
 
-  // Cosine and sine of the table's angle, from the quarter-wave table
+  // Rotation by the reference lane change, from the quarter-wave table
   always_comb begin
-    case (table_angle[9:8])
+    case (delta[9:8])
       2'd0: begin
         cosine = $signed(cosine_base);
         sine   = $signed(sine_base);
@@ -281,7 +276,16 @@ module wr_trk_combine_math
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
         mul_b[1] = MUL_B_W'({1'b0, recip_m[1]});
       end
-      STEP_UNIT_RECIP: recip_value[1] = RECIP_W'(snr[0]) + RECIP_W'(snr[1]);
+      STEP_UNIT_RECIP: begin
+        recip_value[0] = RECIP_W'(mag[reference_lane]);
+        recip_value[1] = RECIP_W'(snr[0]) + RECIP_W'(snr[1]);
+      end
+      STEP_UNIT: begin
+        mul_a[0] = MUL_A_W'(h[reference_lane][0]);
+        mul_a[1] = MUL_A_W'(h[reference_lane][1]);
+        mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
+        mul_b[1] = MUL_B_W'({1'b0, recip_m[0]});
+      end
       STEP_CONJ0, STEP_CONJ1: begin
         mul_a[0] = MUL_A_W'(normal[step==STEP_CONJ1][0]);
         mul_a[1] = MUL_A_W'(normal[step==STEP_CONJ1][1]);
