@@ -269,6 +269,8 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Rule
    * - Estimate h_i
      - Average of d P_i, where d is +1 or -1 by the combined decision. The first symbol after a restart sets h_i. Each later symbol moves h_i by (d P_i - h_i) / 2^s, rounded to nearest, with s = min(floor(log2(n + 1)), ``combine_span`` + 4) and n the symbols since the restart, so the average is a running mean at first and exponential over 2^(``combine_span`` + 4) symbols later. h_i keeps 12 fraction bits.
+   * - Magnitude of h_i
+     - In a symbol of FRAME whose step has s = ``combine_span`` + 4, three quarters of the step's part along h_i are taken back out, so that the magnitude of h_i averages over four times the span while its phase follows at the span. With D the change of h_i by the step and (C, S) the unit phasor of h_i before the step, where C and S are 2^15 times its cosine and sine from the quarter-wave table at its angle (found as for a reference change), q = (D_re C + D_im S) >> 15 and h_i decreases by ((3q C) >> 17, (3q S) >> 17), all rounded down. An estimate below the minimum before the step keeps the whole step, and so does every step in TIMING and TRACK.
    * - Variance var_i
      - Average of \|d P_i - h_i\|^2 with h_i before the update, from the second symbol after a restart, with s = min(floor(log2 n), ``combine_span`` + 4). The error is taken in whole prompt units, its square saturates at 2^46 - 1, and var_i keeps 4 fraction bits.
    * - Restart
@@ -300,7 +302,7 @@ The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the g
 While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
-The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
+The combiner takes up to 75 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,400 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 

@@ -86,6 +86,7 @@ module wr_trk
   logic signed  [     PROMPT_W-1:0] s6_prompt1_q;
   logic         [       GAIN_W-1:0] s6_gain1;
   logic         [       GAIN_W-1:0] s8_gain1;
+  logic                             frame_stage          [1:6];
   logic                             s9_rotate;
   logic         [      ANGLE_W-1:0] s9_delta;
   logic         [      SHARE_W-1:0] s10_b_share;
@@ -258,7 +259,13 @@ module wr_trk
       s1_sample_i <= taps.track_i;
       s1_sample_q <= taps.track_q;
       sample_gain[1] <= taps.gain;
+      frame_stage[1] <= (taps.token.state == ST_FRAME);
     end
+  end
+
+  // Stages 2 to 6: whether the slot is in FRAME, for the combiner
+  always_ff @(posedge clk) begin
+    frame_stage[2:6] <= frame_stage[1:5];
   end
 
   wr_ram_2p #(
@@ -466,6 +473,7 @@ module wr_trk
       .s6_channel         (s6_tag.channel),
       .s6_combined        (s6_tag.combined),
       .s6_span            (s6_tag.span),
+      .s6_frame           (frame_stage[6]),
       .s6_process         (s6_work.process),
       .s6_prompt0_i       (s6_work.prompt_i),
       .s6_prompt0_q       (s6_work.prompt_q),

@@ -8,6 +8,7 @@ module wr_trk_combine
     input  logic                           rst_n,
     input  logic                           entry_valid,
     input  combine_entry_t                 entry,
+    input  logic                           entry_frame,
     output logic                           entry_ready,
     input  logic                           read_enable,
     input  logic           [CHANNEL_W-1:0] read_channel,
@@ -44,6 +45,7 @@ module wr_trk_combine
   logic                                  queue_valid;
   logic                                  queue_pop;
   combine_entry_t                        queue_head;
+  logic                                  queue_frame;
   logic           [   QUEUE_COUNT_W-1:0] queue_count;
   estimates_t                            estimates_read;
   estimates_t                            estimates_unused;
@@ -54,6 +56,7 @@ module wr_trk_combine
 
   // Working state of one update
   combine_entry_t                        work;
+  logic                                  work_frame;
   logic signed    [      ESTIMATE_W-1:0] h                [2] [2];
   logic           [  VARIANCE_W_EST-1:0] variance         [2];
   logic           [ESTIMATE_COUNT_W-1:0] count            [2];
@@ -62,6 +65,10 @@ module wr_trk_combine
   logic                                  stale1;
   logic                                  pending;
   logic           [         ANGLE_W-1:0] delta;
+  logic           [         ANGLE_W-1:0] lane_angle       [2];
+  logic signed    [        ESTIMATE_W:0] increment        [2] [2];
+  logic signed    [      ESTIMATE_W+3:0] projection       [2];
+  logic                                  pull             [2];
   logic           [        SQUARE_W-1:0] square           [2];
   logic           [           MAG_W-1:0] mag              [2];
   logic           [           SNR_W-1:0] snr              [2];
@@ -138,17 +145,17 @@ module wr_trk_combine
 
   // Take one entry at a time from the queue
   wr_fifo #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(ENTRY_W + 1),
       .DEPTH(NUM_CHANNELS)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (entry_valid),
       .in_ready (entry_ready),
-      .in_data  (entry),
+      .in_data  ({entry, entry_frame}),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
-      .out_data (queue_head),
+      .out_data ({queue_head, queue_frame}),
       .count    (queue_count)
   );
 
@@ -233,6 +240,9 @@ module wr_trk_combine
       .reference_lane(reference_lane),
       .stale1        (stale1),
       .delta         (delta),
+      .lane_angle    (lane_angle),
+      .increment     (increment),
+      .projection    (projection),
       .square        (square),
       .mag           (mag),
       .snr           (snr),
@@ -280,6 +290,7 @@ module wr_trk_combine
         STEP_IDLE: begin
           if (queue_valid) begin
             work <= queue_head;
+            work_frame <= queue_frame;
             step <= STEP_LOAD;
           end
         end
@@ -349,6 +360,26 @@ module wr_trk_combine
               lane_gain[lane] <= GAIN_W'(lane_gain[lane] + GAIN_W'(gain_delta[lane]));
             end
           end
+          step <= STEP_PHASOR_RECIP;
+        end
+
+        // Angle of each lane's estimate before the update
+        STEP_PHASOR_RECIP: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            mag[lane] <= magnitude(h[lane][0], h[lane][1]);
+          end
+          step <= STEP_PHASOR;
+        end
+        STEP_PHASOR: begin
+          held_exponent <= recip_e;
+          step <= STEP_WAIT;
+          after_wait <= STEP_PHASOR_TAKE;
+        end
+        STEP_PHASOR_TAKE: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            lane_angle[lane] <= (lane == 32'(reference_lane)) ? angle[1] : angle[0];
+            pull[lane] <= mag[lane] >= MAG_W'(ESTIMATE_MIN << ESTIMATE_FRACTION);
+          end
           step <= STEP_ERROR;
         end
 
@@ -372,8 +403,11 @@ module wr_trk_combine
           for (int lane = 0; lane < 2; lane++) begin
             logic [3:0] variance_shift;
             logic [3:0] estimate_shift;
+            logic signed [ESTIMATE_W-1:0] updated[2];
             variance_shift = span_shift((ESTIMATE_COUNT_W + 1)'(count[lane]), work.span);
             estimate_shift = span_shift((ESTIMATE_COUNT_W + 1)'(count[lane]) + 1'b1, work.span);
+            increment[lane][0] <= '0;
+            increment[lane][1] <= '0;
             if (!(lane == 1 && stale1)) begin
               if (count[lane] == '0) begin
                 h[lane][0] <= ESTIMATE_W'(target[lane][0]);
@@ -387,18 +421,49 @@ module wr_trk_combine
                     }),
                     variance_shift
                 ));
-                h[lane][0] <= ESTIMATE_W'(average(
-                    (VARIANCE_W_EST + 2)'(h[lane][0]),
-                    (VARIANCE_W_EST + 2)'(target[lane][0]),
-                    estimate_shift
-                ));
-                h[lane][1] <= ESTIMATE_W'(average(
-                    (VARIANCE_W_EST + 2)'(h[lane][1]),
-                    (VARIANCE_W_EST + 2)'(target[lane][1]),
-                    estimate_shift
-                ));
+                for (int rail = 0; rail < 2; rail++) begin
+                  updated[rail] = ESTIMATE_W'(average(
+                      (VARIANCE_W_EST + 2)'(h[lane][rail]),
+                      (VARIANCE_W_EST + 2)'(target[lane][rail]),
+                      estimate_shift
+                  ));
+                  h[lane][rail] <= updated[rail];
+                  // In FRAME at the full span, a step along the estimate is pulled back to a quarter
+                  if (work_frame && estimate_shift == 4'(work.span) + 4'(SPAN_BASE)) begin
+                    increment[lane][rail] <= (ESTIMATE_W + 1)'(updated[rail]) -
+                        (ESTIMATE_W + 1)'(h[lane][rail]);
+                  end
+                end
               end
               count[lane] <= (count[lane] == '1) ? count[lane] : count[lane] + 1'b1;
+            end
+          end
+          step <= STEP_PROJECT;
+        end
+
+        // Take three quarters of the step's part along each estimate back out of the estimate, so
+        // that the estimate's magnitude averages over four times the span and its phase over one
+        STEP_PROJECT: begin
+          step <= STEP_WAIT;
+          after_wait <= STEP_PROJECT_TAKE;
+        end
+        STEP_PROJECT_TAKE: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            logic signed [ESTIMATE_W+3:0] along;
+            along = (ESTIMATE_W + 4)'((product[2*lane] + product[2*lane+1]) >>> 15);
+            projection[lane] <= along + (along <<< 1);
+          end
+          step <= STEP_PULL;
+        end
+        STEP_PULL: begin
+          step <= STEP_WAIT;
+          after_wait <= STEP_PULL_TAKE;
+        end
+        STEP_PULL_TAKE: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (pull[lane]) begin
+              h[lane][0] <= h[lane][0] - ESTIMATE_W'(product[2*lane] >>> 17);
+              h[lane][1] <= h[lane][1] - ESTIMATE_W'(product[2*lane+1] >>> 17);
             end
           end
           step <= pending ? STEP_ROTATE0 : STEP_SQUARE;

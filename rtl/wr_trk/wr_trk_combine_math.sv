@@ -16,6 +16,9 @@ module wr_trk_combine_math
     input  logic                                  reference_lane,
     input  logic                                  stale1,
     input  logic          [          ANGLE_W-1:0] delta,
+    input  logic          [          ANGLE_W-1:0] lane_angle    [2],
+    input  logic signed   [     ESTIMATE_W:0]     increment     [2][2],
+    input  logic signed   [   ESTIMATE_W+3:0]     projection    [2],
     input  logic          [ COMBINE_SQUARE_W-1:0] square        [2],
     input  logic          [    COMBINE_MAG_W-1:0] mag           [2],
     input  logic          [            SNR_W-1:0] snr           [2],
@@ -75,6 +78,10 @@ module wr_trk_combine_math
   logic        [      MAG_W-1:0] angle_high  [2];
   logic        [      MAG_W-1:0] angle_low   [2];
   logic        [    RECIP_W-1:0] noise_floor [2];
+  logic        [           15:0] phasor_cosine_base[2];
+  logic        [           15:0] phasor_sine_base  [2];
+  logic signed [           15:0] phasor_cosine     [2];
+  logic signed [           15:0] phasor_sine       [2];
 
   // Multipliers and reciprocals shared by the steps. The operands are registered first, which keeps
   // the steps' operand selection out of the multipliers' first stage.
@@ -122,6 +129,40 @@ module wr_trk_combine_math
         .index(arctan_index[index]),
         .value(arctan_value[index])
     );
+  end
+
+  // Unit phasor of each lane's estimate, for the part of a step along the estimate
+  for (genvar lane = 0; lane < 2; lane++) begin : g_phasor
+    wr_trk_cosine_rom u_cosine_rom (
+        .index({1'b0, lane_angle[lane][7:0]}),
+        .value(phasor_cosine_base[lane])
+    );
+
+    wr_trk_cosine_rom u_sine_rom (
+        .index(9'd256 - {1'b0, lane_angle[lane][7:0]}),
+        .value(phasor_sine_base[lane])
+    );
+
+    always_comb begin
+      case (lane_angle[lane][9:8])
+        2'd0: begin
+          phasor_cosine[lane] = $signed(phasor_cosine_base[lane]);
+          phasor_sine[lane]   = $signed(phasor_sine_base[lane]);
+        end
+        2'd1: begin
+          phasor_cosine[lane] = -$signed(phasor_sine_base[lane]);
+          phasor_sine[lane]   = $signed(phasor_cosine_base[lane]);
+        end
+        2'd2: begin
+          phasor_cosine[lane] = -$signed(phasor_cosine_base[lane]);
+          phasor_sine[lane]   = -$signed(phasor_sine_base[lane]);
+        end
+        default: begin
+          phasor_cosine[lane] = $signed(phasor_sine_base[lane]);
+          phasor_sine[lane]   = -$signed(phasor_cosine_base[lane]);
+        end
+      endcase
+    end
   end
 
   wr_trk_cosine_rom u_cosine_rom (
@@ -266,11 +307,27 @@ module wr_trk_combine_math
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
         mul_b[1] = MUL_B_W'({1'b0, recip_m[1]});
       end
-      STEP_DECIDE: begin
+      STEP_DECIDE, STEP_PHASOR_RECIP: begin
         recip_value[0] = RECIP_W'(angle_high[0]);
         recip_value[1] = RECIP_W'(angle_high[1]);
       end
-      STEP_ANGLE: begin
+      STEP_PROJECT: begin
+        for (int lane = 0; lane < 2; lane++) begin
+          mul_a[2*lane]   = MUL_A_W'(increment[lane][0]);
+          mul_a[2*lane+1] = MUL_A_W'(increment[lane][1]);
+          mul_b[2*lane]   = MUL_B_W'(phasor_cosine[lane]);
+          mul_b[2*lane+1] = MUL_B_W'(phasor_sine[lane]);
+        end
+      end
+      STEP_PULL: begin
+        for (int lane = 0; lane < 2; lane++) begin
+          mul_a[2*lane]   = MUL_A_W'(projection[lane]);
+          mul_a[2*lane+1] = MUL_A_W'(projection[lane]);
+          mul_b[2*lane]   = MUL_B_W'(phasor_cosine[lane]);
+          mul_b[2*lane+1] = MUL_B_W'(phasor_sine[lane]);
+        end
+      end
+      STEP_ANGLE, STEP_PHASOR: begin
         mul_a[0] = MUL_A_W'(angle_low[0]);
         mul_a[1] = MUL_A_W'(angle_low[1]);
         mul_b[0] = MUL_B_W'({1'b0, recip_m[0]});
