@@ -183,7 +183,7 @@ An antenna whose window is all zeros, or that is absent, adds nothing.
 Set THRESHOLD for a combined channel from the combined rows of the threshold table.
 
 The timing search weights each antenna's energy by its noise floor from the search hit.
-The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols, and combines the antennas with weights proportional to each antenna's gain over its noise variance.
+The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols (the gain's magnitude over four times as many once the sync word has been found), and combines the antennas with weights proportional to each antenna's gain over its noise variance.
 The carrier loop, the timing loop, the lock detector, the Es/N0 estimate and the soft symbols all work on the combined signal.
 A reference antenna keeps the combined signal's phase continuous when the antennas' relative phase turns, including through antiphase.
 The record's Es/N0 of a combined burst is that of the combined symbols, which is the sum of the two antennas' Es/N0.

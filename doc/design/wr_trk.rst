@@ -294,6 +294,11 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
    * - B share
      - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
 
+The weights are divided by S_0 + S_1, which comes from \|h_i\|^2, so the amplitude of z follows every error of the estimates' magnitudes, and the Es/N0 moments count that as noise.
+With every part of h_i averaged over 16 symbols (``combine_span`` 0) the combined Es/N0 read 0.15 to 0.45 dB further below the sum of the antennas' than A alone reads below its own, and the gap shrank with a longer span (0.43, 0.28 and 0.15 dB at 0 dB on each antenna for ``combine_span`` 0, 1 and 2).
+A longer span for the whole estimate is no cure, because the phase must follow an antenna that turns against the other, and because the longer spans lost more bursts in acquisition at 0 dB on each antenna.
+The magnitude therefore takes four times the span in FRAME only, which raised the mean reading of ``make run-lane_combined_esn0`` (seed 1, 8 bursts a cell) by 0.08 to 0.20 dB in every cell and lost the same bursts in acquisition at 0 dB on each antenna.
+
 S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
@@ -544,7 +549,8 @@ Each takes 10 to 25 s of one core, and their shared build a few seconds.
    * - ``trk_combine_dead``
      - Lane 0 at 8.3 dB and lane 1 carrying noise only, 13 dB above lane 0's with 26 more gain steps. The uncoded BER must stay at most 1e-3, the mean B share below 16 and the Es/N0 within 1.5 dB of lane 0's.
 
-With seed 1 (``make run-NAME``) they gave:
+With seed 1 (``make run-NAME``) they gave the figures below on the RTL before the weight scaling and the magnitude average, when the model still matched it.
+The tests now differ from the model until it follows this page.
 
 .. list-table::
    :header-rows: 1
