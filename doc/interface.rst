@@ -185,7 +185,7 @@ Set THRESHOLD for a combined channel from the combined rows of the threshold tab
 
 The timing search weights each antenna's energy by a power of two taken from its noise floor in the search hit, measured without the hit's peak, so that the burst does not count as noise.
 The weight is within a factor of 2 of the inverse of that floor, so a dead antenna adds at most about twice the live antenna's noise power to the timing search, whatever its gain, apart from the part of a burst's carrier that leaks outside the peak bins.
-The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols, and combines the antennas with weights proportional to each antenna's gain over its noise variance.
+The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols (the gain's magnitude over four times as many once the sync word has been found), and combines the antennas with weights proportional to each antenna's gain over its noise variance.
 The carrier loop, the timing loop, the lock detector, the Es/N0 estimate and the soft symbols all work on the combined signal.
 A reference antenna keeps the combined signal's phase continuous when the antennas' relative phase turns, including through antiphase.
 The record's Es/N0 of a combined burst is that of the combined symbols, which is the sum of the two antennas' Es/N0.
@@ -413,7 +413,11 @@ Payload, node, length, status, channel, epoch and sequence number must match exa
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
 The true value takes as noise everything else that the antenna receives within half the symbol rate of the burst's carrier, so the sidelobes of other bursts count as well as the antenna's noise.
-For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst), or A's alone where B was absent at the end of the frame.
+For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst).
+Where B is absent for part of the frame, the true value is 1 / mean(1 / E_k) over the frame's symbols from the start of the sync word to the end of the frame, or over the last 1,024 of them in a longer frame.
+E_k is the sum of the two antennas' Es/N0 for a symbol in which B is present, and A's Es/N0 for a symbol in which B is absent or that is one of the first 8 symbols after B returns.
+The estimate measures the mean noise of the combined symbols, each scaled to the same amplitude, so a stretch with A alone counts by its larger noise rather than by its lower Es/N0.
+A burst whose B is absent from the sync word to the end of the frame therefore has A's Es/N0 as its true value.
 The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.

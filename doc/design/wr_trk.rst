@@ -304,6 +304,8 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Rule
    * - Estimate h_i
      - Average of d P_i, where d is +1 or -1 by the combined decision. The first symbol after a restart sets h_i. Each later symbol moves h_i by (d P_i - h_i) / 2^s, rounded to nearest, with s = min(floor(log2(n + 1)), ``combine_span`` + 4) and n the symbols since the restart, so the average is a running mean at first and exponential over 2^(``combine_span`` + 4) symbols later. h_i keeps 12 fraction bits.
+   * - Magnitude of h_i
+     - In a symbol of FRAME whose step has s = ``combine_span`` + 4, three quarters of the step's part along h_i are taken back out, so that the magnitude of h_i averages over four times the span while its phase follows at the span. With D the change of h_i by the step and (C, S) the unit phasor of h_i before the step, where C and S are 2^15 times its cosine and sine from the quarter-wave table at its angle (found as for a reference change), q = (D_re C + D_im S) >> 15 and h_i decreases by ((3q C) >> 17, (3q S) >> 17), all rounded down. An estimate below the minimum before the step keeps the whole step, and so does every step in TIMING and TRACK.
    * - Variance var_i
      - Average of \|d P_i - h_i\|^2 with h_i before the update, from the second symbol after a restart, with s = min(floor(log2 n), ``combine_span`` + 4). The error is taken in whole prompt units, its square saturates at 2^46 - 1, and var_i keeps 4 fraction bits.
    * - Restart
@@ -316,20 +318,31 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
      - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+   * - Combined prompt
+     - The weighted sum at the prompt's scale, (z << 4) >>> offset, saturates at +/-(2^21 - 1) before its \|Re\| and its magnitude are taken for the amplitude average. The normalisation for the loop, the lock detector, the moments and the soft symbol takes z itself with its offset and saturates only its 12-bit result, as for lane 0. The limit is 2^6 above the mean amplitude of 2^15 and is reached only when a lane's prompt is far above its estimate, such as after a sudden rise of a faded lane.
    * - Amplitude
      - The weighted sum is in no antenna's units, so no AGC step rescales its amplitude average. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at 2^15, and on the way back from the symbol's own magnitude.
    * - Gain
-     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
+     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units. The word holds the gain G_i that each lane's estimates were in when its weights were formed.
+   * - Weight scaling
+     - At a symbol end each weight is brought to the gain that its lane's prompt is in, so a step inside the symbol does not leave the symbol weighted for the old gain. With e_i the gain of lane i's symbol state after the channel's previous tap (the prompt's gain at the symbol end, because a sample that ends a symbol leaves its own change to the next sample) and d_i = e_i - G_i limited to +/-16, each rail becomes w_i' = (w_i x T(-d_i)) >> 14, rounded down, where T(k) = round(2^14 x 10^(k/40)) is the gain-ratio table. w_i' is 19 bits wide and equals w_i when d_i = 0. The weighted sums, B share and the rest of the word are unchanged.
    * - B share
      - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
+
+The weights are divided by S_0 + S_1, which comes from \|h_i\|^2, so the amplitude of z follows every error of the estimates' magnitudes, and the Es/N0 moments count that as noise.
+With every part of h_i averaged over 16 symbols (``combine_span`` 0) the combined Es/N0 read 0.15 to 0.45 dB further below the sum of the antennas' than A alone reads below its own, and the gap shrank with a longer span (0.43, 0.28 and 0.15 dB at 0 dB on each antenna for ``combine_span`` 0, 1 and 2).
+A longer span for the whole estimate is no cure, because the phase must follow an antenna that turns against the other, and because the longer spans lost more bursts in acquisition at 0 dB on each antenna.
+The magnitude therefore takes four times the span in FRAME only, which raised the mean reading of ``make run-lane_combined_esn0`` (seed 1, 8 bursts a cell) by 0.08 to 0.20 dB in every cell and lost the same bursts in acquisition at 0 dB on each antenna.
 
 S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
-A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
-The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read well below the sum (see the known issues).
+A step of more than 16 steps within one symbol leaves the weights scaled by 16 steps, and the estimates follow the rest at 16 steps an update.
+The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the gain-ratio table and 896 flops for the lane gains and the gains in the word, and synthesis has not been run on it.
+While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
+The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
-The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
+The combiner takes up to 75 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,400 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
@@ -402,11 +415,11 @@ Pipeline and cycle budget
    * - Cycle after the tap
      - Work
    * - 0
-     - Decode the token and update the channel flags. Read the oscillator.
+     - Decode the token and update the channel flags. Read the oscillator, and for a combined channel the combiner's word and the lanes' gains.
    * - 1
-     - Address the cosine table; a fresh channel takes phase and frequency zero.
+     - Address the cosine table; a fresh channel takes phase and frequency zero. Look up the ratio of each lane's gain to its weights' gain.
    * - 2, 3
-     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state and the combiner's word.
+     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state. Scale the four weights by their ratios (two stages).
    * - 3
      - Start or retime the channel as its state leaves the RAM.
    * - 4
@@ -422,7 +435,7 @@ Pipeline and cycle budget
    * - 7
      - Variance of v and its reciprocal; scale the squared mean by 67/64. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
-     - Saturate the normalised values. Write lane 1's state.
+     - Saturate the normalised values. Write lane 1's state and the lanes' gains.
    * - 9
      - Loop filter, slip, amplitude, lock detector, soft symbol, transition losses, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
    * - 10
@@ -475,8 +488,8 @@ The work of the stages is shared with the modules below, which take the types an
      - 1 to 8
      - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
    * - ``wr_trk_join``
-     - 4 to 10
-     - The combiner's word at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
+     - 0 to 10
+     - The combiner's word and its scaling to the lanes' gains at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
    * - ``wr_trk_weigh``
      - 4 to 6
      - Weighted sums of the prompts and boundary sums, inside ``wr_trk_join``.
@@ -514,9 +527,13 @@ Memories
      - ``wr_ram_2p``, read and write port
      - Estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
    * - Combiner word
-     - 32 x 116
+     - 32 x 130
      - ``wr_ram_2p``, read and write port (flops)
-     - Weights and their offset, the amplitude for a restart, the pending turn and the B share of the next symbol.
+     - Weights and their offset, the gains they are in, the amplitude for a restart, the pending turn and the B share of the next symbol.
+   * - Lane gains
+     - 32 x 14
+     - ``wr_ram_2p``, read and write port (flops)
+     - The gain of each lane's symbol state after a combined channel's last tap, written with lane 1's state.
    * - Combiner queue
      - 32 x 113
      - ``wr_fifo``
@@ -573,7 +590,8 @@ Each takes 10 to 25 s of one core, and their shared build a few seconds.
    * - ``trk_combine_dead``
      - Lane 0 at 8.3 dB and lane 1 carrying noise only, 13 dB above lane 0's with 26 more gain steps. The uncoded BER must stay at most 1e-3, the mean B share below 16 and the Es/N0 within 1.5 dB of lane 0's.
 
-With seed 1 (``make run-NAME``) they gave:
+With seed 1 (``make run-NAME``) they gave the figures below on the RTL before the weight scaling and the magnitude average, when the model still matched it.
+The tests now differ from the model until it follows this page.
 
 .. list-table::
    :header-rows: 1
