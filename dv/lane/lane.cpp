@@ -258,6 +258,10 @@ class LaneTest {
       run_combined_antiphase();
     } else if (mode == "combined_esn0") {
       run_combined_esn0();
+    } else if (mode == "combined_low") {
+      run_combined_low();
+    } else if (mode == "combined_esn0_spread") {
+      run_combined_esn0_spread();
     } else {
       bench_.error("unknown mode %s", mode.c_str());
     }
@@ -1418,6 +1422,131 @@ class LaneTest {
                      "(%d of %d outside)", name, kShareTolerance, t.share_misses, t.share_checked);
       }
     }
+  }
+
+  // A burst on antenna A alone, with the combined bursts' settings
+  Job alone_job(int rate, double esn0_db) {
+    Job job = combined_job(rate, esn0_db, 0.0);
+    job.combined = false;
+    return job;
+  }
+
+  // Combined bursts at low Es/N0 on each antenna against A alone at a higher Es/N0: at least as
+  // many must reach the end of their frame, and no combined frame may hold an inverted stretch
+  void run_combined_low() {
+    const int bursts = int(plusarg(context_, "bursts", 32));
+    struct Point {
+      double each;
+      double alone;
+    };
+    const Point points[2] = {{0.0, 3.5}, {1.5, 5.0}};
+    const int rates[2] = {1, 5};
+    std::vector<Job> jobs;
+    for (int i = 0; i < bursts; ++i) {
+      for (int r = 0; r < 2; ++r) {
+        for (int p = 0; p < 2; ++p) {
+          Job combined = combined_job(rates[r], points[p].each, points[p].each);
+          combined.cell = 4 * r + 2 * p;
+          limit_noise(combined);
+          jobs.push_back(combined);
+          Job alone = alone_job(rates[r], points[p].alone);
+          alone.cell = 4 * r + 2 * p + 1;
+          limit_noise(alone);
+          jobs.push_back(alone);
+        }
+      }
+    }
+    std::vector<BurstTally> tallies(8);
+    run_cells(jobs, tallies);
+    for (int r = 0; r < 2; ++r) {
+      for (int p = 0; p < 2; ++p) {
+        const BurstTally& both = tallies[size_t(4 * r + 2 * p)];
+        const BurstTally& alone = tallies[size_t(4 * r + 2 * p + 1)];
+        char name[128];
+        std::snprintf(name, sizeof name, "%.1f symbols/s, %.1f dB on each antenna",
+                      symbol_rate(rates[r]), points[p].each);
+        char alone_name[128];
+        std::snprintf(alone_name, sizeof alone_name, "%.1f symbols/s, A alone at %.1f dB",
+                      symbol_rate(rates[r]), points[p].alone);
+        report_tally(name, both);
+        report_tally(alone_name, alone);
+        bench_.check(both.bursts == bursts && alone.bursts == bursts && both.decoded >= alone.decoded,
+                     "%s: %d of %d bursts reach the end of the frame, at least the %d of %d of A alone "
+                     "at %.1f dB", name, both.decoded, both.bursts, alone.decoded, alone.bursts,
+                     points[p].alone);
+        bench_.check(both.inverted == 0, "%s: no frame with an inverted stretch of %d symbols (%d "
+                     "frames with one, longest run of errors %d; A alone %d frames, longest %d)", name,
+                     kInvertedRun, both.inverted, both.longest_run, alone.inverted, alone.longest_run);
+      }
+    }
+  }
+
+  // Spread of the combined Es/N0 at 12 dB on each antenna against A alone at 15 dB, over both
+  // rates: the combined mean error within 0.2 dB of A's, and no larger share outside 1.5 dB
+  void run_combined_esn0_spread() {
+    constexpr double kEachDb = 12.0;
+    constexpr double kAloneDb = 15.0;
+    constexpr double kMeanTolerance = 0.2;
+    const int bursts = int(plusarg(context_, "bursts", 128));
+    const int rates[2] = {1, 5};
+    std::vector<Job> jobs;
+    for (int i = 0; i < bursts; ++i) {
+      for (int r = 0; r < 2; ++r) {
+        Job combined = combined_job(rates[r], kEachDb, kEachDb);
+        combined.cell = 2 * r;
+        limit_noise(combined);
+        jobs.push_back(combined);
+        Job alone = alone_job(rates[r], kAloneDb);
+        alone.cell = 2 * r + 1;
+        limit_noise(alone);
+        jobs.push_back(alone);
+      }
+    }
+    std::vector<BurstTally> tallies(4);
+    run_cells(jobs, tallies);
+    BurstTally pooled[2];
+    for (int r = 0; r < 2; ++r) {
+      for (int kind = 0; kind < 2; ++kind) {
+        const BurstTally& t = tallies[size_t(2 * r + kind)];
+        char name[128];
+        std::snprintf(name, sizeof name, kind == 0 ? "%.1f symbols/s, %.0f dB on each antenna"
+                                                   : "%.1f symbols/s, A alone at %.0f dB",
+                      symbol_rate(rates[r]), kind == 0 ? kEachDb : kAloneDb);
+        report_tally(name, t);
+        bench_.progress("%s: %d of %d readings outside %.1f dB", name, t.esn0_misses, t.decoded,
+                        kEsn0Tolerance);
+        BurstTally& p = pooled[kind];
+        p.bursts += t.bursts;
+        p.decoded += t.decoded;
+        p.sum_db += t.sum_db;
+        p.square_db += t.square_db;
+        p.esn0_misses += t.esn0_misses;
+        p.worst_db = std::fabs(t.worst_db) > std::fabs(p.worst_db) ? t.worst_db : p.worst_db;
+      }
+    }
+    double mean[2];
+    double deviation[2];
+    double outside[2];
+    for (int kind = 0; kind < 2; ++kind) {
+      const BurstTally& p = pooled[kind];
+      const int count = std::max(1, p.decoded);
+      mean[kind] = p.sum_db / count;
+      deviation[kind] = std::sqrt(std::max(0.0, p.square_db / count - mean[kind] * mean[kind]));
+      outside[kind] = double(p.esn0_misses) / count;
+      bench_.progress("%s, both rates: %d of %d decoded, mean error %+.3f dB, standard deviation "
+                      "%.3f dB, worst %+.2f dB, %d outside %.1f dB (fraction %.4f)",
+                      kind == 0 ? "combined at 12 dB each" : "A alone at 15 dB", p.decoded,
+                      p.bursts, mean[kind], deviation[kind], p.worst_db, p.esn0_misses,
+                      kEsn0Tolerance, outside[kind]);
+    }
+    bench_.check(pooled[0].decoded >= 2 * bursts * 9 / 10 && pooled[1].decoded >= 2 * bursts * 9 / 10,
+                 "at least 90 %% of the bursts decoded (%d and %d of %d)", pooled[0].decoded,
+                 pooled[1].decoded, 2 * bursts);
+    bench_.check(std::fabs(mean[0] - mean[1]) <= kMeanTolerance,
+                 "combined mean error %+.3f dB within %.1f dB of A alone's %+.3f dB", mean[0],
+                 kMeanTolerance, mean[1]);
+    bench_.check(outside[0] <= outside[1], "combined fraction outside %.1f dB %.4f at most A "
+                 "alone's %.4f", kEsn0Tolerance, outside[0], outside[1]);
   }
 
   // -------------------------------------------------------------------------

@@ -87,9 +87,9 @@ lane_gain_short_blocks_TIMEOUT := 900
 endif
 
 # Combined channels: antenna B on lane 1, outside CI until their run times are settled. FULL=1,
-# COMBINED=1 or a goal that names one declares them, and make test-lane-combined runs all five.
+# COMBINED=1 or a goal that names one declares them, and make test-lane-combined runs all seven.
 LANE_COMBINED_TESTS := lane_combined_ber lane_combined_dead lane_combined_fading \
-	lane_combined_antiphase lane_combined_esn0
+	lane_combined_antiphase lane_combined_esn0 lane_combined_low lane_combined_esn0_spread
 
 ifneq ($(filter 1,$(FULL) $(COMBINED))$(filter $(addprefix %,$(LANE_COMBINED_TESTS)),$(MAKECMDGOALS)),)
 TESTS += $(LANE_COMBINED_TESTS)
@@ -106,6 +106,12 @@ lane_combined_dead_ARGS      := +seed=1 +mode=combined_dead
 lane_combined_fading_ARGS    := +seed=1 +mode=combined_fading
 lane_combined_antiphase_ARGS := +seed=1 +mode=combined_antiphase
 lane_combined_esn0_ARGS      := +seed=1 +mode=combined_esn0 +ddc=1
+lane_combined_low_ARGS       := +seed=1 +mode=combined_low +ddc=1
+lane_combined_esn0_spread_ARGS := +seed=1 +mode=combined_esn0_spread +ddc=1 +max_cycles=1200000000
+
+# The two longest take more than the group's common limit
+lane_combined_low_TIMEOUT         := 1800
+lane_combined_esn0_spread_TIMEOUT := 2400
 
 .PHONY: test-lane-combined
 test-lane-combined:

@@ -30,7 +30,7 @@ constexpr uint32_t kSyncWord = 0x1ACFFC1Du;
 constexpr int kWindow = 32;
 constexpr int kTolerance = 2;
 
-enum class Mode { kExact, kSwitch, kAntiphase, kAbsent, kDead };
+enum class Mode { kExact, kSwitch, kAntiphase, kAbsent, kDead, kSaturation };
 
 struct Channel {
   int state = lane::kSearch;
@@ -57,6 +57,12 @@ struct Channel {
   int gain0 = 48;
   int gain1 = 48;
   int bursts = 0;
+
+  // Jumps of each lane's level and phase, with no gain step: high for 16 symbols from the
+  // first jump and every 176 symbols after it
+  double jump_symbol = -1.0;
+  double jump_scale[2] = {1.0, 1.0};
+  double jump_phase[2] = {0.0, 0.0};
 
   // Scenario checks of the current burst
   bool scored = false;
@@ -342,6 +348,17 @@ class CombineTest {
     if (symbols_checked_ < 5000) {
       bench_.error("only %llu symbols checked", (unsigned long long)symbols_checked_);
     }
+    if (mode_ == Mode::kSaturation) {
+      bench_.progress("combined prompt past its limits: real rail %llu high and %llu low, imaginary "
+                      "rail %llu high and %llu low, in %llu bursts",
+                      (unsigned long long)stats.prompt_high[0], (unsigned long long)stats.prompt_low[0],
+                      (unsigned long long)stats.prompt_high[1], (unsigned long long)stats.prompt_low[1],
+                      (unsigned long long)bursts_);
+      bench_.check(stats.prompt_high[0] >= 8 && stats.prompt_low[0] >= 8 &&
+                       stats.prompt_high[1] > 0 && stats.prompt_low[1] > 0,
+                   "stimulus drove the weighed sums to both limits of the combined prompt");
+      return;
+    }
     if (mode_ == Mode::kExact) {
       bench_.check(stats.both_weighted > 1000 && stats.switches > 10 && stats.absent_symbols > 10 &&
                        stats.restarts > 5 && stats.below_minimum > 10 && resets_ > 0,
@@ -414,6 +431,7 @@ class CombineTest {
     ch.lane1_scale = 1.0;
     ch.span = mode_ == Mode::kExact ? random_.range(0, 7) : 1;
     ch.decimation = 1;
+    ch.jump_symbol = -1.0;
 
     Link link0;
     Link link1;
@@ -486,6 +504,24 @@ class CombineTest {
         ch.lane1_scale = std::pow(10.0, 13.0 / 20.0);
         ch.gain1 = ch.gain0 + 26;
         break;
+      case Mode::kSaturation: {
+        // Quiet lanes at 20 dB that jump by 2^7 to 2^11 in level, one or both, at a random phase,
+        // so that the weighed sums overshoot the combined prompt until the estimates follow. The
+        // spans are short so that the estimates are back at the quiet level before the next jump.
+        link0.esn0_db = 20.0;
+        link1.esn0_db = random_.uniform(14.0, 20.0);
+        link0.noise_rms = 2.0;
+        link1.noise_rms = random_.uniform(1.5, 3.0);
+        ch.span = random_.range(0, 2);
+        ch.jump_symbol = random_.uniform(160.0, 200.0);
+        const double pick = random_.uniform();
+        for (int lane = 0; lane < 2; ++lane) {
+          const bool jumps = pick < 0.5 || (lane == 0) == (pick < 0.75);
+          ch.jump_scale[lane] = jumps ? std::pow(2.0, random_.uniform(7.0, 11.0)) : 1.0;
+          ch.jump_phase[lane] = jumps ? random_.uniform() : 0.0;
+        }
+        break;
+      }
     }
     link0.timing_phase = start_symbol * kSamplesPerSymbol + random_.uniform();
     link1.timing_phase = link0.timing_phase;
@@ -499,7 +535,7 @@ class CombineTest {
     ch.lane0.start(link0, bits, ch.stream, seed);
     ch.lane1.start(link1, bits, ch.stream, seed ^ 0x5bd1e995u);
 
-    ch.scored = mode_ != Mode::kExact;
+    ch.scored = mode_ != Mode::kExact && mode_ != Mode::kSaturation;
     ch.correlator.reset();
     ch.polarity = 0;
     ch.coded_index = 0;
@@ -573,6 +609,16 @@ class CombineTest {
     }
   }
 
+  // Scale and turn one lane's sample by its jump, clamped to the tap's 16 bits
+  static void jump(const Channel& ch, int lane, int& xi, int& xq) {
+    const double angle = 2.0 * M_PI * ch.jump_phase[lane];
+    const double scale = ch.jump_scale[lane];
+    const double i = scale * (xi * std::cos(angle) - xq * std::sin(angle));
+    const double q = scale * (xi * std::sin(angle) + xq * std::cos(angle));
+    xi = int(std::lround(std::max(-32768.0, std::min(32767.0, i))));
+    xq = int(std::lround(std::max(-32768.0, std::min(32767.0, q))));
+  }
+
   // A step now and then on each antenna, and rare jumps, in the exact mode only
   void step_gains() {
     if (mode_ != Mode::kExact) {
@@ -626,6 +672,11 @@ class CombineTest {
       }
       in.x1i = int(std::lround(std::max(-32768.0, std::min(32767.0, x1i * ch.lane1_scale))));
       in.x1q = int(std::lround(std::max(-32768.0, std::min(32767.0, x1q * ch.lane1_scale))));
+      const double since_jump = ch.lane0.burst_time(ch.stream) - ch.jump_symbol;
+      if (ch.jump_symbol >= 0.0 && since_jump >= 0.0 && std::fmod(since_jump, 176.0) < 16.0) {
+        jump(ch, 0, tap.xi, tap.xq);
+        jump(ch, 1, in.x1i, in.x1q);
+      }
       if (absent) {
         in.x1i = int(random_.next() & 0xffff) - 32768;
         in.x1q = int(random_.next() & 0xffff) - 32768;
@@ -721,6 +772,8 @@ int main(int argc, char** argv) {
     mode = Mode::kAbsent;
   } else if (name == "dead") {
     mode = Mode::kDead;
+  } else if (name == "saturation") {
+    mode = Mode::kSaturation;
   }
   const std::string test = "trk_combine_" + name;
   Bench bench(context.get(), test.c_str(), 200000000ull);

@@ -74,6 +74,8 @@ struct CombineStats {
   uint64_t absent_symbols = 0;
   uint64_t below_minimum = 0;
   uint64_t restarts = 0;
+  uint64_t prompt_high[2] = {};  // weighed sums past the combined prompt's limits, real and
+  uint64_t prompt_low[2] = {};   // imaginary rails
 };
 
 class CombModel {
@@ -549,6 +551,13 @@ class CombModel {
       }
       const int64_t zi = weigh_lanes ? scaled(sum_i, offset) : pi;
       const int64_t zq = weigh_lanes ? scaled(sum_q, offset) : pq;
+      if (weigh_lanes) {
+        const int64_t raw[2] = {floor_shift(sum_i * 16, offset), floor_shift(sum_q * 16, offset)};
+        for (int k = 0; k < 2; ++k) {
+          stats_.prompt_high[k] += raw[k] > kPromptMax;
+          stats_.prompt_low[k] += raw[k] < -kPromptMax;
+        }
+      }
 
       // A change between lane 0 alone and the weighted sum changes the scale: the amplitude
       // restarts from the combiner's S, or from the symbol on the way back
