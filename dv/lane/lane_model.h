@@ -240,7 +240,10 @@ constexpr int kMomentCountMax = 1023;
 constexpr int kMuFraction = 18;       // fraction bits of the first moment
 constexpr int kM2Fraction = 12;       // and of the second
 constexpr int kRootFraction = 8;      // of the first moment as it is squared
-constexpr int kEdgeLoss = 9;          // added per transition beside a symbol, in 1/512 of the mean
+constexpr int kLossStart = 1152;      // each side's transition loss at the start, 4.5 in 1/256
+constexpr int kLossW = 15;            // the losses are signed 15-bit values
+constexpr int kLossStep = 7;          // a loss moves by 2^-6 of the residual a symbol
+constexpr int kDeadBand = 4;          // timing errors within +/-4 do not move the slip accumulator
 constexpr int kMomentHoldoff = 48;     // symbols before the moments start
 constexpr int kLockWindow = 32;       // symbols per lock window
 constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
@@ -274,6 +277,31 @@ inline Recip reciprocal(uint64_t value) {
   const int e = leading_one(a);
   const int j = int(((a << 6) >> e) & 63);
   return Recip{recip_entry(j), e};
+}
+
+// Slip accumulator after a timing error: it leaks by 2^-gain and takes the error outside the
+// dead band
+inline int64_t slip_accumulate(int64_t acc, int64_t error, int gain) {
+  const int64_t step = error > kDeadBand ? error - kDeadBand : (error < -kDeadBand ? error + kDeadBand : 0);
+  return acc + step - floor_shift(acc, gain);
+}
+
+// Transition losses on the leading and the trailing side of a symbol, with 8 fraction bits
+struct TransitionLosses {
+  int64_t lead = kLossStart;
+  int64_t trail = kLossStart;
+};
+
+// Moment value of the held symbol with its sides' losses added back, with one fraction bit, and
+// one least-squares step of each loss against the residual from 256
+inline int64_t learn_losses(TransitionLosses& losses, int64_t held_abs, bool lead, bool trail) {
+  const int64_t value = 2 * held_abs + (lead ? floor_shift(losses.lead, kLossStep) : 0) +
+                        (trail ? floor_shift(losses.trail, kLossStep) : 0);
+  const int64_t residual = 512 * (held_abs - 256) + (lead ? losses.lead : -losses.lead) +
+                           (trail ? losses.trail : -losses.trail);
+  losses.lead = saturate(losses.lead + floor_shift((lead ? -residual : residual) + 64, kLossStep), kLossW);
+  losses.trail = saturate(losses.trail + floor_shift((trail ? -residual : residual) + 64, kLossStep), kLossW);
+  return std::max<int64_t>(0, value);
 }
 
 struct TrkParams {
@@ -373,6 +401,7 @@ class TrkModel {
     int64_t m2 = 0;
     int64_t held_abs = 0;   // |Re| of the previous symbol, weighed one symbol late
     bool held_lead = false;  // a transition before it
+    TransitionLosses losses;
     int64_t timing_acc = 0;
     int lock_count = 0;
     int64_t lock_sum = 0;
@@ -477,7 +506,7 @@ class TrkModel {
         if (c.decision_valid && c.boundary_valid && negative != c.decision) {
           const int64_t timing_error = c.decision ? -z_n : z_n;
           const int64_t threshold = int64_t(1) << (tap.timing_gain + kTimingShift);
-          const int64_t acc = c.timing_acc + timing_error;
+          const int64_t acc = slip_accumulate(c.timing_acc, timing_error, tap.timing_gain);
           if (acc >= threshold) {
             next_last = 16;
             c.timing_acc = 0;
@@ -499,8 +528,11 @@ class TrkModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      // The previous symbol with its transition losses added back, with one fraction bit
-      const int64_t value = 2 * c.held_abs + kEdgeLoss * (int(c.held_lead) + int(trail));
+      // The previous symbol with its sides' losses added back, which restart with the moments
+      if (!c.moments_valid && c.moment_count == 0) {
+        c.losses = TransitionLosses();
+      }
+      const int64_t value = learn_losses(c.losses, c.held_abs, c.held_lead, trail);
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {

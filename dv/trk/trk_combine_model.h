@@ -156,6 +156,7 @@ class CombModel {
     int64_t m2 = 0;
     int64_t held_abs = 0;
     bool held_lead = false;
+    lane::TransitionLosses losses;
     int64_t timing_acc = 0;
     int lock_count = 0;
     int64_t lock_sum = 0;
@@ -607,7 +608,7 @@ class CombModel {
         if (c.decision_valid && c.boundary_valid && negative != c.decision) {
           const int64_t timing_error = c.decision ? -z_n : z_n;
           const int64_t threshold = int64_t(1) << (tap.timing_gain + lane::kTimingShift);
-          const int64_t acc = c.timing_acc + timing_error;
+          const int64_t acc = lane::slip_accumulate(c.timing_acc, timing_error, tap.timing_gain);
           if (acc >= threshold) {
             next_last = 16;
             c.timing_acc = 0;
@@ -628,7 +629,11 @@ class CombModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      const int64_t value = 2 * c.held_abs + lane::kEdgeLoss * (int(c.held_lead) + int(trail));
+      // The previous symbol with its sides' losses added back, which restart with the moments
+      if (!c.moments_valid && c.moment_count == 0) {
+        c.losses = lane::TransitionLosses();
+      }
+      const int64_t value = lane::learn_losses(c.losses, c.held_abs, c.held_lead, trail);
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
