@@ -74,6 +74,8 @@ struct CombineStats {
   uint64_t absent_symbols = 0;
   uint64_t below_minimum = 0;
   uint64_t restarts = 0;
+  uint64_t weights_scaled = 0;   // symbol ends with a weight brought to a new lane gain
+  uint64_t weights_limited = 0;  // and with the gain change beyond 16 steps
   uint64_t prompt_high[2] = {};  // weighed sums past the combined prompt's limits, real and
   uint64_t prompt_low[2] = {};   // imaginary rails
 };
@@ -200,6 +202,7 @@ class CombModel {
   // Combiner word that the tracker reads at the next symbol
   struct Published {
     int64_t w[2][2] = {};
+    int gain[2] = {48, 48};  // gain of each lane's estimates when the weights were formed
     int offset = 63;
     int64_t amplitude = 1;
     bool combining = false;
@@ -422,6 +425,8 @@ class CombModel {
         out.w[i][1] = floor_shift(out.w[i][1], offsets[i] - out.offset);
       }
     }
+    out.gain[0] = e.ge[0];
+    out.gain[1] = e.ge[1];
     out.amplitude = int64_t(1) << kUnitLog2;
     out.combining = weighted[0] || weighted[1];
     out.rotate = e.pending;
@@ -536,7 +541,24 @@ class CombModel {
       int64_t sum_b = c.boundary;
       int offset = 4;
       if (weigh_lanes) {
-        const auto& w = ch.pub.w;
+        // Bring each weight to the gain that its lane's prompt is in
+        int64_t w[2][2];
+        const int prompt_gain[2] = {c.gain, c.gain1};
+        bool scaled_any = false;
+        bool limited_any = false;
+        for (int i = 0; i < 2; ++i) {
+          const int change = prompt_gain[i] - ch.pub.gain[i];
+          const int delta = std::max(-lane::kGainStepMax, std::min(lane::kGainStepMax, change));
+          const int64_t ratio = lane::gain_ratio_entry(-delta);
+          for (int k = 0; k < 2; ++k) {
+            w[i][k] = floor_shift(ch.pub.w[i][k] * ratio, lane::kGainFraction);
+          }
+          const bool weighted = ch.pub.w[i][0] != 0 || ch.pub.w[i][1] != 0;
+          scaled_any = scaled_any || (weighted && delta != 0);
+          limited_any = limited_any || (weighted && delta != change);
+        }
+        stats_.weights_scaled += scaled_any;
+        stats_.weights_limited += limited_any;
         const int lanes = absent ? 1 : 2;
         const int64_t p[2][2] = {{pi, pq}, {p1i, p1q}};
         const int64_t b[2][2] = {{c.boundary, c.boundary0q}, {c.boundary1i, c.boundary1q}};
