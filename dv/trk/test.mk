@@ -16,7 +16,7 @@ trk_long_TIMEOUT := 900
 
 # Combined channels against the combiner's model, and the combiner's cases
 TESTS += trk_combine trk_combine_switch trk_combine_antiphase trk_combine_absent trk_combine_dead \
-	trk_combine_saturation
+	trk_combine_saturation trk_combine_gain_symbol
 trk_combine_TOP     := tb_trk_comb
 trk_combine_F       := dv/trk/tb_trk_comb.f
 trk_combine_CPP     := dv/trk/trk_combine.cpp
@@ -57,3 +57,10 @@ trk_combine_saturation_F       := dv/trk/tb_trk_comb.f
 trk_combine_saturation_CPP     := dv/trk/trk_combine.cpp
 trk_combine_saturation_ARGS    := +seed=1 +mode=saturation
 trk_combine_saturation_TIMEOUT := 300
+
+trk_combine_gain_symbol_BUILD   := trk_combine
+trk_combine_gain_symbol_TOP     := tb_trk_comb
+trk_combine_gain_symbol_F       := dv/trk/tb_trk_comb.f
+trk_combine_gain_symbol_CPP     := dv/trk/trk_combine.cpp
+trk_combine_gain_symbol_ARGS    := +seed=1 +mode=gain_symbol
+trk_combine_gain_symbol_TIMEOUT := 300

@@ -30,7 +30,7 @@ constexpr uint32_t kSyncWord = 0x1ACFFC1Du;
 constexpr int kWindow = 32;
 constexpr int kTolerance = 2;
 
-enum class Mode { kExact, kSwitch, kAntiphase, kAbsent, kDead, kSaturation };
+enum class Mode { kExact, kSwitch, kAntiphase, kAbsent, kDead, kSaturation, kGainSymbol };
 
 struct Channel {
   int state = lane::kSearch;
@@ -63,6 +63,10 @@ struct Channel {
   double jump_symbol = -1.0;
   double jump_scale[2] = {1.0, 1.0};
   double jump_phase[2] = {0.0, 0.0};
+
+  // Burst symbols with lane 1 absent in any of their samples, for the true Es/N0
+  std::vector<uint8_t> absent_marks;
+  double esn0_lane[2] = {0.0, 0.0};
 
   // Scenario checks of the current burst
   bool scored = false;
@@ -326,11 +330,34 @@ class CombineTest {
     if (ch.absent_to >= 0 && ch.share_after_return > 0) {
       ++returned_;
     }
+    if (mode_ == Mode::kAbsent) {
+      ch.true_esn0 = absent_truth_db(ch);
+    }
     const double reported = 10.0 * std::log10(std::max(1.0, double(ch.last_esn0)) / 256.0);
     const double error = reported - ch.true_esn0;
     worst_esn0_ = std::fabs(error) > std::fabs(worst_esn0_) ? error : worst_esn0_;
     const double share_error = ch.last_share - 256.0 * ch.true_share;
     worst_share_ = std::fabs(share_error) > std::fabs(worst_share_) ? share_error : worst_share_;
+  }
+
+  // True Es/N0 of a burst with lane 1 absent for part of the frame: the inverse of the mean of
+  // 1 / Es/N0 from the sync word to the frame's end, over at most its last 1,024 symbols, with
+  // lane 0's own for a symbol with lane 1 absent and the 8 symbols after its return
+  double absent_truth_db(const Channel& ch) const {
+    constexpr int kReturnSymbols = 8;
+    constexpr int kLastSymbols = 1024;
+    const int end = int(ch.absent_marks.size());
+    const int first = std::max(lane::kSyncStart, end - kLastSymbols);
+    int since_absent = kReturnSymbols;
+    double inverse_sum = 0.0;
+    for (int k = 0; k < end; ++k) {
+      since_absent = ch.absent_marks[size_t(k)] ? 0 : since_absent + 1;
+      if (k >= first) {
+        const bool alone = since_absent <= kReturnSymbols;
+        inverse_sum += 1.0 / (alone ? ch.esn0_lane[0] : ch.esn0_lane[0] + ch.esn0_lane[1]);
+      }
+    }
+    return 10.0 * std::log10(double(end - first) / inverse_sum);
   }
 
   void report() {
@@ -347,6 +374,13 @@ class CombineTest {
                     (unsigned long long)stats.below_minimum);
     if (symbols_checked_ < 5000) {
       bench_.error("only %llu symbols checked", (unsigned long long)symbols_checked_);
+    }
+    if (mode_ == Mode::kGainSymbol) {
+      bench_.progress("gain steps: %llu symbol ends with a weight brought to its lane's new gain, "
+                      "%llu of them with a change beyond 16 steps",
+                      (unsigned long long)stats.weights_scaled, (unsigned long long)stats.weights_limited);
+      bench_.check(stats.weights_scaled >= 100 && stats.weights_limited > 0,
+                   "stimulus stepped a lane's gain inside symbols, by up to 16 steps and beyond");
     }
     if (mode_ == Mode::kSaturation) {
       bench_.progress("combined prompt past its limits: real rail %llu high and %llu low, imaginary "
@@ -391,6 +425,12 @@ class CombineTest {
                      returned_, scored_bursts_);
         bench_.check(stats.restarts >= uint64_t(scored_bursts_), "lane 1 restarted after every absence");
         bench_.check(std::fabs(worst_share_) <= 32.0, "B share within 32 of the true share");
+        bench_.check(std::fabs(worst_esn0_) <= 1.5, "Es/N0 within 1.5 dB of the true value with lane "
+                     "1 absent for part of the frame");
+        break;
+      case Mode::kGainSymbol:
+        bench_.check(ber <= 1e-3, "BER %.2g at most 1e-3 with gain steps inside symbols", ber);
+        bench_.check(std::fabs(worst_esn0_) <= 1.5, "Es/N0 within 1.5 dB of the sum");
         break;
       case Mode::kDead:
         bench_.check(ber <= 1e-3, "BER %.2g at most 1e-3 with a dead lane 1", ber);
@@ -504,6 +544,28 @@ class CombineTest {
         ch.lane1_scale = std::pow(10.0, 13.0 / 20.0);
         ch.gain1 = ch.gain0 + 26;
         break;
+      case Mode::kGainSymbol: {
+        // Steps of one antenna's gain at a time, inside a symbol, 1 to 16 steps and now and then
+        // more, each antenna kept within 12 dB of its start
+        link0.esn0_db = 6.0;
+        link1.esn0_db = 6.0;
+        link0.gain_code = 48;
+        link1.gain_code = 60;
+        int level[2] = {0, 0};
+        for (double symbol = random_.uniform(60.0, 90.0); symbol < 700.0;
+             symbol += random_.uniform(20.0, 50.0)) {
+          const int lane = random_.range(0, 1);
+          int delta = random_.uniform() < 0.8 ? random_.range(1, 16) : random_.range(17, 28);
+          delta = random_.coin() ? delta : -delta;
+          if (std::abs(level[lane] + delta) > 24) {
+            delta = -delta;
+          }
+          level[lane] += delta;
+          Link& link = lane == 0 ? link0 : link1;
+          link.gain_steps.push_back({std::floor(symbol) + random_.uniform(0.1, 0.9), level[lane]});
+        }
+        break;
+      }
       case Mode::kSaturation: {
         // Quiet lanes at 20 dB that jump by 2^7 to 2^11 in level, one or both, at a random phase,
         // so that the weighed sums overshoot the combined prompt until the estimates follow. The
@@ -536,6 +598,9 @@ class CombineTest {
     ch.lane1.start(link1, bits, ch.stream, seed ^ 0x5bd1e995u);
 
     ch.scored = mode_ != Mode::kExact && mode_ != Mode::kSaturation;
+    ch.absent_marks.assign(bits.size(), 0);
+    ch.esn0_lane[0] = std::pow(10.0, link0.esn0_db / 10.0);
+    ch.esn0_lane[1] = std::pow(10.0, link1.esn0_db / 10.0);
     ch.correlator.reset();
     ch.polarity = 0;
     ch.coded_index = 0;
@@ -656,6 +721,10 @@ class CombineTest {
     in.span = ch.span;
     tap.gain = mode_ == Mode::kExact ? gain_[0] : ch.gain0;
     in.gain1 = mode_ == Mode::kExact ? gain_[1] : ch.gain1;
+    if (mode_ == Mode::kGainSymbol) {
+      tap.gain = ch.lane0.gain_code(ch.stream);
+      in.gain1 = ch.lane1.gain_code(ch.stream);
+    }
     const int position = ch.timing_samples;
     const bool lane_state =
         ch.state == lane::kTiming || ch.state == lane::kTrack || ch.state == lane::kFrame;
@@ -676,6 +745,10 @@ class CombineTest {
       if (ch.jump_symbol >= 0.0 && since_jump >= 0.0 && std::fmod(since_jump, 176.0) < 16.0) {
         jump(ch, 0, tap.xi, tap.xq);
         jump(ch, 1, in.x1i, in.x1q);
+      }
+      const int symbol = ch.lane0.symbol_at(ch.stream);
+      if (absent && symbol >= 0 && symbol < int(ch.absent_marks.size())) {
+        ch.absent_marks[size_t(symbol)] = 1;
       }
       if (absent) {
         in.x1i = int(random_.next() & 0xffff) - 32768;
@@ -774,6 +847,8 @@ int main(int argc, char** argv) {
     mode = Mode::kDead;
   } else if (name == "saturation") {
     mode = Mode::kSaturation;
+  } else if (name == "gain_symbol") {
+    mode = Mode::kGainSymbol;
   }
   const std::string test = "trk_combine_" + name;
   Bench bench(context.get(), test.c_str(), 200000000ull);
