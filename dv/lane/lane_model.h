@@ -293,10 +293,14 @@ struct TransitionLosses {
 };
 
 // Moment value of the held symbol with its sides' losses added back, with one fraction bit, and
-// one least-squares step of each loss against the residual from 256
-inline int64_t learn_losses(TransitionLosses& losses, int64_t held_abs, bool lead, bool trail) {
+// while the moments run one least-squares step of each loss against the residual from 256
+inline int64_t learn_losses(TransitionLosses& losses, int64_t held_abs, bool lead, bool trail,
+                            bool learn) {
   const int64_t value = 2 * held_abs + (lead ? floor_shift(losses.lead, kLossStep) : 0) +
                         (trail ? floor_shift(losses.trail, kLossStep) : 0);
+  if (!learn) {
+    return std::max<int64_t>(0, value);
+  }
   const int64_t residual = 512 * (held_abs - 256) + (lead ? losses.lead : -losses.lead) +
                            (trail ? losses.trail : -losses.trail);
   losses.lead = saturate(losses.lead + floor_shift((lead ? -residual : residual) + 64, kLossStep), kLossW);
@@ -486,9 +490,10 @@ class TrkModel {
         if (variance <= 0) {
           esn0 = 0xffff;
         } else {
-          // The squared mean is scaled by 33/32 for the noise of the amplitude average
+          // The squared mean is scaled by 67/64 for the noise of the amplitude average and of the
+          // learned losses
           const Recip r2 = reciprocal(uint64_t(variance));
-          const int64_t value = ((square + (square >> 5)) * r2.mantissa) >> (r2.exponent + 8);
+          const int64_t value = ((square + (square >> 5) + (square >> 6)) * r2.mantissa) >> (r2.exponent + 8);
           esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
         }
       }
@@ -528,11 +533,14 @@ class TrkModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      // The previous symbol with its sides' losses added back, which restart with the moments
-      if (!c.moments_valid && c.moment_count == 0) {
+      // The previous symbol with its sides' losses added back. The losses restart as the moments
+      // start and are learned only from the symbols that enter them.
+      const bool moments_start = !c.moments_valid && c.moment_count >= kMomentHoldoff;
+      if (moments_start) {
         c.losses = TransitionLosses();
       }
-      const int64_t value = learn_losses(c.losses, c.held_abs, c.held_lead, trail);
+      const int64_t value = learn_losses(c.losses, c.held_abs, c.held_lead, trail,
+                                         moments_start || c.moments_valid);
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {

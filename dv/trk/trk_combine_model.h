@@ -614,7 +614,7 @@ class CombModel {
           esn0 = 0xffff;
         } else {
           const Recip r2 = reciprocal(uint64_t(variance));
-          const int64_t value = ((square + (square >> 5)) * r2.mantissa) >> (r2.exponent + 8);
+          const int64_t value = ((square + (square >> 5) + (square >> 6)) * r2.mantissa) >> (r2.exponent + 8);
           esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
         }
       }
@@ -651,11 +651,14 @@ class CombModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      // The previous symbol with its sides' losses added back, which restart with the moments
-      if (!c.moments_valid && c.moment_count == 0) {
+      // The previous symbol with its sides' losses added back. The losses restart as the moments
+      // start and are learned only from the symbols that enter them.
+      const bool moments_start = !c.moments_valid && c.moment_count >= lane::kMomentHoldoff;
+      if (moments_start) {
         c.losses = lane::TransitionLosses();
       }
-      const int64_t value = lane::learn_losses(c.losses, c.held_abs, c.held_lead, trail);
+      const int64_t value = lane::learn_losses(c.losses, c.held_abs, c.held_lead, trail,
+                                               moments_start || c.moments_valid);
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
