@@ -362,6 +362,9 @@ class TrkModel {
   // Symbols whose moments took the longest average's weight
   uint64_t longest_average_symbols() const { return longest_average_symbols_; }
 
+  // Learned transition losses that reached a limit of their 15 bits
+  uint64_t loss_limits() const { return loss_limits_; }
+
   // Derotate a sample by the loop phase
   void rotate(uint32_t phase, int xi, int xq, int64_t& ri, int64_t& rq) const {
     const int index = int(phase >> 22);
@@ -541,6 +544,10 @@ class TrkModel {
       }
       const int64_t value = learn_losses(c.losses, c.held_abs, c.held_lead, trail,
                                          moments_start || c.moments_valid);
+      const int64_t loss_high = (int64_t(1) << (kLossW - 1)) - 1;
+      for (const int64_t loss : {c.losses.lead, c.losses.trail}) {
+        loss_limits_ += loss == loss_high || loss == -loss_high - 1;
+      }
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
@@ -638,6 +645,7 @@ class TrkModel {
 
   TrkParams params_;
   uint64_t longest_average_symbols_ = 0;
+  uint64_t loss_limits_ = 0;
   std::array<int, 257> cosine_{};
   std::array<Channel, kChannels> channels_{};
 };

@@ -116,8 +116,9 @@ class TrkTest {
                     (unsigned long long)bursts_, (unsigned long long)restarts_,
                     (unsigned long long)aborts_, (unsigned long long)resets_,
                     (unsigned long long)saturated_);
-    bench_.progress("%llu symbols weighed by the longest Es/N0 average",
-                    (unsigned long long)model_.longest_average_symbols());
+    bench_.progress("%llu symbols weighed by the longest Es/N0 average, %llu transition losses at "
+                    "a limit", (unsigned long long)model_.longest_average_symbols(),
+                    (unsigned long long)model_.loss_limits());
     if (long_share_ > 0 && model_.longest_average_symbols() == 0) {
       bench_.error("no burst reached the longest Es/N0 average");
     }
