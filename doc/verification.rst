@@ -769,6 +769,10 @@ The tests are declared in ``dv/search/test.mk`` and ``dv/lane/test.mk`` and stay
      - Both antennas at 6 dB, 16 bursts at each rate with B at 170 to 190 degrees from A (one at exactly 180), and 8 at each rate with the relative phase turning from 90 to 270 degrees over the frame. Fails when a burst is lost, when a frame holds 8 or more wrong decisions in a row (an inverted stretch), or when an Es/N0 misses the sum of the antennas' by more than 1.5 dB.
    * - ``lane_combined_esn0``
      - Nine pairs of Es/N0 (0 and 0, 3 and 3, 4.8 and 4.8, 3 and 10, 10 and 3, 9 and 9, 12 and 12, 6 and 16, 17 and 17 dB), 8 bursts each at each rate, shaped by the DDC's halfbands. Fails when the Es/N0 of the frame's last symbol misses the sum by more than 1.5 dB, or B share misses 256 x the true share by more than 32 where both antennas are at 3 dB or more. ``+alone=1`` sends each burst to A alone at the sum's Es/N0 instead.
+   * - ``lane_combined_low``
+     - Both antennas at 0 dB and at 1.5 dB, 32 bursts at each rate and level, beside 32 bursts at each rate on A alone at 3.5 and 5.0 dB, shaped by the DDC's halfbands. Fails when fewer combined bursts than A's reach the end of their frame at the same rate and pair of levels, or when a combined frame holds an inverted stretch.
+   * - ``lane_combined_esn0_spread``
+     - Both antennas at 12 dB, 128 bursts at each rate, beside 128 at each rate on A alone at 15 dB, shaped by the DDC's halfbands. Fails when the mean Es/N0 error of the combined bursts over both rates is more than 0.2 dB from that of A's bursts, or when a larger share of the combined readings than of A's lies outside 1.5 dB. It reports the mean, the standard deviation and the share outside 1.5 dB of each kind of burst.
 
 Each test ran once with seed 1 under the default simulator, two tests at a time on the shared machine.
 The lane tests ran on commit 7888faf and the search tests on commit 805195e, whose ``wr_acqbuf``, ``wr_fft`` and shared definitions are the same as those of 7888faf.
@@ -817,7 +821,16 @@ The lane tests ran on commit 7888faf and the search tests on commit 805195e, who
      - within 1.5 dB of the sum, B share within 32
      - PASS: every one of 141 decoded bursts within 1.5 dB (worst -1.42 dB), every B share within 32 (worst 17 in 128)
      - 134 s
+   * - ``make run-lane_combined_low``
+     - at 0 and 1.5 dB each, at least as many bursts to the end of the frame as A alone at 3.5 and 5.0 dB, no inverted stretch
+     - FAIL (known issue): at 0 dB each 25 and 29 of 32 against 32 and 32 (62.5 and 1,000 symbols/s), one inverted stretch of 101 symbols at 62.5 symbols/s; at 1.5 dB each 32 and 31 of 32 against 32 and 32, no inverted stretch
+     - 184 s
+   * - ``make run-lane_combined_esn0_spread``
+     - combined mean error within 0.2 dB of A's, no larger share outside 1.5 dB
+     - FAIL (known issue): mean -0.43 dB against -0.15 dB, standard deviation 0.30 against 0.29 dB, none of 256 outside 1.5 dB of either kind (worst -1.43 and -1.03 dB)
+     - 378 s
 
+``lane_combined_low`` and ``lane_combined_esn0_spread`` ran on commit f24a200, and their run times are processor time.
 The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
 Combined Es/N0 by pair, from ``make run-lane_combined_esn0`` with 8 bursts a cell:
@@ -873,6 +886,33 @@ There the reading fell further below the sum the higher the sum was, from -1.2 d
 At 0 and 0 dB one of the eight frames at 62.5 symbols/s held an inverted stretch of 141 wrong decisions, and three of the eight bursts at 1,000 symbols/s did not find the sync word in time (one reached TRACK late, one found no sync word and one found it at the wrong symbol).
 A alone at 3 dB, run on commit c17749b, decoded all sixteen with at most 2 wrong decisions in a row.
 The specification sets no target at a sum of 3 dB with each antenna at 0 dB (see the known issues).
+
+``lane_combined_low`` sets combined bursts at 0 and 1.5 dB on each antenna beside bursts on A alone at 3.5 and 5.0 dB, 0.5 dB above the sum, which a working combiner should match.
+Of the 11 combined bursts that did not reach the end of their frame on commit f24a200, 9 reached TRACK less than 4 symbols before the sync word, one found no boundary and one found no sync word, while every burst on A alone finished.
+So most of the loss comes before the tracker, in the timing search, whose sum of the two antennas' energies is not coherent.
+A alone at 3.5 dB also held one inverted stretch at each rate (80 and 71 wrong decisions in a row), so the single-antenna tracker can slip its phase at that level too.
+
+``lane_combined_esn0_spread`` measures the spread that a probe at the top level had suggested (see the known issues).
+Its combined readings at 12 dB on each antenna lie 0.28 dB further below the truth than A's at 15 dB, with the same spread, and no reading of either kind missed 1.5 dB in 256 bursts.
+
+Combiner cases of the tracker harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more tests on ``tb_trk_comb`` check every symbol, B share and event of 32 combined channels against the combiner's model, as ``trk_combine`` does, and are in CI.
+They share the build of ``trk_combine`` and take about 15 s of processor time each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``trk_combine_saturation``
+     - Both lanes at 14 to 20 dB with 1.5 to 3 LSB of tap noise, and from a burst symbol between 160 and 200 one or both lanes 2^7 to 2^11 times louder at another phase for 16 symbols in every 176, with no gain step. Each rise takes the weighted sum past the combined prompt's limit until the estimates follow. Fails on a symbol that differs from the model, or when fewer than 8 symbols pass each limit on the real rail or none on the imaginary rail.
+   * - ``trk_combine_gain_symbol``
+     - Both lanes at 6 dB, with steps of one antenna's gain every 20 to 50 symbols, each placed inside a symbol, of 1 to 16 steps and one in five of 17 to 28 steps, each antenna within 24 steps of its start. Signal and noise follow the gain, so the true Es/N0 stays the same. Fails on a symbol that differs from the model, when fewer than 100 symbol ends scale a weight to a new gain or none meets a change beyond 16 steps, when a burst misses its sync word or holds an inverted window, above an uncoded BER of 1e-3, or when an Es/N0 misses the sum by more than 1.5 dB.
+
+``trk_combine_absent`` also checks the Es/N0 at the end of every frame within 1.5 dB of the true value that the interface specification gives for a burst whose B was absent for part of the frame (Records), with lane 0's Es/N0 for every symbol with lane 1 absent in one of its samples and for the 8 symbols after it returns.
 
 Threshold of combined channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1017,7 +1057,7 @@ Requirements and findings
      - ``acqbuf_lanes``, ``acqbuf_restart``, ``acqbuf_present``
      -
    * - The tracker's combiner (C1 to C3): both lanes at full scale equal to a model of the combiner, a change of the reference lane, a relative phase through antiphase with no inverted stretch, lane 1 absent and returning, and a dead lane 1 with 13 dB more gain. The combined tracking targets are measured in the tracking-lane harness.
-     - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``
+     - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``, ``trk_combine_saturation``, ``trk_combine_gain_symbol``
      -
    * - Combined search at 1.5 dB on each antenna with THRESHOLD 16.0: detection at least 0.9, at most 1e-3 false detections a window, at most 0.25 bin RMS. Outside CI.
      - ``search_combined_detect``, ``search_combined_false``
@@ -1033,6 +1073,12 @@ Requirements and findings
      -
    * - Es/N0 of a combined burst within 1.5 dB of the sum of the antennas', and B share within 32. Outside CI.
      - ``lane_combined_esn0``
+     -
+   * - Combined bursts at 12 dB on each antenna read Es/N0 as well as A alone at 15 dB, in mean and in the share outside 1.5 dB. Outside CI. Fails, see the known issues.
+     - ``lane_combined_esn0_spread``
+     -
+   * - Combined bursts at 0 and 1.5 dB on each antenna reach the end of the frame as often as A alone at 3.5 and 5.0 dB, with no inverted stretch. Outside CI. Fails, see the known issues.
+     - ``lane_combined_low``
      -
    * - R2 DC and channels 0 and 31
      - ``top_dc_edges``
