@@ -368,10 +368,10 @@ class CombineTest {
                     (unsigned long long)bursts_, (unsigned long long)resets_);
     bench_.progress("combiner: %llu symbols with both lanes weighted, %llu reference changes, "
                     "%llu symbols with lane 1 absent, %llu lane 1 restarts, %llu lane updates "
-                    "below the minimum",
+                    "below the minimum, %llu estimate steps cut along the estimate in FRAME",
                     (unsigned long long)stats.both_weighted, (unsigned long long)stats.switches,
                     (unsigned long long)stats.absent_symbols, (unsigned long long)stats.restarts,
-                    (unsigned long long)stats.below_minimum);
+                    (unsigned long long)stats.below_minimum, (unsigned long long)stats.magnitude_steps);
     if (symbols_checked_ < 5000) {
       bench_.error("only %llu symbols checked", (unsigned long long)symbols_checked_);
     }
@@ -395,7 +395,8 @@ class CombineTest {
     }
     if (mode_ == Mode::kExact) {
       bench_.check(stats.both_weighted > 1000 && stats.switches > 10 && stats.absent_symbols > 10 &&
-                       stats.restarts > 5 && stats.below_minimum > 10 && resets_ > 0,
+                       stats.restarts > 5 && stats.below_minimum > 10 && stats.magnitude_steps > 100 &&
+                       resets_ > 0,
                    "stimulus reached every combiner case");
       return;
     }

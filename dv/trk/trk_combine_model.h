@@ -74,6 +74,7 @@ struct CombineStats {
   uint64_t absent_symbols = 0;
   uint64_t below_minimum = 0;
   uint64_t restarts = 0;
+  uint64_t magnitude_steps = 0;  // estimate steps whose part along the estimate was cut
   uint64_t weights_scaled = 0;   // symbol ends with a weight brought to a new lane gain
   uint64_t weights_limited = 0;  // and with the gain change beyond 16 steps
   uint64_t prompt_high[2] = {};  // weighed sums past the combined prompt's limits, real and
@@ -220,19 +221,24 @@ class CombModel {
     Published pub;
   };
 
-  void rotate_by(uint32_t index, int64_t xi, int64_t xq, int64_t& ri, int64_t& rq) const {
+  // Cosine and sine of an angle in 1/1,024 cycle, from the quarter-wave table
+  void phasor(uint32_t index, int& c, int& s) const {
     const int quadrant = int(index >> 8) & 3;
     const int j = int(index & 255);
     const int c0 = cosine_[j];
     const int s0 = cosine_[256 - j];
-    int c = 0;
-    int s = 0;
     switch (quadrant) {
       case 0: c = c0; s = s0; break;
       case 1: c = -s0; s = c0; break;
       case 2: c = -c0; s = -s0; break;
       default: c = s0; s = -c0; break;
     }
+  }
+
+  void rotate_by(uint32_t index, int64_t xi, int64_t xq, int64_t& ri, int64_t& rq) const {
+    int c = 0;
+    int s = 0;
+    phasor(index, c, s);
     ri = floor_shift(xi * c + xq * s, 15);
     rq = floor_shift(xq * c - xi * s, 15);
   }
@@ -277,7 +283,7 @@ class CombModel {
 
   // One symbol of the combiner: update the estimates and publish the next weights
   void combine(Channel& ch, const int64_t p[2][2], bool negative, int gain0, int gain1,
-               bool first, bool absent, int span) {
+               bool first, bool absent, int span, bool frame) {
     Estimates& e = ch.est;
     const int gains[2] = {gain0, gain1};
     const int span_shift = span + kSpanBase;
@@ -334,8 +340,21 @@ class CombModel {
         const int variance_shift = std::min(leading_one(uint64_t(e.count[i])), span_shift);
         e.var[i] = average(e.var[i], square << kVarianceFraction, variance_shift);
         const int estimate_shift = std::min(leading_one(uint64_t(e.count[i]) + 1), span_shift);
-        e.h[i][0] = average(e.h[i][0], x[0], estimate_shift);
-        e.h[i][1] = average(e.h[i][1], x[1], estimate_shift);
+        int64_t h[2] = {average(e.h[i][0], x[0], estimate_shift), average(e.h[i][1], x[1], estimate_shift)};
+        // In FRAME a full-span step keeps only a quarter of its part along the estimate, so the
+        // magnitude averages over four times the span while the phase follows at the span
+        if (frame && estimate_shift == span_shift &&
+            magnitude(e.h[i][0], e.h[i][1]) >= (int64_t(kEstimateMin) << kEstimateFraction)) {
+          int c = 0;
+          int s = 0;
+          phasor(uint32_t(angle(e.h[i])), c, s);
+          const int64_t along = floor_shift((h[0] - e.h[i][0]) * c + (h[1] - e.h[i][1]) * s, 15);
+          h[0] -= floor_shift(3 * along * c, 17);
+          h[1] -= floor_shift(3 * along * s, 17);
+          ++stats_.magnitude_steps;
+        }
+        e.h[i][0] = h[0];
+        e.h[i][1] = h[1];
       }
       e.count[i] = std::min(e.count[i] + 1, kCountMax);
     }
@@ -727,7 +746,7 @@ class CombModel {
 
       if (combined) {
         const int64_t p[2][2] = {{pi, pq}, {p1i, p1q}};
-        combine(ch, p, negative, c.gain, c.gain1, !use, absent, in.span);
+        combine(ch, p, negative, c.gain, c.gain1, !use, absent, in.span, tap.state == lane::kFrame);
         c.absent = false;
       }
     }
