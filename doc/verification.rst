@@ -895,6 +895,10 @@ A alone at 3.5 dB also held one inverted stretch at each rate (80 and 71 wrong d
 ``lane_combined_esn0_spread`` measures the spread that a probe at the top level had suggested (see the known issues).
 Its combined readings at 12 dB on each antenna lie 0.28 dB further below the truth than A's at 15 dB, with the same spread, and no reading of either kind missed 1.5 dB in 256 bursts.
 
+Both tests also ran against a tracker RTL that follows the present design of ``wr_trk``, with its slip loop's leak, its learned transition losses, the weight scaling and the longer average of the estimates' magnitudes.
+There ``lane_combined_esn0_spread`` passed, with a mean error of -0.15 dB against -0.02 dB for A alone, deviations of 0.31 and 0.30 dB and no reading outside 1.5 dB (407 s).
+``lane_combined_low`` still failed, with 26 and 29 of 32 combined bursts at 0 dB on each antenna and 31 of 32 at 1,000 symbols/s and 1.5 dB, 8 of the 10 lost bursts late into TRACK, and no inverted stretch in a combined frame (227 s).
+
 Combiner cases of the tracker harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
