@@ -240,7 +240,10 @@ constexpr int kMomentCountMax = 1023;
 constexpr int kMuFraction = 18;       // fraction bits of the first moment
 constexpr int kM2Fraction = 12;       // and of the second
 constexpr int kRootFraction = 8;      // of the first moment as it is squared
-constexpr int kEdgeLoss = 9;          // added per transition beside a symbol, in 1/512 of the mean
+constexpr int kLossStart = 1152;      // each side's transition loss at the start, 4.5 in 1/256
+constexpr int kLossW = 15;            // the losses are signed 15-bit values
+constexpr int kLossStep = 7;          // a loss moves by 2^-6 of the residual a symbol
+constexpr int kDeadBand = 4;          // timing errors within +/-4 do not move the slip accumulator
 constexpr int kMomentHoldoff = 48;     // symbols before the moments start
 constexpr int kLockWindow = 32;       // symbols per lock window
 constexpr int kTimingShift = 4;       // slip threshold is 2^(timing_gain + 4)
@@ -274,6 +277,35 @@ inline Recip reciprocal(uint64_t value) {
   const int e = leading_one(a);
   const int j = int(((a << 6) >> e) & 63);
   return Recip{recip_entry(j), e};
+}
+
+// Slip accumulator after a timing error: it leaks by 2^-gain and takes the error outside the
+// dead band
+inline int64_t slip_accumulate(int64_t acc, int64_t error, int gain) {
+  const int64_t step = error > kDeadBand ? error - kDeadBand : (error < -kDeadBand ? error + kDeadBand : 0);
+  return acc + step - floor_shift(acc, gain);
+}
+
+// Transition losses on the leading and the trailing side of a symbol, with 8 fraction bits
+struct TransitionLosses {
+  int64_t lead = kLossStart;
+  int64_t trail = kLossStart;
+};
+
+// Moment value of the held symbol with its sides' losses added back, with one fraction bit, and
+// while the moments run one least-squares step of each loss against the residual from 256
+inline int64_t learn_losses(TransitionLosses& losses, int64_t held_abs, bool lead, bool trail,
+                            bool learn) {
+  const int64_t value = 2 * held_abs + (lead ? floor_shift(losses.lead, kLossStep) : 0) +
+                        (trail ? floor_shift(losses.trail, kLossStep) : 0);
+  if (!learn) {
+    return std::max<int64_t>(0, value);
+  }
+  const int64_t residual = 512 * (held_abs - 256) + (lead ? losses.lead : -losses.lead) +
+                           (trail ? losses.trail : -losses.trail);
+  losses.lead = saturate(losses.lead + floor_shift((lead ? -residual : residual) + 64, kLossStep), kLossW);
+  losses.trail = saturate(losses.trail + floor_shift((trail ? -residual : residual) + 64, kLossStep), kLossW);
+  return std::max<int64_t>(0, value);
 }
 
 struct TrkParams {
@@ -330,6 +362,9 @@ class TrkModel {
   // Symbols whose moments took the longest average's weight
   uint64_t longest_average_symbols() const { return longest_average_symbols_; }
 
+  // Learned transition losses that reached a limit of their 15 bits
+  uint64_t loss_limits() const { return loss_limits_; }
+
   // Derotate a sample by the loop phase
   void rotate(uint32_t phase, int xi, int xq, int64_t& ri, int64_t& rq) const {
     const int index = int(phase >> 22);
@@ -373,6 +408,7 @@ class TrkModel {
     int64_t m2 = 0;
     int64_t held_abs = 0;   // |Re| of the previous symbol, weighed one symbol late
     bool held_lead = false;  // a transition before it
+    TransitionLosses losses;
     int64_t timing_acc = 0;
     int lock_count = 0;
     int64_t lock_sum = 0;
@@ -457,9 +493,10 @@ class TrkModel {
         if (variance <= 0) {
           esn0 = 0xffff;
         } else {
-          // The squared mean is scaled by 33/32 for the noise of the amplitude average
+          // The squared mean is scaled by 67/64 for the noise of the amplitude average and of the
+          // learned losses
           const Recip r2 = reciprocal(uint64_t(variance));
-          const int64_t value = ((square + (square >> 5)) * r2.mantissa) >> (r2.exponent + 8);
+          const int64_t value = ((square + (square >> 5) + (square >> 6)) * r2.mantissa) >> (r2.exponent + 8);
           esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
         }
       }
@@ -477,7 +514,7 @@ class TrkModel {
         if (c.decision_valid && c.boundary_valid && negative != c.decision) {
           const int64_t timing_error = c.decision ? -z_n : z_n;
           const int64_t threshold = int64_t(1) << (tap.timing_gain + kTimingShift);
-          const int64_t acc = c.timing_acc + timing_error;
+          const int64_t acc = slip_accumulate(c.timing_acc, timing_error, tap.timing_gain);
           if (acc >= threshold) {
             next_last = 16;
             c.timing_acc = 0;
@@ -499,8 +536,18 @@ class TrkModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      // The previous symbol with its transition losses added back, with one fraction bit
-      const int64_t value = 2 * c.held_abs + kEdgeLoss * (int(c.held_lead) + int(trail));
+      // The previous symbol with its sides' losses added back. The losses restart as the moments
+      // start and are learned only from the symbols that enter them.
+      const bool moments_start = !c.moments_valid && c.moment_count >= kMomentHoldoff;
+      if (moments_start) {
+        c.losses = TransitionLosses();
+      }
+      const int64_t value = learn_losses(c.losses, c.held_abs, c.held_lead, trail,
+                                         moments_start || c.moments_valid);
+      const int64_t loss_high = (int64_t(1) << (kLossW - 1)) - 1;
+      for (const int64_t loss : {c.losses.lead, c.losses.trail}) {
+        loss_limits_ += loss == loss_high || loss == -loss_high - 1;
+      }
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
@@ -598,6 +645,7 @@ class TrkModel {
 
   TrkParams params_;
   uint64_t longest_average_symbols_ = 0;
+  uint64_t loss_limits_ = 0;
   std::array<int, 257> cosine_{};
   std::array<Channel, kChannels> channels_{};
 };

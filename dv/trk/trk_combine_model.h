@@ -74,6 +74,11 @@ struct CombineStats {
   uint64_t absent_symbols = 0;
   uint64_t below_minimum = 0;
   uint64_t restarts = 0;
+  uint64_t magnitude_steps = 0;  // estimate steps whose part along the estimate was cut
+  uint64_t weights_scaled = 0;   // symbol ends with a weight brought to a new lane gain
+  uint64_t weights_limited = 0;  // and with the gain change beyond 16 steps
+  uint64_t prompt_high[2] = {};  // weighed sums past the combined prompt's limits, real and
+  uint64_t prompt_low[2] = {};   // imaginary rails
 };
 
 class CombModel {
@@ -154,6 +159,7 @@ class CombModel {
     int64_t m2 = 0;
     int64_t held_abs = 0;
     bool held_lead = false;
+    lane::TransitionLosses losses;
     int64_t timing_acc = 0;
     int lock_count = 0;
     int64_t lock_sum = 0;
@@ -197,6 +203,7 @@ class CombModel {
   // Combiner word that the tracker reads at the next symbol
   struct Published {
     int64_t w[2][2] = {};
+    int gain[2] = {48, 48};  // gain of each lane's estimates when the weights were formed
     int offset = 63;
     int64_t amplitude = 1;
     bool combining = false;
@@ -214,19 +221,24 @@ class CombModel {
     Published pub;
   };
 
-  void rotate_by(uint32_t index, int64_t xi, int64_t xq, int64_t& ri, int64_t& rq) const {
+  // Cosine and sine of an angle in 1/1,024 cycle, from the quarter-wave table
+  void phasor(uint32_t index, int& c, int& s) const {
     const int quadrant = int(index >> 8) & 3;
     const int j = int(index & 255);
     const int c0 = cosine_[j];
     const int s0 = cosine_[256 - j];
-    int c = 0;
-    int s = 0;
     switch (quadrant) {
       case 0: c = c0; s = s0; break;
       case 1: c = -s0; s = c0; break;
       case 2: c = -c0; s = -s0; break;
       default: c = s0; s = -c0; break;
     }
+  }
+
+  void rotate_by(uint32_t index, int64_t xi, int64_t xq, int64_t& ri, int64_t& rq) const {
+    int c = 0;
+    int s = 0;
+    phasor(index, c, s);
     ri = floor_shift(xi * c + xq * s, 15);
     rq = floor_shift(xq * c - xi * s, 15);
   }
@@ -271,7 +283,7 @@ class CombModel {
 
   // One symbol of the combiner: update the estimates and publish the next weights
   void combine(Channel& ch, const int64_t p[2][2], bool negative, int gain0, int gain1,
-               bool first, bool absent, int span) {
+               bool first, bool absent, int span, bool frame) {
     Estimates& e = ch.est;
     const int gains[2] = {gain0, gain1};
     const int span_shift = span + kSpanBase;
@@ -328,8 +340,21 @@ class CombModel {
         const int variance_shift = std::min(leading_one(uint64_t(e.count[i])), span_shift);
         e.var[i] = average(e.var[i], square << kVarianceFraction, variance_shift);
         const int estimate_shift = std::min(leading_one(uint64_t(e.count[i]) + 1), span_shift);
-        e.h[i][0] = average(e.h[i][0], x[0], estimate_shift);
-        e.h[i][1] = average(e.h[i][1], x[1], estimate_shift);
+        int64_t h[2] = {average(e.h[i][0], x[0], estimate_shift), average(e.h[i][1], x[1], estimate_shift)};
+        // In FRAME a full-span step keeps only a quarter of its part along the estimate, so the
+        // magnitude averages over four times the span while the phase follows at the span
+        if (frame && estimate_shift == span_shift &&
+            magnitude(e.h[i][0], e.h[i][1]) >= (int64_t(kEstimateMin) << kEstimateFraction)) {
+          int c = 0;
+          int s = 0;
+          phasor(uint32_t(angle(e.h[i])), c, s);
+          const int64_t along = floor_shift((h[0] - e.h[i][0]) * c + (h[1] - e.h[i][1]) * s, 15);
+          h[0] -= floor_shift(3 * along * c, 17);
+          h[1] -= floor_shift(3 * along * s, 17);
+          ++stats_.magnitude_steps;
+        }
+        e.h[i][0] = h[0];
+        e.h[i][1] = h[1];
       }
       e.count[i] = std::min(e.count[i] + 1, kCountMax);
     }
@@ -419,6 +444,8 @@ class CombModel {
         out.w[i][1] = floor_shift(out.w[i][1], offsets[i] - out.offset);
       }
     }
+    out.gain[0] = e.ge[0];
+    out.gain[1] = e.ge[1];
     out.amplitude = int64_t(1) << kUnitLog2;
     out.combining = weighted[0] || weighted[1];
     out.rotate = e.pending;
@@ -533,7 +560,24 @@ class CombModel {
       int64_t sum_b = c.boundary;
       int offset = 4;
       if (weigh_lanes) {
-        const auto& w = ch.pub.w;
+        // Bring each weight to the gain that its lane's prompt is in
+        int64_t w[2][2];
+        const int prompt_gain[2] = {c.gain, c.gain1};
+        bool scaled_any = false;
+        bool limited_any = false;
+        for (int i = 0; i < 2; ++i) {
+          const int change = prompt_gain[i] - ch.pub.gain[i];
+          const int delta = std::max(-lane::kGainStepMax, std::min(lane::kGainStepMax, change));
+          const int64_t ratio = lane::gain_ratio_entry(-delta);
+          for (int k = 0; k < 2; ++k) {
+            w[i][k] = floor_shift(ch.pub.w[i][k] * ratio, lane::kGainFraction);
+          }
+          const bool weighted = ch.pub.w[i][0] != 0 || ch.pub.w[i][1] != 0;
+          scaled_any = scaled_any || (weighted && delta != 0);
+          limited_any = limited_any || (weighted && delta != change);
+        }
+        stats_.weights_scaled += scaled_any;
+        stats_.weights_limited += limited_any;
         const int lanes = absent ? 1 : 2;
         const int64_t p[2][2] = {{pi, pq}, {p1i, p1q}};
         const int64_t b[2][2] = {{c.boundary, c.boundary0q}, {c.boundary1i, c.boundary1q}};
@@ -549,6 +593,13 @@ class CombModel {
       }
       const int64_t zi = weigh_lanes ? scaled(sum_i, offset) : pi;
       const int64_t zq = weigh_lanes ? scaled(sum_q, offset) : pq;
+      if (weigh_lanes) {
+        const int64_t raw[2] = {floor_shift(sum_i * 16, offset), floor_shift(sum_q * 16, offset)};
+        for (int k = 0; k < 2; ++k) {
+          stats_.prompt_high[k] += raw[k] > kPromptMax;
+          stats_.prompt_low[k] += raw[k] < -kPromptMax;
+        }
+      }
 
       // A change between lane 0 alone and the weighted sum changes the scale: the amplitude
       // restarts from the combiner's S, or from the symbol on the way back
@@ -582,7 +633,7 @@ class CombModel {
           esn0 = 0xffff;
         } else {
           const Recip r2 = reciprocal(uint64_t(variance));
-          const int64_t value = ((square + (square >> 5)) * r2.mantissa) >> (r2.exponent + 8);
+          const int64_t value = ((square + (square >> 5) + (square >> 6)) * r2.mantissa) >> (r2.exponent + 8);
           esn0 = uint32_t(std::min<int64_t>(value, 0xffff));
         }
       }
@@ -598,7 +649,7 @@ class CombModel {
         if (c.decision_valid && c.boundary_valid && negative != c.decision) {
           const int64_t timing_error = c.decision ? -z_n : z_n;
           const int64_t threshold = int64_t(1) << (tap.timing_gain + lane::kTimingShift);
-          const int64_t acc = c.timing_acc + timing_error;
+          const int64_t acc = lane::slip_accumulate(c.timing_acc, timing_error, tap.timing_gain);
           if (acc >= threshold) {
             next_last = 16;
             c.timing_acc = 0;
@@ -619,7 +670,14 @@ class CombModel {
       c.amp_valid = true;
       const int64_t abs_re = std::llabs(re_n);
       const int64_t abs_im = std::llabs(im_n);
-      const int64_t value = 2 * c.held_abs + lane::kEdgeLoss * (int(c.held_lead) + int(trail));
+      // The previous symbol with its sides' losses added back. The losses restart as the moments
+      // start and are learned only from the symbols that enter them.
+      const bool moments_start = !c.moments_valid && c.moment_count >= lane::kMomentHoldoff;
+      if (moments_start) {
+        c.losses = lane::TransitionLosses();
+      }
+      const int64_t value = lane::learn_losses(c.losses, c.held_abs, c.held_lead, trail,
+                                               moments_start || c.moments_valid);
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
@@ -688,7 +746,7 @@ class CombModel {
 
       if (combined) {
         const int64_t p[2][2] = {{pi, pq}, {p1i, p1q}};
-        combine(ch, p, negative, c.gain, c.gain1, !use, absent, in.span);
+        combine(ch, p, negative, c.gain, c.gain1, !use, absent, in.span, tap.state == lane::kFrame);
         c.absent = false;
       }
     }
