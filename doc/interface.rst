@@ -119,7 +119,7 @@ An eight-entry FIFO follows the port.
 A sample that arrives while the FIFO is full is dropped, counted in OVERFLOWS, and sets the overflow bit of IRQ_STATUS.
 The DC remover, power meter and AGC act on the whole stream.
 Each channel's tracker follows every AGC step as it reaches the channel through the filters, so a burst in progress keeps its lock and its Es/N0 estimate while the gain moves, whether the host changes GAIN_TARGET or the input power changes.
-This holds for power blocks of 1,024 samples or more (POWER_LOG2 of 10 or more, the reset value).
+This holds at every power block that CTRL accepts, which is 1,024 samples or more.
 
 The stream is split into 32 channels 32 kHz apart.
 Channel k is centred at (k + 1/2) x 32 kHz from the stream's 0 Hz for k < 16, and at (k - 32 + 1/2) x 32 kHz for k >= 16.
@@ -170,7 +170,8 @@ Slips are not counted while B is lost, before it first starts, or while B_ENABLE
 Lane B is absent in a frame while B_ENABLE is clear, before B first starts, while B is lost, and in a frame that is a slip.
 For a channel in the B setting an absent B gives zero samples, so the channel finds nothing.
 For a combined channel an absent lane has weight zero, so the channel receives as with A alone, and a commit, B_ENABLE or a B outage never silences it.
-A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples.
+A search window of a combined channel uses B only when B was present in every frame that gave one of the window's search samples, including the earlier frames whose input reaches them through the channel's filters.
+The tracker likewise takes B back after an outage only once the outage has left the channel's filters.
 
 Nothing that antenna B does changes a sample, state, timing or record of a channel whose ANTENNA setting is A.
 
@@ -182,8 +183,9 @@ The two antennas can therefore have different gains and noise levels, and a dead
 An antenna whose window is all zeros, or that is absent, adds nothing.
 Set THRESHOLD for a combined channel from the combined rows of the threshold table.
 
-The timing search weights each antenna's energy by its noise floor from the search hit.
-The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols, and combines the antennas with weights proportional to each antenna's gain over its noise variance.
+The timing search weights each antenna's energy by a power of two taken from its noise floor in the search hit, measured without the hit's peak, so that the burst does not count as noise.
+The weight is within a factor of 2 of the inverse of that floor, so a dead antenna adds at most about twice the live antenna's noise power to the timing search, whatever its gain, apart from the part of a burst's carrier that leaks outside the peak bins.
+The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols (the gain's magnitude over four times as many once the sync word has been found), and combines the antennas with weights proportional to each antenna's gain over its noise variance.
 The carrier loop, the timing loop, the lock detector, the Es/N0 estimate and the soft symbols all work on the combined signal.
 A reference antenna keeps the combined signal's phase continuous when the antennas' relative phase turns, including through antiphase.
 The record's Es/N0 of a combined burst is that of the combined symbols, which is the sum of the two antennas' Es/N0.
@@ -411,7 +413,11 @@ Payload, node, length, status, channel, epoch and sequence number must match exa
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
 The Es/N0 must be within 1.5 dB of the true value between 3 and 20 dB.
 The true value takes as noise everything else that the antenna receives within half the symbol rate of the burst's carrier, so the sidelobes of other bursts count as well as the antenna's noise.
-For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst), or A's alone where B was absent at the end of the frame.
+For a combined burst the true value is the sum of the two antennas' Es/N0 (as linear ratios, each the linear mean over the burst from its first symbol to the end of the frame where a level changes during the burst).
+Where B is absent for part of the frame, the true value is 1 / mean(1 / E_k) over the frame's symbols from the start of the sync word to the end of the frame, or over the last 1,024 of them in a longer frame.
+E_k is the sum of the two antennas' Es/N0 for a symbol in which B is present, and A's Es/N0 for a symbol in which B is absent or that is one of the first 8 symbols after B returns.
+The estimate measures the mean noise of the combined symbols, each scaled to the same amplitude, so a stretch with A alone counts by its larger noise rather than by its lower Es/N0.
+A burst whose B is absent from the sync word to the end of the frame therefore has A's Es/N0 as its true value.
 The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.
@@ -561,7 +567,7 @@ Global registers:
      - CTRL
      - RW
      - 0x00000AA0
-     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off. 12: B_ENABLE, antenna B's front end runs.
+     - 0: AGC_FREEZE. 7:4: POWER_LOG2, power block of 2^n samples, n = 10 to 15. A write of a value below 10 stores 10. 11:8: DC_SHIFT, DC remover coefficient 2^-n, 0 turns the remover off. 12: B_ENABLE, antenna B's front end runs.
    * - 0x008
      - GAIN_TARGET
      - RW

@@ -105,12 +105,13 @@ In ``wr_ddc`` lane 0 mixes ``rd_i`` and ``rd_q`` in the A and combined settings 
 Both lanes use the channel's one NCO phase.
 Each lane's delay lines and partial sums are cleared with lane 0's.
 ``gain`` on the tap bus is the gain of lane 0's antenna and ``lane1_gain`` that of B, each found as described for ``gain`` below from that antenna's frame gains.
-``lane1_valid`` is set in a slot of a combined channel whose frame had ``b_present`` set.
+``lane1_valid`` is set in a slot of a combined channel when B was present in the slot's frame and in every earlier frame whose input reaches the tap that the slot's state uses (the search tap in SEARCH, the tracking tap otherwise), as ``wr_ddc`` describes under Presence of B.
 ``lane1_search_i``, ``lane1_search_q``, ``lane1_track_i`` and ``lane1_track_q`` are lane 1's taps, valid with ``search_valid`` and ``track_valid`` in such a slot.
 
 ``wr_acqbuf`` keeps a ring and a quantiser scale for each lane.
 Lane 1's ring and scale follow lane 0's rules and restart with them, so a lane that was unused never starts at a stale scale.
-A window request of a combined channel has ``combined`` set, and ``lane1_present`` when every slot that wrote one of the window's samples had ``lane1_valid`` set.
+A window request of a combined channel has ``combined`` set, and ``lane1_present`` when every slot in SEARCH of the window's two hops, with or without a search sample, had ``lane1_valid`` set.
+A restart that moves lane 0 between antennas A and B also restarts lane 0's scale.
 ``lane1_scale_first`` and ``lane1_scale_second`` are lane 1's scales.
 A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
 
@@ -118,7 +119,10 @@ A ring read returns lane 1's word of the same address in ``rd_data_lane1``.
 A first pass over the bins in range forms each lane's floor F_i, the mean of |X_i|^2 over all of them, and the sequential divider forms its reciprocal.
 The second pass forms P(k) as the interface specification defines it for combined records (Records), and the threshold, peak, floor, spread test and interpolation run on P as they run on |X|^2 for one lane, the interpolation on the square root of P.
 A lane with weight in P has its bit of ``lane_weighted`` set.
-``lane_shift`` gives each weighted lane's floor as a power of two relative to the lower one: with L_i = 2 e_i + floor(log2(F_i)) at the lane's block exponent e_i, ``lane_shift[i]`` is L_i less the smallest L of the weighted lanes, saturating at 31, and 0 for a lane without weight.
+``lane_shift`` gives each weighted lane's noise floor as a power of two relative to the lower one.
+The floor for the shift, F'_i, is the mean of |X_i|^2 over the bins of the result's own floor (the bins in range less the peak of P and its two neighbours), so a burst does not raise it.
+With L_i = 2 e_i + floor(log2(F'_i)) at the lane's block exponent e_i, ``lane_shift[i]`` is L_i less the smallest L of the weighted lanes, saturating at 31, and 0 for a lane without weight.
+The design page of ``wr_fft`` gives the exact integer rule, including a floor of 0.
 A kept hit carries the lane fields of the window whose peak and floor it sends.
 A window of a channel in the A or B setting is processed exactly as in the single-antenna design, with ``lane_weighted`` = 01 and both shifts 0.
 ``wr_ctx`` copies ``lane_weighted`` and ``lane_shift`` of the hit into every later token of the burst.
@@ -140,7 +144,7 @@ Taps
 ``wr_ddc`` ends every slot with exactly one ``taps.valid`` pulse, in token order, carrying the token, the frame stamp and ``gain``.
 ``gain`` is the AGC gain step in force at the centre of the channel's tracking tap sample.
 It is the gain of the frame D frames before the slot's frame, where D is 12 for the channelizer plus the cascade's delay in frames (485, 293, 197, 149, 29 and 9 for r = 0 to 5).
-It is exact while the gain changes at most once in 64 frames (power blocks of 1,024 samples or more).
+It is exact while the gain changes at most once in 64 frames, which holds at every POWER_LOG2 that CTRL accepts (power blocks of 1,024 samples or more).
 ``search_valid`` is set when stage 4 produced an output in the slot (4 kS/s, every 16th frame of the channel).
 ``track_valid`` is set when stage 7 - r produced an output (16 samples per symbol).
 Both taps are complex 16-bit values.
@@ -225,7 +229,9 @@ A value v stands for v x 2^(2 exponent - 14) in tap LSBs squared.
 
 A hit whose peak is spread is sent as no hit and kept for its channel.
 With m_p the peak magnitude and m_s and m_l the smaller and larger neighbour magnitudes, the peak is spread when 2 m_s (m_p + 2 m_l) > 3 m_p m_l, which a tone that fills the window never meets.
-The channel's next result, if its window ends at most N frames after the kept one, is sent as a hit with ``nco_word``, ``peak``, ``floor_level`` and ``exponent`` of the stronger window (peak x 4^exponent, the newer window on a tie and only if it is a hit).
+The channel's next result, if its window ends at most N frames after the kept one, is sent as a hit with ``nco_word``, ``peak``, ``floor_level``, ``exponent``, ``lane_weighted`` and ``lane_shift`` of the stronger window, the newer window's only if it is a hit.
+Two windows with the same ``lane_weighted`` are compared as peak x 4^exponent, the newer window winning a tie.
+When ``lane_weighted`` differs, their peaks are in different units, and the newer window is the stronger.
 If that newer window is the stronger and spread itself, it takes the kept hit's place once and is sent as no hit.
 A restart of the channel drops its kept hit.
 A hit is therefore sent at most two windows after the first window over the threshold, and always with the ``window_frame`` of the window that the result answers.

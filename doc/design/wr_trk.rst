@@ -63,7 +63,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Timing error
      - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
    * - Slip
-     - The 22-bit accumulator adds e_t. At 2^(``timing_gain`` + 4) or more the next symbol takes 17 samples, at -2^(``timing_gain`` + 4) or less 15, and the accumulator restarts at 0.
+     - At each timing error the 22-bit accumulator t leaks and adds e_t less a dead band of 4: t' = t + d - (t >>> ``timing_gain``), where d is e_t - 4 for e_t > 4, e_t + 4 for e_t < -4 and 0 otherwise, and the shift is arithmetic (rounded toward minus infinity). At t' >= 2^(``timing_gain`` + 4) the next symbol takes 17 samples, at t' <= -2^(``timing_gain`` + 4) 15, and the accumulator restarts at 0. Otherwise it takes t'. Symbols without a timing error leave t unchanged.
    * - Amplitude
      - a += (\|Re P\| - a) >> 4, rounded down.
    * - Lock detector
@@ -71,9 +71,11 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Loss of lock
      - In TRACK and FRAME, ``lock_windows`` consecutive windows below the threshold send ``EV_LOSS_OF_LOCK``, once per burst. ``lock_windows`` = 0 turns the report off.
    * - Es/N0 moments
-     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + 4.5 x (transitions beside the symbol) is taken one symbol late, once the next decision is known. They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
+     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + (L if a transition leads the symbol) + (T if one trails it) is taken one symbol late, once the next decision is known, and L and T are the symbol's transition losses learned from the burst (below). They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
+   * - Transition losses
+     - L (leading side) and T (trailing side) are signed 15-bit values with 8 fraction bits. They restart as the moments start and are updated at every symbol that enters the moments, as given under Es/N0 estimate.
    * - Es/N0
-     - esn0 = 132 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 33/32, as an unsigned 8.8 ratio through the reciprocal table. The 33/32 is applied as r^2 + (r^2 >> 5). It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
+     - esn0 = 134 x r^2 / ((m2 << 4) - r^2) with r = mu >> 10, the squared mean over twice the variance of v scaled by 67/64, as an unsigned 8.8 ratio through the reciprocal table. The 67/64 is applied as r^2 + (r^2 >> 5) + (r^2 >> 6), each shift rounded down. It reads 0 before the moments start and 0xFFFF when it saturates or the variance is not positive. A symbol carries the value from the moments before it.
    * - Loop word
      - ``nco_word`` + (w >>> (7 - r)), r = min(``rate``, 5), which converts w to a 64 kS/s NCO word.
 
@@ -89,46 +91,77 @@ The rounding error of a step depends on the moment's own low bits rather than on
 With 8 fraction bits the first moment can drift by 0.17 of a unit or more, which at 20 dB moves the variance by a quarter and the estimate by up to 1.8 dB.
 With 18 fraction bits its drift stays below 2^-9, or 0.3 % of the variance at 20 dB.
 
-The DDC's halfbands smooth every transition, and a symbol loses about 1.75 % of its amplitude (4.5 at the mean amplitude of 256) for each transition on either side of it, much the same at every rate.
-Left in, the loss lowers the mean and adds to the variance, which pulls the estimate down by about 0.2 dB at 12 to 15 dB and 0.3 dB at 20 dB (``lane_estimates_ddc``).
-The moments therefore add 4.5 back for each transition beside the symbol, which needs the next symbol's decision, so each symbol enters the moments one symbol late.
-On bursts without the halfbands (``lane_estimates``) the addition reads up to 0.2 dB high at 3 dB, where the variance is large against it.
+The DDC's halfbands smooth every transition, and a symbol loses some of its amplitude for each transition beside it, about 1.75 % of it (4.5 at the mean amplitude of 256) on average over both sides.
+How the loss splits between the leading and the trailing side depends on where the transition lies between two tap samples, which is fixed for a burst apart from the slow drift of its symbol clock.
+Left in, the loss lowers the mean and adds to the variance, which pulls the estimate down by about 0.2 dB at 12 to 15 dB and more as the Es/N0 rises.
+The moments therefore add each side's loss back, L for a transition that leads the symbol and T for one that trails it, which needs the next symbol's decision, so each symbol enters the moments one symbol late.
+L and T are learned from the burst as a least-squares fit of the normalised value to 256 - L (a - 1/2) - T (b - 1/2), where a and b are 1 for a transition on the leading and the trailing side.
+The indicators are centred, so the fit does not depend on the mean of \|Re P_n\|, and bits that are equally likely make the two fits independent.
+
+At every symbol end the held symbol, with \|Re P_n\| = h (12 bits), a from the held transition and b from the new decision, takes these steps in this order:
+
+#. When the moments start (they are not valid and their count has reached 48), L and T start at 1,152 (4.5 with 8 fraction bits). Otherwise they are the stored values.
+#. The moment value, with one fraction bit, is 2 h + a (L >>> 7) + b (T >>> 7), and 0 if that is negative.
+#. If the moments start or are valid, the residual, with 9 fraction bits, is r = 512 (h - 256) + (L if a, else -L) + (T if b, else -T), and L takes L + ((-r if a, else r) + 64) >>> 7 and T takes T + ((-r if b, else r) + 64) >>> 7, each saturated to -2^14 to 2^14 - 1. This is a step of 2^-6 in each side's loss. During the 48 symbols before the moments start, L and T keep their stored values.
+#. The moment value of step 2 enters the moments, and L and T are written with them.
+
+The shifts are arithmetic (rounded toward minus infinity).
+The losses are not learned before the moments start, for two reasons.
+The preamble holds a single class of symbol (no transition in the carrier, two in the alternating symbols), which the fit cannot split, and the window may still be pulling in from the timing search's boundary, with transitions inside it.
+Either would leave L and T far off when the moments start, and a short frame would not outlast the error.
+
+The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
+Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
+The squared mean is therefore scaled by 1/64 more than the 33/32 for the amplitude average (below), 67/64 in all.
+
+The fit leaves out what a transition on both sides costs beyond the two single losses, and it learns a loss only while the window stays at one sample.
+The slip loop therefore has a leak, so that it holds its sample at high Es/N0.
+Without it the accumulator integrates the small timing error left at the best sample until it slips to a neighbouring sample and comes back some 8 transitions later, so that a fifth to a third of the windows sit a whole sample off and a transition inside the window costs up to 1/8 of the symbol.
+With a leak of 2^-g, where g is ``timing_gain``, a steady step d settles the accumulator at d x 2^g against the threshold of 2^(g + 4), so it slips only for a mean step above 16, whatever the setting.
+A boundary off by x samples gives a timing error of about 32 x at the mean amplitude, so with the dead band of 4 the loop slips once the boundary is about 5/8 of a sample off and then sits about 3/8 of a sample off on the other side.
+The margin of 1/8 of a sample on either side keeps a transition that lies halfway between two samples from moving the window back and forth, which mixes the two sides' losses.
+The symbol clock's drift of 20 ppm moves the transition by a sample in some 3,000 symbols, which the loop follows with a slip each time the boundary passes 5/8 of a sample.
+A boundary a whole sample off gives a step of about 28 and slips after about 13 transitions, against 8 without the leak, and one two samples off after about 5, as before.
+On noise alone the leak bounds the accumulator's spread, so noise slips are rarer than with the plain integrator, for which every path reaches the threshold in the end.
 
 Every value is normalised by the amplitude average, whose own noise is 1/31 of the variance of \|Re P\| (a 2^-4 average).
-That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, so the factor 33/32 removes it.
+That noise adds the same share to the variance of the normalised values and would pull the estimate down by 0.14 dB at every Es/N0, which the 33/32 of the factor 67/64 removes.
 
-The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, over 658 to 664 bursts per point of 8 to 64 bytes at 62.5 and 1,000 symbols/s.
-It pools three runs of each test: the test's own arguments (seed 1, 32 bursts per point and rate), ``+seed=2 +bursts=200`` and ``+seed=3 +bursts=100``, the last two with ``+max_cycles=3000000000`` added and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=2 +mode=estimates +ddc=1 +bursts=200 +max_cycles=3000000000"``).
+The table gives the error of the Es/N0 in the record, which is the last frame symbol's value, with ``make run-lane_estimates_ddc`` (seed 1, 32 bursts of 8 to 64 bytes per point and rate, through the DDC's halfbands).
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - ``lane_estimates``: mean, standard deviation, worst
-     - ``lane_estimates_ddc``: mean, standard deviation, worst
+     - 62.5 symbols/s: mean, standard deviation, worst
+     - 1,000 symbols/s: mean, standard deviation, worst
    * - 3 dB
-     - +0.20, 0.31, +1.13 dB
-     - +0.16, 0.31, +1.07 dB
+     - +0.22, 0.37, +1.13 dB
+     - +0.16, 0.29, +0.68 dB
    * - 7.8 dB
-     - -0.03, 0.32, +1.23 dB
-     - -0.12, 0.32, +1.35 dB
+     - -0.05, 0.34, -0.83 dB
+     - -0.15, 0.32, -0.82 dB
    * - 12 dB
-     - +0.03, 0.30, -1.04 dB
-     - -0.11, 0.30, -1.09 dB
+     - -0.03, 0.35, -0.82 dB
+     - -0.08, 0.30, -0.96 dB
    * - 15 dB
-     - +0.06, 0.28, -1.20 dB
-     - -0.14, 0.29, -1.40 dB
+     - +0.01, 0.22, -0.48 dB
+     - +0.05, 0.31, +0.94 dB
    * - 20 dB
-     - -0.02, 0.29, -0.99 dB
-     - -0.45, 0.30, -1.39 dB
+     - -0.03, 0.29, +0.67 dB
+     - -0.04, 0.24, -0.63 dB
 
-Only the bursts through the halfbands look like those the block receives.
-At 20 dB they read 0.45 dB low, and the error does not shrink with the noise.
-On the smoothed transitions the timing loop never settles, and a fifth to a third of the windows sit a whole sample off, where a transition inside the window loses up to 1/8 of the symbol.
-The loss of a transition also falls on one side of the symbol, depending on where the transition lies between two tap samples, while the moments add 4.5 on either side.
-Above 20 dB the reading therefore falls further below the true value (Verification plan, Es/N0 of strong bursts).
-At the other points the mean error stays within 0.2 dB.
-The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes, and leaves the worst of some 660 bursts at 1.4 dB.
+The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
+Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
+At 20 dB their mean error is -0.08 to -0.01 dB and the worst 0.93 dB over 384 bursts.
+The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.44 dB (62.5 symbols/s, seed 2).
+With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
+
+``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
+With seed 1 (16 bursts a point and rate) and seeds 2 and 3 with 32 bursts (for example ``make run-lane_estimates_strong lane_estimates_strong_TIMEOUT=2400 lane_estimates_strong_ARGS="+seed=2 +mode=strong +ddc=1 +bursts=32 +max_cycles=3000000000"``), every one of the 1,440 bursts read within 1.5 dB of the true value or of full scale, whichever is lower.
+At 20 to 24 dB the mean error was -0.19 to +0.03 dB, the standard deviation 0.12 to 0.37 dB and the worst reading 1.03 dB low (62.5 symbols/s, 24 dB, seed 1).
+From 26 dB on every reading was 0xFFFF.
+The earlier design read 0.97 to 1.20 dB low at 24 dB in this test and had 16 of the 1,440 bursts outside.
 
 AGC gain steps
 --------------
@@ -199,6 +232,8 @@ The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's
 
 Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
+The table was measured before the slip loop's leak and the learned transition losses.
+With them, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.57 and -0.64 dB at 62.5 symbols/s and +0.49, +0.28, +0.45 and -0.33 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 7.4e-4 (``make run-lane_gain_steps``).
 
 Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
 They run with ``FULL=1`` and are outside CI.
@@ -269,6 +304,8 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Rule
    * - Estimate h_i
      - Average of d P_i, where d is +1 or -1 by the combined decision. The first symbol after a restart sets h_i. Each later symbol moves h_i by (d P_i - h_i) / 2^s, rounded to nearest, with s = min(floor(log2(n + 1)), ``combine_span`` + 4) and n the symbols since the restart, so the average is a running mean at first and exponential over 2^(``combine_span`` + 4) symbols later. h_i keeps 12 fraction bits.
+   * - Magnitude of h_i
+     - In a symbol of FRAME whose step has s = ``combine_span`` + 4, three quarters of the step's part along h_i are taken back out, so that the magnitude of h_i averages over four times the span while its phase follows at the span. With D the change of h_i by the step and (C, S) the unit phasor of h_i before the step, where C and S are 2^15 times its cosine and sine from the quarter-wave table at its angle (found as for a reference change), q = (D_re C + D_im S) >> 15 and h_i decreases by ((3q C) >> 17, (3q S) >> 17), all rounded down. An estimate below the minimum before the step keeps the whole step, and so does every step in TIMING and TRACK.
    * - Variance var_i
      - Average of \|d P_i - h_i\|^2 with h_i before the update, from the second symbol after a restart, with s = min(floor(log2 n), ``combine_span`` + 4). The error is taken in whole prompt units, its square saturates at 2^46 - 1, and var_i keeps 4 fraction bits.
    * - Restart
@@ -281,20 +318,31 @@ All quantities are in prompt units, the sum of 16 tap samples, of the lane's own
      - Lane 0 after a restart. It changes to the other lane when that lane is weighted and either the reference is not or S_other > 2 S_ref, about 3 dB of hysteresis. The change takes effect at the next symbol end, where the loop phase advances by the angle between the two estimates (from a 257-entry first-octant arctangent table, in 1/1,024 cycle, taken as 0 for an estimate below the minimum), both estimates turn back by the same angle, and the boundary sum that straddles the turn is not used for timing. The combined prompt therefore keeps its phase.
    * - Weights
      - w_i = conj(h_i) u / (v_i (S_0 + S_1)) x 2^15, with v_i the variance floored as for S_i and u = h_ref / (max + min/2 of h_ref), or 1 when h_ref is below the minimum. z then reads about 2^15 at the reference's phase, with a noise of 2^15 / sqrt(S_0 + S_1). Dividing by S_0 + S_1 keeps the amplitude of z steady while the estimates move, because the Es/N0 moments would count every change of that amplitude as noise. Both weights are held as 17-bit mantissas with one offset, the larger weight's, and the smaller mantissa is shifted down to it.
+   * - Combined prompt
+     - The weighted sum at the prompt's scale, (z << 4) >>> offset, saturates at +/-(2^21 - 1) before its \|Re\| and its magnitude are taken for the amplitude average. The normalisation for the loop, the lock detector, the moments and the soft symbol takes z itself with its offset and saturates only its 12-bit result, as for lane 0. The limit is 2^6 above the mean amplitude of 2^15 and is reached only when a lane's prompt is far above its estimate, such as after a sudden rise of a faded lane.
    * - Amplitude
      - The weighted sum is in no antenna's units, so no AGC step rescales its amplitude average. When a channel goes from lane 0 alone to the weighted sum, the amplitude average restarts at 2^15, and on the way back from the symbol's own magnitude.
    * - Gain
-     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units.
+     - Each lane's prompt follows its own antenna's gain steps (``gain`` and ``lane1_gain``) as lane 0's always has. At each update h_i is rescaled by 10^(d/40) and var_i by 10^(d/20) to the gain of the lane's prompt, at most 16 steps an update, so the weights follow each lane's raw units. The word holds the gain G_i that each lane's estimates were in when its weights were formed.
+   * - Weight scaling
+     - At a symbol end each weight is brought to the gain that its lane's prompt is in, so a step inside the symbol does not leave the symbol weighted for the old gain. With e_i the gain of lane i's symbol state after the channel's previous tap (the prompt's gain at the symbol end, because a sample that ends a symbol leaves its own change to the next sample) and d_i = e_i - G_i limited to +/-16, each rail becomes w_i' = (w_i x T(-d_i)) >> 14, rounded down, where T(k) = round(2^14 x 10^(k/40)) is the gain-ratio table. w_i' is 19 bits wide and equals w_i when d_i = 0. The weighted sums, B share and the rest of the word are unchanged.
    * - B share
      - round(256 x A_1 / (A_0 + A_1)) through the reciprocal table (within 2 %), where A_i is S_i averaged over the symbols since lane 1 last took weight, by about 1 / (n + 1) and at least 1/256 a symbol (10 fraction bits). It reads 255 when lane 1 alone is weighted and 0 when lane 1 has no weight or is absent in the symbol, 0 in the A setting and 255 in the B setting. A symbol carries the share from the estimates before it, as it carries the Es/N0.
+
+The weights are divided by S_0 + S_1, which comes from \|h_i\|^2, so the amplitude of z follows every error of the estimates' magnitudes, and the Es/N0 moments count that as noise.
+With every part of h_i averaged over 16 symbols (``combine_span`` 0) the combined Es/N0 read 0.15 to 0.45 dB further below the sum of the antennas' than A alone reads below its own, and the gap shrank with a longer span (0.43, 0.28 and 0.15 dB at 0 dB on each antenna for ``combine_span`` 0, 1 and 2).
+A longer span for the whole estimate is no cure, because the phase must follow an antenna that turns against the other, and because the longer spans lost more bursts in acquisition at 0 dB on each antenna.
+The magnitude therefore takes four times the span in FRAME only, which raised the mean reading of ``make run-lane_combined_esn0`` (seed 1, 8 bursts a cell) by 0.08 to 0.20 dB in every cell and lost the same bursts in acquisition at 0 dB on each antenna.
 
 S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B share takes the longer average.
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
-A symbol with an AGC step on one antenna is still weighted for that antenna's previous gain, so that antenna's share of the one symbol is off by the step.
-The Es/N0 of a burst whose lane 1 was absent for part of the frame lies between the two lanes' sum and lane 0's own, and can read well below the sum (see the known issues).
+A step of more than 16 steps within one symbol leaves the weights scaled by 16 steps, and the estimates follow the rest at 16 steps an update.
+The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the gain-ratio table and 896 flops for the lane gains and the gains in the word, and synthesis has not been run on it.
+While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
+The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
-The combiner takes up to 60 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,000 cycles after the symbol end.
+The combiner takes up to 75 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,400 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
@@ -315,7 +363,7 @@ Channel settings
      - Integral gain 0.0123. Each step down doubles the integral gain.
    * - ``timing_gain``
      - 4
-     - Slip threshold 256, about 8 transitions at one sample of timing error. Lower values follow the 20 ppm clock faster but slip on noise, higher values recover more slowly from a boundary that is off by two or more samples.
+     - Slip threshold 256 and a leak of 1/16 a transition, so the loop slips once the boundary is about 5/8 of a sample off, about 13 transitions after a whole sample of timing error. Lower values average fewer transitions and slip on noise, higher values recover more slowly from a boundary that is off by a sample or more.
    * - ``lock_windows``
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
@@ -335,20 +383,24 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 1,000 symbols/s
    * - ``lane_ber``
      - Uncoded BER at Es/N0 = 7.8 dB, over 50,000 symbols (theory at 7.8 dB: 2.6e-4, target 1e-3)
-     - 3.6e-4
-     - 3.0e-4
+     - 2.8e-4
+     - 2.8e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
-     - 0.86 dB
-     - 1.03 dB
+     - 1.23 dB
+     - 0.94 dB
    * - ``lane_estimates``
      - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
-     - 0.30 Hz
+     - 0.31 Hz
      - 4.8 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
-     - 0.98 dB
-     - 1.08 dB
+     - 1.13 dB
+     - 0.96 dB
+   * - ``lane_estimates_strong``
+     - Readings more than 1.5 dB from the true value or full scale, whichever is lower, at 20 to 40 dB, 16 bursts per point
+     - 0 of 144
+     - 0 of 144
    * - ``lane_lock``
      - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
      - 16 of 16, 16 of 16 (both rates together)
@@ -363,11 +415,11 @@ Pipeline and cycle budget
    * - Cycle after the tap
      - Work
    * - 0
-     - Decode the token and update the channel flags. Read the oscillator.
+     - Decode the token and update the channel flags. Read the oscillator, and for a combined channel the combiner's word and the lanes' gains.
    * - 1
-     - Address the cosine table; a fresh channel takes phase and frequency zero.
+     - Address the cosine table; a fresh channel takes phase and frequency zero. Look up the ratio of each lane's gain to its weights' gain.
    * - 2, 3
-     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state and the combiner's word.
+     - Multiply by cosine and sine (two stages), for lane 1 too. Read the symbol state and the moments, and for a combined channel lane 1's state. Scale the four weights by their ratios (two stages).
    * - 3
      - Start or retime the channel as its state leaves the RAM.
    * - 4
@@ -381,11 +433,11 @@ Pipeline and cycle budget
    * - 6, 7
      - Normalise the prompt and the boundary sum (two stages).
    * - 7
-     - Variance of v and its reciprocal; scale the squared mean by 33/32. Take the rescaled prompt and amplitude into the symbol state.
+     - Variance of v and its reciprocal; scale the squared mean by 67/64. Take the rescaled prompt and amplitude into the symbol state.
    * - 8
-     - Saturate the normalised values. Write lane 1's state.
+     - Saturate the normalised values. Write lane 1's state and the lanes' gains.
    * - 9
-     - Loop filter, slip, amplitude, lock detector, soft symbol, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
+     - Loop filter, slip, amplitude, lock detector, soft symbol, transition losses, first moment; square the moment value (two stages). Turn the loop at a change of the reference lane.
    * - 10
      - Write the oscillator and the symbol state; queue an event; form Es/N0.
    * - 11
@@ -425,7 +477,7 @@ The work of the stages is shared with the modules below, which take the types an
      - Lock windows and the loss-of-lock report.
    * - ``wr_trk_moments``
      - 9 to 11
-     - First and second Es/N0 moments.
+     - Transition losses and the first and second Es/N0 moments.
    * - ``wr_trk_esn0``
      - 5 to 10
      - Variance of v, its reciprocal and the Es/N0 ratio.
@@ -436,8 +488,8 @@ The work of the stages is shared with the modules below, which take the types an
      - 1 to 8
      - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
    * - ``wr_trk_join``
-     - 4 to 10
-     - The combiner's word at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
+     - 0 to 10
+     - The combiner's word and its scaling to the lanes' gains at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
    * - ``wr_trk_weigh``
      - 4 to 6
      - Weighted sums of the prompts and boundary sums, inside ``wr_trk_join``.
@@ -475,17 +527,21 @@ Memories
      - ``wr_ram_2p``, read and write port
      - Estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
    * - Combiner word
-     - 32 x 116
+     - 32 x 130
      - ``wr_ram_2p``, read and write port (flops)
-     - Weights and their offset, the amplitude for a restart, the pending turn and the B share of the next symbol.
+     - Weights and their offset, the gains they are in, the amplitude for a restart, the pending turn and the B share of the next symbol.
+   * - Lane gains
+     - 32 x 14
+     - ``wr_ram_2p``, read and write port (flops)
+     - The gain of each lane's symbol state after a combined channel's last tap, written with lane 1's state.
    * - Combiner queue
      - 32 x 113
      - ``wr_fifo``
      - Symbol ends waiting for the combiner.
    * - Moments
-     - 32 x 89
+     - 32 x 119
      - ``wr_ram_2p``, read and write port (flops)
-     - Es/N0 moments, their count, and the previous symbol's \|Re P_n\| and transition.
+     - Es/N0 moments, their count, the two transition losses, and the previous symbol's \|Re P_n\| and transition.
    * - Event queue
      - 32 x 37
      - ``wr_fifo``
@@ -500,6 +556,8 @@ A channel has at most one symbol end in the combiner's queue, so that queue neve
 With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 190,064 cells, 24,586 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.27 ns on a path of the combiner into its reciprocal.
 Lane 1's state and the combiner's state take 20 of the macros, and the combiner's word and queue most of the new registers.
 The layout and the equivalence check have not been run on this RTL.
+The slip loop's leak and dead band, the learned transition losses and the 67/64 scale came later, and synthesis has not been run on them.
+They add 30 bits a channel to the moments memory and to its seven pipeline stages (about 1,170 register bits) and some ten adders, which is estimated at about 4,000 cells, 2 % of the tracker.
 
 Verification
 ------------
@@ -532,7 +590,8 @@ Each takes 10 to 25 s of one core, and their shared build a few seconds.
    * - ``trk_combine_dead``
      - Lane 0 at 8.3 dB and lane 1 carrying noise only, 13 dB above lane 0's with 26 more gain steps. The uncoded BER must stay at most 1e-3, the mean B share below 16 and the Es/N0 within 1.5 dB of lane 0's.
 
-With seed 1 (``make run-NAME``) they gave:
+With seed 1 (``make run-NAME``) they gave the figures below on the RTL before the weight scaling and the magnitude average, when the model still matched it.
+The tests now differ from the model until it follows this page.
 
 .. list-table::
    :header-rows: 1
