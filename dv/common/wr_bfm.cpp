@@ -38,7 +38,9 @@ void StreamSource::drive(uint64_t cycle, bool in_reset, uint8_t& tvalid, uint32_
 
   const bool spaced = accepted_ == 0 || cycle >= last_accept_ + min_gap_;
   if (!pending_ && (force_ || (cycle >= due(index_) && spaced))) {
+    const uint64_t clipped = generator_.clipped();
     data_ = pack(generator_.next());
+    if (generator_.clipped() != clipped) ++clipped_;
     pending_ = true;
     force_ = false;
   }

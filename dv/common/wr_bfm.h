@@ -59,6 +59,7 @@ class StreamSource {
 
   uint64_t accepted() const { return accepted_; }
   uint64_t dropped() const { return dropped_; }
+  uint64_t clipped() const { return clipped_; }  // clipped samples offered on the port
   double air_time() const { return generator_.time(); }
   bool has_pending() const { return pending_; }
 
@@ -90,6 +91,7 @@ class StreamSource {
   uint32_t data_ = 0;
   uint64_t accepted_ = 0;
   uint64_t dropped_ = 0;
+  uint64_t clipped_ = 0;
   uint64_t last_accept_ = 0;
   int64_t jitter_now_ = 0;
   std::vector<uint64_t> accept_cycles_;

@@ -23,14 +23,14 @@ double symbol_phase(const BurstSpec& burst, double elapsed) {
   return symbol_rate(burst.rate) * (elapsed + 1.0e-6 * drifted);
 }
 
-int16_t quantise(double value, uint64_t& clipped) {
+int16_t quantise(double value, bool& clipped) {
   double rounded = std::nearbyint(value);
   if (rounded > kAdcMax) {
     rounded = kAdcMax;
-    ++clipped;
+    clipped = true;
   } else if (rounded < -kAdcMax - 1) {
     rounded = -kAdcMax - 1;
-    ++clipped;
+    clipped = true;
   }
   return static_cast<int16_t>(rounded);
 }
@@ -213,8 +213,12 @@ Sample BurstGenerator::next() {
     q += noise_rms_ * noise_rng_.normal();
   }
 
+  // Count a sample once when either rail clips
   ++index_;
-  return {quantise(i, clipped_), quantise(q, clipped_)};
+  bool clipped = false;
+  const Sample sample = {quantise(i, clipped), quantise(q, clipped)};
+  if (clipped) ++clipped_;
+  return sample;
 }
 
 }  // namespace wr

@@ -117,7 +117,7 @@ class BurstGenerator {
 
   uint64_t sample_index() const { return index_; }
   double time() const { return static_cast<double>(index_) / kSampleRate; }
-  uint64_t clipped() const { return clipped_; }
+  uint64_t clipped() const { return clipped_; }  // samples with I or Q at the 12-bit limit
   int antenna() const { return antenna_; }
   const std::vector<BurstSpec>& bursts() const { return bursts_; }
 
