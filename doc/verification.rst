@@ -122,6 +122,10 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - A burst that may outlast the run. It has no expected record.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+   * - ``expect clipping=1``
+     - Allows input samples at the 12-bit limit, which otherwise fail the run (Checks).
+   * - ``expect agc=unsettled``
+     - Leaves out the AGC check at the end of a run that ends before the AGC's walk allowed after the last change of its input (AGC at the end of the run). Without it such a case fails as a fault of the case file. The log says which antenna was not checked and why.
    * - ``isolation b``
      - The isolation comparison against a run in which antenna B's stream stays quiet and B_ENABLE stays clear, with the commits kept. The records of every channel in the A setting that no commit names are compared.
    * - ``channels ... antenna= span=``, ``commit ... antenna= span=``
@@ -179,7 +183,9 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Counters
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
-     - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
+     - At the end of every run, POWER and, with B_ENABLE set and B's stream running, POWER_B held within 0.37 dB of GAIN_TARGET x 2^16 as the next section describes.
+   * - Input
+     - The samples of each antenna with I or Q at the 12-bit limit, counted as they are offered on the port and given in the summary. Any such sample fails the run unless the case says ``expect clipping=1``, because the true Es/N0 and the AGC's walk are defined for a linear input.
    * - AGC steps
      - After a ``gain`` or ``power_check`` directive, POWER is read every millisecond, and once the settling allowed has passed the median of five POWER readings must be within 0.37 dB of GAIN_TARGET x 2^16. The log gives the first power block within 0.37 dB, the last one outside it and the gain.
    * - Timebase steps
@@ -189,7 +195,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Watchdog
      - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
    * - Antenna B
-     - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run, and there the median of five POWER_B readings within 0.37 dB of GAIN_TARGET x 2^16 once B has run for 0.15 s without a stop or a change of B_ENABLE.
+     - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run.
    * - Antenna fields
      - Every record's ANTENNA equal to the setting committed with its epoch. An A record's B share 0 and a decoded B record's 255. A combined record's Es/N0 against the sum of both antennas' Es/N0 at the end of the burst (linear ratios), or A's alone when lane B was absent over the tracker's averaging span before the burst's end and the chain's delay after it, and either when the model cannot tell. Its B share 0 with lane B absent, and within 32 of 256 times B's share of the sum when B was present and both antennas were at 3 dB or more. B share 0 in a NO_TIMING, NO_SYNC, LOST_LOCK or BUSY record, whose frame was never complete. A combined record's exponent 0, its floor between 1 and 8,195 (4,096 for each weighted antenna, within 3) and its peak at least its floor. The Es/N0 of an A or B record against that antenna alone.
 
@@ -198,6 +204,31 @@ Otherwise its record, if any, must still carry its exact payload and an epoch th
 The rest of a burst cut by a reset may give a decoded record or header-only records on its channel after the reset.
 Such records are noted in the log.
 A channel demodulates one burst at a time, so the harness refuses a case whose bursts on one channel overlap on the air (with 5 ms to spare), the rest of a cut burst included.
+
+AGC at the end of the run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness works out each antenna's input level from the stimulus: twice the noise power per rail, every burst and interferer on that antenna (B's fade in steps of 5 ms) and the GAIN_TARGET in force, with DC left out because the DC remover takes it away.
+The level moves at the start and end of every burst and interferer and at a GAIN_TARGET write.
+The AGC starts again from its reset gain of 24 dB at the start of the run, at a reset in traffic and when B_ENABLE is set, and a restart of B's stream after a stop counts as a change.
+
+The gain only ever walks towards a level that the input held since the AGC last started, so the check of an antenna applies once, for every such level and for the reset gain, the walk from it to the final level has had time to finish after the input left it, plus two blocks for the power meter.
+The walk follows the description of GAIN_TARGET: ceil(2 (D - 1)) power blocks when the gain suited a level D dB above the final one, which the AGC takes back one 0.5 dB step a block, and ceil(D / 8) blocks when it suited a level D dB below, which the attack takes off, and nothing within 1 dB.
+The log gives the gain that the final input needs, the last change of level and the time from which the check applies.
+A case whose run ends before that time fails as a fault of the case file, unless it says ``expect agc=unsettled``.
+
+From there the AGC is in its window mode, and the check reads POWER (POWER_B for B) once a power block, with the gain.
+Every gain step starts a new span.
+The check passes when the median of the first five blocks of a span is within 0.37 dB of GAIN_TARGET x 2^16.
+Otherwise it waits until the span holds 48 blocks with the gain unchanged.
+The span then passes if, at one of the 16 phases, every complete 16-block window sums to between 16 x 60,160 and 16 x 71,424 x GAIN_TARGET, the limits within which the AGC holds its gain, and it fails otherwise.
+The check also fails if no span has passed within 112 blocks.
+Within 1 dB of the target the AGC steps at most once a window, and two steps bring any level within 1 dB inside the band, so an AGC that follows its description passes the check within about 40 blocks after the walk.
+A level that the AGC rightly holds close to the edge of its band passes through the window sums, where its median of five can read outside 0.37 dB.
+The 96 blocks that the description gives for a level 0.39 dB outside the band are a statistical figure for the median of five, so the check does not rely on them.
+
+You can check the stimulus of a case without the RTL: ``build/sim/tb_top/verilator/Vtb_top +seed=1 +case=dv/tests/cases/NAME.case +dry_run=1`` plans the case, applies this timing rule, runs both generators over the whole air time and counts the clipped samples, in a few seconds for a second of air.
+It checks nothing else and simulates no cycle.
 
 Global settings under lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,7 +418,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.95
      - full
    * - ``top_strong_antenna``
-     - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20.
+     - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20. The input noise is 16 LSB on both antennas, so that no sample reaches the 12-bit limit.
      - 0.52
      - full
    * - ``top_isolation_antenna_full``
@@ -401,6 +432,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_combine_span``
      - The same combined bursts at COMBINE_SPAN 0 and 3, with B at A's level (11 and 15 dB) or noise alone on B.
      - 0.49
+     - full
+   * - ``top_strong_slow``
+     - One 8-byte burst at 62.5 symbols/s on each of the 32 channels, 20 to 25 dB, all on the air at once. Every record is checked against the true Es/N0 or the field's full scale (Records).
+     - 6.04
      - full
 
 ``make test`` runs the CI set, and ``make test-top-full`` runs the full set (``FULL=1`` adds them to any make call).

@@ -15,6 +15,7 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vtb_top.h"
@@ -145,6 +146,7 @@ class Env {
   bool plan();
   void run();
   void final_checks();
+  void dry_run();
   void write_records(const std::string& path) const;
   const std::vector<int>& quiet_channels() const { return quiet_; }
   double wall_seconds() const { return wall_; }
@@ -219,6 +221,12 @@ class Env {
   void coalesce_schedule();
   void global_summary();
 
+  // Input level of each antenna and the AGC's settling at the end of the run
+  double input_level(int antenna, double time) const;
+  bool plan_agc();
+  void agc_end_check(int antenna);
+  void clip_check(uint64_t clipped_a, uint64_t clipped_b, uint64_t samples);
+
   // Records
   void host_service();
   void drain(int ring, const Region& region, uint16_t from, uint16_t to, uint64_t cycle);
@@ -258,7 +266,6 @@ class Env {
   uint32_t b_status_last_ = 0;
   bool b_tready_low_reported_ = false;
   bool isolation_b_ = false;
-  double b_settled_from_ = 0.0;
   wr::ApbDriver apb_;
   wr::ApbPins apb_pins_;
   wr::AxiMemory memory_;
@@ -319,6 +326,25 @@ class Env {
   };
   std::vector<PowerWatch> power_watches_;
   uint32_t gain_target_ = WR_GAIN_TARGET_RESET;
+
+  // Stimulus facts that move an antenna's input level or restart its AGC
+  struct AgcPlan {
+    bool live = false;
+    std::string reason;
+    double change = 0.0;
+    std::string cause;
+    double level = 0.0;
+    double from = 0.0;
+    std::string bound;
+  };
+  AgcPlan agc_plans_[2];
+  std::vector<std::pair<double, uint32_t>> target_changes_;
+  std::vector<double> reset_times_;
+  std::vector<std::pair<double, bool>> b_enable_changes_;
+  std::vector<std::pair<double, double>> b_mutes_;
+  std::vector<wr::InterfererSpec> interferers_;
+  bool agc_unsettled_allowed_ = false;
+  bool clipping_allowed_ = false;
 
   // Record interrupts of each ring against the coalescing in force
   struct Coalescing {
@@ -1182,7 +1208,6 @@ void Env::set_b_enable(bool enable) {
   const wr::ApbResult result = apb(true, WR_CTRL, enable ? ctrl | wr::kCtrlBEnable : ctrl & ~wr::kCtrlBEnable);
   if (result.error) fail("write of CTRL returned PSLVERR");
   b_enable_ = enable;
-  b_settled_from_ = air();
   pairing_.set_enable(result.done_cycle, air(), enable);
   cover(enable ? "b_enable_set" : "b_enable_cleared");
   bench_.progress("B_ENABLE %s at %.6f s", enable ? "set" : "cleared", air());
@@ -1322,25 +1347,6 @@ void Env::pairing_summary() {
          pairing_.slips_possible());
   if (!b_enable_ && (read(wr::kRegPowerB) != 0 || (read(wr::kRegGainB) & 0x7F) != 0x30))
     fail("POWER_B or GAIN_B not at its reset value with B_ENABLE clear");
-
-  // B's AGC holds POWER_B at the common target once it has had the settling from reset
-  if (b_enable_ && !b_quiet_ && !source_b_.muted() && air() - b_settled_from_ >= 0.15 &&
-      !(read(WR_CTRL) & WR_CTRL_AGC_FREEZE)) {
-    const double target = static_cast<double>(read(WR_GAIN_TARGET) & 0xFFFF) * 65536.0;
-    std::vector<double> levels;
-    for (int reading = 0; reading < 5 && bench_.running(); ++reading) {
-      levels.push_back(10.0 * std::log10(std::max(1.0, static_cast<double>(read(wr::kRegPowerB))) / target));
-      const uint32_t ctrl = read(WR_CTRL);
-      const int block = static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT);
-      idle(static_cast<uint64_t>(std::ldexp(1.0, block) * wr::StreamSource::kCyclesPerSample) + 100);
-    }
-    std::sort(levels.begin(), levels.end());
-    if (levels.size() == 5) {
-      bench_.progress("AGC of antenna B: POWER_B %.2f dB from its target (median of five blocks), GAIN_B %u", levels[2],
-                      read(wr::kRegGainB) & 0x7F);
-      if (std::fabs(levels[2]) > 0.37) fail("POWER_B is %.2f dB from GAIN_TARGET x 2^16, more than 0.37 dB", levels[2]);
-    }
-  }
 }
 
 // Register map, access types and the timebase
@@ -1564,6 +1570,324 @@ void Env::check_power(size_t watch) {
   if (std::fabs(levels[2]) > 0.37)
     fail("POWER is %+.2f dB from GAIN_TARGET x 2^16 %.1f ms after %s at %.3f s, more than 0.37 dB", levels[2],
          power.settle * 1e3, power.cause.c_str(), power.since);
+}
+
+// Input level and the AGC at the end of the run
+
+// POWER at a gain of 0 dB over GAIN_TARGET x 2^16, in dB, from the stimulus just after a time. The
+// DC remover takes out DC, so only the noise, the bursts and the interferers count.
+double Env::input_level(int antenna, double time) const {
+  const wr::BurstGenerator& generator = antenna == wr::kAntennaA ? generator_ : generator_b_;
+  const double noise = generator.noise() > 0.0 ? generator.noise() : std::sqrt(1.0 / 12.0);
+  double power = 2.0 * noise * noise;
+  for (const wr::BurstSpec& burst : generator.bursts()) {
+    const double end = wr::BurstGenerator::end_time(burst);
+    if (time < burst.start || time >= end) continue;
+    if (antenna == wr::kAntennaA && burst.on_a) power += burst.amplitude * burst.amplitude;
+    if (antenna == wr::kAntennaB && burst.on_b) {
+      const double fade = burst.fade_db * (time - burst.start) / (end - burst.start);
+      power += burst.amplitude_b * burst.amplitude_b * std::pow(10.0, fade / 10.0);
+    }
+  }
+  for (const wr::InterfererSpec& interferer : interferers_) {
+    if (time < interferer.start || time >= interferer.stop) continue;
+    if (interferer.antenna != 2 && interferer.antenna != antenna) continue;
+    const double amplitude = generator.amplitude_for(interferer.esn0_db, interferer.rate);
+    power += amplitude * amplitude;
+  }
+  // Take the last GAIN_TARGET write, which a reset after it takes back to the reset value
+  uint32_t target = WR_GAIN_TARGET_RESET;
+  double written = -1.0;
+  for (const auto& [at, value] : target_changes_)
+    if (at <= time && at >= written) target = value, written = at;
+  for (double reset : reset_times_)
+    if (reset <= time && reset > written) target = WR_GAIN_TARGET_RESET;
+  return 10.0 * std::log10(power / (static_cast<double>(target) * 65536.0));
+}
+
+// Work out when each antenna's AGC has had the walk that the description of GAIN_TARGET allows
+// (verification plan, AGC at the end of the run). The gain only ever walks towards a level that the
+// input held since the AGC last restarted, so the walk from each such level to the final one is
+// counted from the time the input left it. A case that ends before then is refused.
+bool Env::plan_agc() {
+  const double block = std::ldexp(1.0, static_cast<int>((WR_CTRL_RESET & WR_CTRL_POWER_LOG2_MASK) >>
+                                                       WR_CTRL_POWER_LOG2_SHIFT)) / wr::kSampleRate;
+  constexpr double kResetGainDb = 24.0;
+  constexpr int kMeterBlocks = 2;
+  auto walk = [](double from, double to) {
+    const double fall = from - to;
+    const double rise = to - from;
+    if (fall > 1.0) return static_cast<int>(std::ceil(2.0 * (fall - 1.0)));
+    if (rise > 1.0) return static_cast<int>(std::ceil(rise / 8.0));
+    return 0;
+  };
+
+  for (int antenna : {wr::kAntennaA, wr::kAntennaB}) {
+    AgcPlan& plan = agc_plans_[antenna];
+    const char* name = antenna == wr::kAntennaA ? "A" : "B";
+
+    // Points at which the level may move: 0 restarts the AGC, 1 moves the level, 2 only disturbs it
+    std::vector<std::tuple<double, int, std::string>> points;
+    points.emplace_back(0.0, 0, "the reset at the start");
+    for (double reset : reset_times_) points.emplace_back(reset, 0, format("the reset at %.3f s", reset));
+    for (const auto& [at, value] : target_changes_)
+      points.emplace_back(at, 1, format("GAIN_TARGET 0x%04x at %.3f s", value, at));
+    for (const wr::InterfererSpec& interferer : interferers_) {
+      if (interferer.antenna != 2 && interferer.antenna != antenna) continue;
+      if (interferer.start > 0.0)
+        points.emplace_back(interferer.start, 1,
+                            format("the interferer on channel %d starting at %.3f s", interferer.channel, interferer.start));
+      if (interferer.stop < end_time_)
+        points.emplace_back(interferer.stop, 1,
+                            format("the interferer on channel %d stopping at %.3f s", interferer.channel, interferer.stop));
+    }
+    const wr::BurstGenerator& generator = antenna == wr::kAntennaA ? generator_ : generator_b_;
+    for (const wr::BurstSpec& burst : generator.bursts()) {
+      if (antenna == wr::kAntennaA ? !burst.on_a : !burst.on_b) continue;
+      const double end = wr::BurstGenerator::end_time(burst);
+      points.emplace_back(burst.start, 1, format("the start of the burst on channel %d at %.3f s", burst.channel, burst.start));
+      if (end < end_time_)
+        points.emplace_back(end, 1, format("the end of the burst on channel %d at %.3f s", burst.channel, end));
+      if (antenna == wr::kAntennaB && burst.fade_db != 0.0)
+        for (double at = burst.start + 0.005; at < std::min(end, end_time_); at += 0.005)
+          points.emplace_back(at, 1, format("the fade of the burst on channel %d at %.3f s", burst.channel, at));
+    }
+    if (antenna == wr::kAntennaB) {
+      for (const auto& [from, to] : b_mutes_)
+        if (to < end_time_) points.emplace_back(to, 2, format("B's stream starting again at %.3f s", to));
+      for (const auto& [at, enable] : b_enable_changes_)
+        if (enable) points.emplace_back(at, 0, format("B_ENABLE set at %.3f s", at));
+    }
+    std::stable_sort(points.begin(), points.end(),
+                     [](const auto& a, const auto& b) { return std::get<0>(a) < std::get<0>(b); });
+
+    // Levels held since the last restart, each with the time the input left it
+    std::vector<std::tuple<double, double, std::string>> held;
+    double level = input_level(antenna, 0.0);
+    std::string level_cause = std::get<2>(points.front());
+    held.emplace_back(-kResetGainDb, 0.0, format("the reset gain of 24 dB after %s", level_cause.c_str()));
+    plan.change = 0.0;
+    plan.cause = level_cause;
+    for (size_t n = 1; n < points.size(); ++n) {
+      const auto& [time, kind, cause] = points[n];
+      if (time > end_time_) break;
+      const double next = input_level(antenna, time);
+      if (kind == 0) {
+        held.clear();
+        held.emplace_back(-kResetGainDb, time, format("the reset gain of 24 dB after %s", cause.c_str()));
+      } else if (kind == 2 || std::fabs(next - level) > 1.0e-9) {
+        held.emplace_back(level, time, format("the gain of %.1f dB that suited the input from %s until %.3f s", -level,
+                                              level_cause.c_str(), time));
+      } else {
+        continue;
+      }
+      plan.change = time;
+      plan.cause = cause;
+      level = next;
+      level_cause = cause;
+    }
+    plan.level = level;
+    plan.from = plan.change;
+    plan.bound = "the last change";
+    for (const auto& [past, left, cause] : held) {
+      const double done = left + walk(past, level) * block;
+      if (done > plan.from) {
+        plan.from = done;
+        plan.bound = format("the walk of %d blocks from %s", walk(past, level), cause.c_str());
+      }
+    }
+    plan.from += kMeterBlocks * block;
+
+    // Whether the AGC runs on input at the end
+    plan.live = true;
+    if (antenna == wr::kAntennaB) {
+      bool enabled = b_enable_initial_;
+      std::vector<std::pair<double, int>> changes;
+      for (const auto& [at, enable] : b_enable_changes_) changes.push_back({at, enable ? 1 : 0});
+      for (double reset : reset_times_) changes.push_back({reset, b_enable_initial_ ? 1 : 0});
+      std::stable_sort(changes.begin(), changes.end());
+      for (const auto& [at, enable] : changes)
+        if (at <= end_time_) enabled = enable != 0;
+      if (!b_used_) plan.reason = "no antenna B in the case";
+      else if (b_quiet_) plan.reason = "antenna B quiet in this reference run";
+      else if (!enabled) plan.reason = "B_ENABLE clear at the end";
+      for (const auto& [from, to] : b_mutes_)
+        if (from <= end_time_ && to > end_time_) plan.reason = "B's stream stopped at the end";
+      plan.live = plan.reason.empty();
+      if (!b_used_) continue;
+    }
+    if (!plan.live) {
+      bench_.progress("AGC of antenna %s: no check at the end (%s)", name, plan.reason.c_str());
+      continue;
+    }
+    const double gain = -level;
+    bench_.progress("AGC of antenna %s: the input at the end needs a gain of %.1f dB, its level last moved with %s, "
+                    "and the check applies from %.3f s, after %s and %d blocks for the power meter",
+                    name, gain, plan.cause.c_str(), plan.from, plan.bound.c_str(), kMeterBlocks);
+    if (gain < 0.0 || gain > 63.5)
+      bench_.progress("AGC of antenna %s: the gain of %.1f dB needed is outside the AGC's 0 to 63.5 dB", name, gain);
+    if (end_time_ < plan.from) {
+      if (agc_unsettled_allowed_) {
+        bench_.progress("AGC of antenna %s: not checked at the end, because the run ends %.1f ms before the walk "
+                        "allowed has passed (expect agc=unsettled)",
+                        name, (plan.from - end_time_) * 1e3);
+        plan.live = false;
+        plan.reason = "the run ends before the walk allowed";
+      } else {
+        fail("%s: the run ends at %.3f s, before antenna %s's AGC has had %s and %d blocks for the power meter; run "
+             "until %.3f s or more, or write expect agc=unsettled",
+             file_.path().c_str(), end_time_, name, plan.bound.c_str(), kMeterBlocks, plan.from);
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+// Read POWER once a block until the AGC shows that it holds its gain rightly. Every gain step
+// starts a new span. The median of the first five blocks of a span passes when it lies within
+// 0.37 dB of the target. Otherwise a span of 48 blocks with the gain held passes when every
+// 16-block window at one of the 16 phases sums within the limits that hold the gain, because the
+// AGC may rightly hold a level near the edge of its band, whose median of five reads outside it.
+void Env::agc_end_check(int antenna) {
+  const AgcPlan& plan = agc_plans_[antenna];
+  const char* name = antenna == wr::kAntennaA ? "A" : "B";
+  const char* power_name = antenna == wr::kAntennaA ? "POWER" : "POWER_B";
+  const uint16_t power_register = antenna == wr::kAntennaA ? WR_POWER : wr::kRegPowerB;
+  const uint16_t gain_register = antenna == wr::kAntennaA ? WR_GAIN : wr::kRegGainB;
+  constexpr size_t kSpanBlocks = 48;
+  constexpr int kWatchBlocks = 112;
+  if (!plan.live || !bench_.running()) return;
+  if (antenna == wr::kAntennaB && (!b_enable_ || source_b_.muted())) {
+    fail("AGC of antenna B: B_ENABLE clear or B's stream stopped at the end, against the case's plan");
+    return;
+  }
+  const uint32_t ctrl = read(WR_CTRL);
+  if (ctrl & WR_CTRL_AGC_FREEZE) {
+    bench_.progress("AGC of antenna %s: no check at the end (AGC_FREEZE set)", name);
+    return;
+  }
+  if (air() < plan.from) {
+    fail("AGC of antenna %s: checked at %.3f s, before its walk ends at %.3f s", name, air(), plan.from);
+    return;
+  }
+  const double target = static_cast<double>(read(WR_GAIN_TARGET) & 0xFFFF);
+  const auto block = static_cast<uint64_t>(
+      std::ldexp(1.0, static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT)) *
+      wr::StreamSource::kCyclesPerSample);
+  auto decibels = [target](double power) {
+    return 10.0 * std::log10(std::max(1.0, power) / (target * 65536.0));
+  };
+  cover(antenna == wr::kAntennaA ? "agc_end_check" : "agc_end_check_b");
+
+  // Take each new power block once, with the gain read right after it
+  uint32_t last_power = read(power_register);
+  uint32_t gain = read(gain_register) & 0x7F;
+  std::vector<uint32_t> span;
+  int steps = 0;
+  const double start = air();
+  for (int count = 0; count < kWatchBlocks && bench_.running(); ++count) {
+    const uint64_t limit = cycle_ + 2 * block + 1000;
+    uint32_t power = last_power;
+    while (power == last_power && bench_.running() && cycle_ < limit) {
+      idle(block / 8);
+      power = read(power_register);
+    }
+    if (power == last_power) {
+      fail("AGC of antenna %s: %s did not change for two power blocks", name, power_name);
+      return;
+    }
+    last_power = power;
+    const uint32_t now = read(gain_register) & 0x7F;
+    if (now != gain) {
+      gain = now;
+      span.clear();
+      ++steps;
+      continue;
+    }
+    span.push_back(power);
+
+    if (span.size() == 5) {
+      std::vector<double> levels;
+      for (uint32_t value : span) levels.push_back(decibels(value));
+      std::sort(levels.begin(), levels.end());
+      bench_.progress("AGC of antenna %s: %s %+.2f dB from its target (median of five blocks) at %.3f s, GAIN %u, %.0f "
+                      "ms after %s, %d steps since the check began",
+                      name, power_name, levels[2], air(), gain, (air() - plan.change) * 1e3, plan.cause.c_str(),
+                      steps);
+      if (std::fabs(levels[2]) <= 0.37) return;
+    }
+    if (span.size() < kSpanBlocks) continue;
+
+    // Every complete window at some phase must sum within the hold limits
+    const double high_limit = 16.0 * 71424.0 * target;
+    const double low_limit = 16.0 * 60160.0 * target;
+    cover("agc_end_windows");
+    double worst = 0.0;
+    for (size_t phase = 0; phase < 16; ++phase) {
+      bool inside = true;
+      for (size_t first = phase; first + 16 <= span.size(); first += 16) {
+        double sum = 0.0;
+        for (size_t k = first; k < first + 16; ++k) sum += span[k];
+        if (sum > high_limit || sum < low_limit) inside = false;
+        const double mean = decibels(sum / 16.0);
+        if (std::fabs(mean) > std::fabs(worst)) worst = mean;
+      }
+      if (inside) {
+        bench_.progress("AGC of antenna %s: gain %u held over %zu blocks, and every window at phase %zu sums within "
+                        "the hold limits, so the level is inside the band",
+                        name, gain, span.size(), phase);
+        return;
+      }
+    }
+    fail("AGC of antenna %s: gain %u held over %zu blocks while the 16-block windows at every phase reach %+.2f dB "
+         "from the target, outside the hold limits",
+         name, gain, span.size(), worst);
+    return;
+  }
+  fail("AGC of antenna %s: no span of held gain showed the level inside the band within %d blocks from %.3f s (%d "
+       "steps)",
+       name, kWatchBlocks, start, steps);
+}
+
+// A clipped sample breaks the linear input that the true Es/N0 and the AGC's settling assume
+void Env::clip_check(uint64_t clipped_a, uint64_t clipped_b, uint64_t samples) {
+  bench_.progress("input: %" PRIu64 " clipped samples on antenna A and %" PRIu64 " on antenna B, of %" PRIu64
+                  " samples on each",
+                  clipped_a, clipped_b, samples);
+  if (clipped_a + clipped_b == 0) {
+    if (clipping_allowed_) bench_.progress("input: the case allows clipping (expect clipping=1), and none took place");
+    return;
+  }
+  cover("input_clipped", clipped_a + clipped_b);
+  if (clipping_allowed_)
+    bench_.progress("input: clipping allowed by the case (expect clipping=1)");
+  else
+    fail("%" PRIu64 " input samples clipped on antenna A and %" PRIu64 " on antenna B; the case does not expect "
+         "clipping",
+         clipped_a, clipped_b);
+}
+
+// Stimulus alone, without the RTL: the generators run over the whole air time, and the input
+// clipping and the AGC plan are checked as a full run would check them
+void Env::dry_run() {
+  const auto samples = static_cast<uint64_t>(std::ceil(end_time_ * wr::kSampleRate));
+  const bool b_live = b_used_ && !b_quiet_;
+  uint64_t clipped[2] = {0, 0};
+  for (uint64_t index = 0; index < samples && bench_.running(); ++index) {
+    const double time = static_cast<double>(index) / wr::kSampleRate;
+    uint64_t before = generator_.clipped();
+    generator_.next();
+    if (generator_.clipped() != before) ++clipped[0];
+    if (!b_live) continue;
+    before = generator_b_.clipped();
+    generator_b_.next();
+    const bool muted = std::any_of(b_mutes_.begin(), b_mutes_.end(),
+                                   [time](const auto& mute) { return time >= mute.first && time < mute.second; });
+    if (generator_b_.clipped() != before && !muted) ++clipped[1];
+  }
+  bench_.progress("stimulus only: %.3f s of air, %" PRIu64 " samples on each antenna", end_time_, samples);
+  clip_check(clipped[0], clipped[1], samples);
 }
 
 // TB_STEP_NS and TB_STEP_FRAC are separate writes, and each step is in force from the cycle after its write
@@ -2004,11 +2328,11 @@ bool Env::plan() {
         if (directive.has("dc_i") || directive.has("dc_q"))
           generator_b_.set_dc(directive.number("dc_i", 0.0), directive.number("dc_q", 0.0));
         b_start_ = directive.number("start", 0.0);
+        if (b_start_ > 0.0) b_mutes_.push_back({0.0, b_start_});
         if (b_start_ > 0.0) {
           source_b_.set_muted(true);
           add_event(b_start_, "b_start", false, [this] {
-            b_settled_from_ = air();
-            source_b_.set_muted(false);
+                      source_b_.set_muted(false);
             bench_.progress("antenna B's stream starts at %.6f s", air());
           }, true);
         }
@@ -2017,6 +2341,7 @@ bool Env::plan() {
         if (directive.has("at")) {
           b_events_ = true;
           disturb_b_channels(directive.number("at", 0.1));
+          b_enable_changes_.push_back({directive.number("at", 0.1), enable});
           add_event(directive.number("at", 0.1), name, false, [this, enable] { set_b_enable(enable); }, true);
         } else {
           b_enable_initial_ = enable;
@@ -2040,6 +2365,7 @@ bool Env::plan() {
         const double at = directive.number("at", 0.1);
         const double length = directive.number("for", 0.001);
         b_events_ = true;
+        b_mutes_.push_back({at, at + length});
         disturb_b_channels(at);
         disturb_b_channels(at + length);
         add_event(at, name, false, [this] {
@@ -2047,14 +2373,21 @@ bool Env::plan() {
           bench_.progress("antenna B's stream stops at %.6f s", air());
         }, true);
         add_event(at + length, name, false, [this] {
-          b_settled_from_ = air();
-          source_b_.set_muted(false);
+                  source_b_.set_muted(false);
           bench_.progress("antenna B's stream resumes at %.6f s", air());
         }, true);
       } else if (name == "expect") {
         if (directive.has("exact")) exact_ = directive.integer("exact", 0) != 0;
         if (directive.has("missed")) missed_allowed_ = directive.text("missed") == "any";
         if (directive.has("spurious")) scoreboard_.set_spurious_allowed(directive.integer("spurious", 0) != 0);
+        if (directive.has("agc")) {
+          if (directive.text("agc") != "unsettled") {
+            fail("%s line %d: expect agc= takes unsettled only", file_.path().c_str(), directive.line);
+            return false;
+          }
+          agc_unsettled_allowed_ = true;
+        }
+        if (directive.has("clipping")) clipping_allowed_ = directive.integer("clipping", 0) != 0;
         if (directive.has("drops")) {
           const std::string text = directive.text("drops");
           const int ring = std::stoi(text.substr(0, text.find(':')));
@@ -2111,6 +2444,7 @@ bool Env::plan() {
         generator_.add_interferer(interferer);
         generator_b_.add_interferer(interferer);
         scoreboard_.add_interferer(interferer);
+        interferers_.push_back(interferer);
       } else if (name == "commit" || name == "abort") {
         const std::vector<int> channels = directive.channels("channels");
         const bool abort = name == "abort" || directive.integer("abort", 0) != 0;
@@ -2209,6 +2543,7 @@ bool Env::plan() {
         const std::vector<int> aborts = directive.channels("abort");
         for (int channel : aborts) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         scoreboard_.plan_reset(at);
+        reset_times_.push_back(at);
         add_event(at, name, false, [this, cycles, busy, aborts] { mid_reset(cycles, busy, aborts); });
       } else if (name == "pps") {
         const bool load = directive.has("load");
@@ -2229,6 +2564,7 @@ bool Env::plan() {
       } else if (name == "gain") {
         const auto target = static_cast<uint32_t>(directive.integer("target", WR_GAIN_TARGET_RESET));
         const double at = directive.number("at", 0.1);
+        target_changes_.push_back({at, target});
         add_event(at, name, false, [this, target] { set_gain_target(target); });
         plan_power(at, directive.number("settle", 0.04), format("GAIN_TARGET 0x%04x", target));
       } else if (name == "power_check") {
@@ -2321,6 +2657,7 @@ bool Env::plan() {
                file_.path().c_str(), channel, burst.spec.start);
           return false;
         }
+  if (!plan_agc()) return false;
   scoreboard_.stamp_of = [this](uint64_t sample) { return timebase_.value(source_.accept_cycle(sample)); };
   scoreboard_.lane_b_of = [this](const wr::ExpectedBurst& burst) { return lane_b_at_end(burst); };
   source_.set_drop_in_reset(true);
@@ -2398,24 +2735,10 @@ void Env::final_checks() {
       fail("ring %d: %" PRIu64 " records since the last reset, but its record bit of IRQ_STATUS was never set", ring,
            rings_[ring].records_since_reset);
 
-  // The AGC holds POWER within 0.37 dB of GAIN_TARGET x 2^16; the median of five
-  // power blocks is taken because one block of noise alone varies by about 0.13 dB
-  if (air() >= 0.2 && !(read(WR_CTRL) & WR_CTRL_AGC_FREEZE)) {
-    const double target = static_cast<double>(read(WR_GAIN_TARGET) & 0xFFFF) * 65536.0;
-    const uint32_t ctrl = read(WR_CTRL);
-    const double block = std::ldexp(1.0, static_cast<int>((ctrl & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT));
-    std::vector<double> levels;
-    for (int reading = 0; reading < 5 && bench_.running(); ++reading) {
-      levels.push_back(10.0 * std::log10(std::max(1.0, static_cast<double>(read(WR_POWER))) / target));
-      idle(static_cast<uint64_t>(block * wr::StreamSource::kCyclesPerSample) + 100);
-    }
-    std::sort(levels.begin(), levels.end());
-    if (levels.size() == 5) {
-      bench_.progress("AGC: POWER %.2f dB from its target (median of five blocks), GAIN %u", levels[2],
-                      read(WR_GAIN) & 0x7F);
-      if (std::fabs(levels[2]) > 0.37) fail("POWER is %.2f dB from GAIN_TARGET x 2^16, more than 0.37 dB", levels[2]);
-    }
-  }
+  // Input clipping and the AGC of each antenna once its settling has passed
+  clip_check(source_.clipped(), source_b_.clipped(), source_.accepted());
+  agc_end_check(wr::kAntennaA);
+  if (b_used_) agc_end_check(wr::kAntennaB);
 
   uint64_t bursts = 0;
   for (int channel = 0; channel < wr::kChannels; ++channel) bursts += scoreboard_.bursts(channel).size();
@@ -2524,6 +2847,10 @@ int simulate(int argc, char** argv, const wr::CaseFile& file, const std::string&
   const auto watchdog = static_cast<uint64_t>((air * 1.2 + 0.05) * wr::kClockHz) + 2000000ULL;
   tb::Bench bench(context.get(), name.c_str(), watchdog);
   Env env(context.get(), bench, file, reference);
+  if (tb::plusarg(context.get(), "dry_run", 0) != 0) {
+    if (env.plan()) env.dry_run();
+    return bench.finish();
+  }
   if (env.plan()) {
     env.run();
     env.final_checks();
@@ -2560,7 +2887,10 @@ int main(int argc, char** argv) {
   std::string name = path.substr(path.find_last_of('/') + 1);
   name = name.substr(0, name.find('.'));
 
-  if (!file.first("isolation")) return simulate(argc, argv, file, name, false);
+  bool dry = false;
+  for (int i = 1; i < argc; ++i)
+    if (std::string(argv[i]) == "+dry_run=1") dry = true;
+  if (!file.first("isolation") || dry) return simulate(argc, argv, file, name, false);
 
   // Isolation: the same stimulus without the commits and aborts runs beside it
   std::printf("%s: reference run without commits and aborts in reference.log\n", name.c_str());
