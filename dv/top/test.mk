@@ -38,7 +38,7 @@ TOP_CI_CASES := registers:300 one_burst:450 all_channels:480 back_to_back:750 co
 TOP_FULL_CASES := payload_lengths:2000 capacity_full:4020 isolation_full:2060 rates_full:9600 \
                   slow_states:2100 drain_race:2400 slow_reset:1700 abort_rest:420 \
                   dead_b_gain:1000 strong_antenna:560 isolation_antenna_full:1400 capacity_combined_full:1500 \
-                  combine_span:500
+                  combine_span:500 strong_slow:4900
 
 # The full-size cases run on a build of their own, which can take model threads
 # (TOP_FULL_THREADS). It compiles the same sources with the same checks and
