@@ -229,6 +229,35 @@ The 96 blocks that the description gives for a level 0.39 dB outside the band ar
 
 You can check the stimulus of a case without the RTL: ``build/sim/tb_top/verilator/Vtb_top +seed=1 +case=dv/tests/cases/NAME.case +dry_run=1`` plans the case, applies this timing rule, runs both generators over the whole air time and counts the clipped samples, in a few seconds for a second of air.
 It checks nothing else and simulates no cycle.
+Every case in ``dv/tests/cases`` passes this dry run with seed 1, and none clips.
+At the default noise of 30 LSB the strong bursts of ``top_strong_antenna`` clipped 206 samples on A and 188 on B, so that case now runs at 16 LSB.
+
+These runs used the CI build with seed 1, on a machine loaded by other jobs, and each gave its processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Case
+     - Result
+     - Cycles (processor time)
+   * - ``top_agc_interferer``
+     - PASS: the check applied from 0.499 s, 2 ms after the last burst, and POWER read -0.27 dB (median of five) at 0.575 s with GAIN 97.
+     - 46,000,447 (456 s with a rebuild of the harness)
+   * - ``top_global_settings``
+     - PASS: after the GAIN_TARGET steps POWER read -0.23 dB at 0.675 s with GAIN 91.
+     - 54,000,443 (415 s)
+   * - ``top_antenna_levels``
+     - PASS: POWER -0.24 dB with GAIN 120 and POWER_B -0.11 dB with GAIN_B 94, the check of A after the walk of 40 blocks that the end of a strong burst on A allows, and all 16 bursts decoded. A first run ended at its time limit on the loaded machine and was run again with ``TIMEOUT_SCALE=4``.
+     - 44,801,136 (315 s)
+   * - ``top_capacity_combined``
+     - PASS with a run of 0.62 s: POWER -0.24 dB and POWER_B -0.09 dB 73 and 78 ms after the last burst, all 32 bursts decoded with Es/N0 within 1.09 dB, frequency within 1.40 Hz and stamps within 0.087 symbol.
+     - 50,401,136 (414 s)
+   * - ``top_strong_antenna``
+     - PASS at 16 LSB of noise, run from the CI build: no clipped sample, POWER -0.06 dB and POWER_B -0.08 dB, all 17 bursts decoded, the 16 strong ones at full scale, and channel 20 1.23 dB below its true Es/N0.
+     - 42,401,136 (298 s)
+
+Each of these runs passed on the median of its first five blocks, so the window sums have not yet decided a check on the RTL.
 
 Global settings under lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,8 +407,8 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 2 x 0.52
      - CI
    * - ``top_capacity_combined``
-     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles. The run ends about 0.19 s after the last burst, so that the end-of-run AGC checks come after the settling that B's AGC is allowed when the bursts' power falls away.
-     - 0.68
+     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles. The run ends 0.07 s after the last burst, which leaves both AGCs in their window mode after the fall of 1.3 dB as the bursts end (AGC at the end of the run).
+     - 0.62
      - CI
    * - ``top_antenna_levels``
      - Antenna B's noise 13 dB above A's on 16 combined channels: eight with bursts on A alone (B dead), four with B's Es/N0 about 40 dB above A's and four with A's about 40 dB above B's, the weaker at 6 to 9 dB. The input noise is 8 LSB on A and 36 LSB on B, so that the strong bursts on B fit the 12-bit input.
@@ -524,7 +553,7 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: the 8 records of channels 0 to 7 bit-identical to the run without commits and aborts, 31 decoded and 3 ABORTED records in all, records in the A, B and combined settings (8, 10 and 13), Es/N0 within 0.84 dB of the truth.
      - 42,401,916 and its reference (1,333 s)
    * - ``top_capacity_combined``
-     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on 54 % of busy cycles, Es/N0 within 1.09 dB, frequency within 1.40 Hz, stamps within 0.087 symbol, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed), because that check came about 70 ms after the last burst, before the 99 power blocks of settling that the harness's own power checks allow for B's fall of 1.3 dB. The case was lengthened for that reason.
+     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on 54 % of busy cycles, Es/N0 within 1.09 dB, frequency within 1.40 Hz, stamps within 0.087 symbol, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed). That check took the median of five blocks alone, whatever the time since the last change of level. With the check of AGC at the end of the run the case runs 0.62 s again and passes (below).
      - 55,201,916 (820 s)
    * - ``top_antenna_levels``
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
@@ -584,7 +613,7 @@ The machine carried a load of 10 to 55 on its 8 cores from other jobs, so every 
      - 76,801,923
      - 542fc75, 754 s (eff7d36, 813 s)
    * - ``top_strong_antenna``
-     - PASS: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes.
+     - PASS: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes. That run had 30 LSB of noise, at which the case clips, and its run at 16 LSB is under AGC at the end of the run.
      - 42,401,908
      - c460855, 1,662 s
    * - ``top_isolation_antenna_full``
