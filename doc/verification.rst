@@ -256,6 +256,12 @@ These runs used the CI build with seed 1, on a machine loaded by other jobs, and
    * - ``top_strong_antenna``
      - PASS at 16 LSB of noise, run from the CI build: no clipped sample, POWER -0.06 dB and POWER_B -0.08 dB, all 17 bursts decoded, the 16 strong ones at full scale, and channel 20 1.23 dB below its true Es/N0.
      - 42,401,136 (298 s)
+   * - ``top_registers``
+     - PASS: the check applied from 0.050 s, after the walk of 48 blocks from the reset gain, and passed at 0.069 s after one more step of the gain during the check. Runs shorter than 0.2 s had no AGC check before.
+     - 5,520,681 (38 s)
+   * - ``top_strong_bursts``
+     - PASS: no clipped sample with 16 bursts at 25 to 30 dB, POWER -0.24 dB.
+     - 42,000,446 (269 s)
 
 Each of these runs passed on the median of its first five blocks, so the window sums have not yet decided a check on the RTL.
 
