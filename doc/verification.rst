@@ -691,7 +691,8 @@ Es/N0 of strong bursts
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Above 20 dB the Es/N0 of a record must be within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower (interface specification, Records).
-The scoreboard applies this to every decoded record, and ``top_strong_bursts`` is the only top-level case with bursts above 20 dB.
+The scoreboard applies this to every decoded record.
+``top_strong_bursts`` sends bursts at 25 to 30 dB at 1,000 symbols/s, and ``top_strong_slow`` (full set) sends one burst at 20 to 25 dB at 62.5 symbols/s on each channel.
 The field is also checked in the tracking lane by ``lane_estimates_strong``, which is declared in ``dv/lane/test.mk`` and stays outside ``make test``.
 You run it with ``make run-lane_estimates_strong``, or with ``FULL=1`` in a ``make test``.
 It sends 16 bursts at each of 20, 21, 22, 23, 24, 25, 26, 30 and 40 dB at 62.5 and 1,000 symbols/s, shaped by the DDC's halfbands, with the tap noise kept low enough for the peaks to fit the 16-bit tap.
@@ -700,6 +701,10 @@ It takes about 100 s with the default simulator.
 
 ``make run-top_strong_bursts`` (seed 1) passes on the release RTL.
 Its 16 bursts at 25 to 30 dB read 23.84 dB at the lowest, 15 of them at full scale, and the worst was 0.24 dB from full scale.
+
+``top_strong_slow`` (seed 1) fails on the combining RTL, run from the CI build (483,600,437 cycles, 3,633 s of processor time).
+All 32 bursts decoded, with frequency within 0.04 Hz and stamps within 0.082 symbol, but none read full scale, the lowest read 19.49 dB, and two read more than 1.5 dB low: 22.52 dB on channel 12 at 24.5 dB (1.56 dB below full scale) and 22.19 dB on channel 19 at 23.8 dB (1.61 dB low).
+This is the low reading that ``lane_estimates_strong`` finds at 21 to 25 dB.
 
 ``make run-lane_estimates_strong`` fails on the release RTL (see the known issues).
 The estimate reads further below the true value as the Es/N0 rises, until the ratio passes full scale from about 25 dB.
@@ -1137,8 +1142,8 @@ Requirements and findings
    * - A COALESCE_COUNT of 0 acts as 1
      - ``top_global_settings`` (rings 2 and 3), ``top_agc_interferer`` (ring 0)
      -
-   * - Es/N0 above 20 dB within 1.5 dB of the true value or of the field's full scale, saturating rather than wrapping. ``lane_estimates_strong`` is outside ``make test`` and fails at 21 to 25 dB.
-     - ``top_strong_bursts`` (25 to 30 dB, 1,000 symbols/s), ``lane_estimates_strong`` (20 to 40 dB, 62.5 and 1,000 symbols/s)
+   * - Es/N0 above 20 dB within 1.5 dB of the true value or of the field's full scale, saturating rather than wrapping. ``lane_estimates_strong`` and ``top_strong_slow`` are outside ``make test`` and fail at 21 to 25 dB.
+     - ``top_strong_bursts`` (25 to 30 dB, 1,000 symbols/s), ``top_strong_slow`` (20 to 25 dB, 62.5 symbols/s, full set, fails), ``lane_estimates_strong`` (20 to 40 dB, 62.5 and 1,000 symbols/s)
      -
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
      - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s; ``search_detect_rate2`` to ``search_detect_rate5`` and ``search_false_rate2`` to ``search_false_rate5`` (``make test-search-rates``)
