@@ -122,6 +122,10 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - A burst that may outlast the run. It has no expected record.
    * - ``registers``, ``isolation``, ``expect``
      - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+   * - ``expect clipping=1``
+     - Allows input samples at the 12-bit limit, which otherwise fail the run (Checks).
+   * - ``expect agc=unsettled``
+     - Leaves out the AGC check at the end of a run that ends before the AGC's walk allowed after the last change of its input (AGC at the end of the run). Without it such a case fails as a fault of the case file. The log says which antenna was not checked and why.
    * - ``isolation b``
      - The isolation comparison against a run in which antenna B's stream stays quiet and B_ENABLE stays clear, with the commits kept. The records of every channel in the A setting that no commit names are compared.
    * - ``channels ... antenna= span=``, ``commit ... antenna= span=``
@@ -179,7 +183,9 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Counters
      - OVERFLOWS, MISSED_WINDOWS and LATE_RESULTS zero, DROPS as the case expects, no ring halted at the end.
    * - AGC
-     - In runs of 0.2 s or more, the median of five POWER readings within 0.37 dB of GAIN_TARGET x 2^16.
+     - At the end of every run, POWER and, with B_ENABLE set and B's stream running, POWER_B held within 0.37 dB of GAIN_TARGET x 2^16 as the next section describes.
+   * - Input
+     - The samples of each antenna with I or Q at the 12-bit limit, counted as they are offered on the port and given in the summary. Any such sample fails the run unless the case says ``expect clipping=1``, because the true Es/N0 and the AGC's walk are defined for a linear input.
    * - AGC steps
      - After a ``gain`` or ``power_check`` directive, POWER is read every millisecond, and once the settling allowed has passed the median of five POWER readings must be within 0.37 dB of GAIN_TARGET x 2^16. The log gives the first power block within 0.37 dB, the last one outside it and the gain.
    * - Timebase steps
@@ -189,7 +195,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Watchdog
      - The run ends in FAIL if it passes 1.2 times its air time in cycles plus 2 million.
    * - Antenna B
-     - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run, and there the median of five POWER_B readings within 0.37 dB of GAIN_TARGET x 2^16 once B has run for 0.15 s without a stop or a change of B_ENABLE.
+     - With antenna B driven: ``s_axis_b_tready`` low in reset and high out of reset whatever B_ENABLE is, and a B transfer in the first cycle after reset. At every host service once the pairing model has held its state for 4,000 cycles, B_STATUS equal to the model's PAIRED and LOST, B_SLIPS between the slips that surely happened and those that may have, and POWER_B and GAIN_B at their reset values while B_ENABLE is clear. The B lost bit of IRQ_STATUS set for every loss (one bit for losses between two clears) and never without one, with ``irq_events`` high while it is set and enabled. The B overflow bit and OVERFLOWS_B zero. B_SLIPS again at the end of the run.
    * - Antenna fields
      - Every record's ANTENNA equal to the setting committed with its epoch. An A record's B share 0 and a decoded B record's 255. A combined record's Es/N0 against the sum of both antennas' Es/N0 at the end of the burst (linear ratios), or A's alone when lane B was absent over the tracker's averaging span before the burst's end and the chain's delay after it, and either when the model cannot tell. Its B share 0 with lane B absent, and within 32 of 256 times B's share of the sum when B was present and both antennas were at 3 dB or more. B share 0 in a NO_TIMING, NO_SYNC, LOST_LOCK or BUSY record, whose frame was never complete. A combined record's exponent 0, its floor between 1 and 8,195 (4,096 for each weighted antenna, within 3) and its peak at least its floor. The Es/N0 of an A or B record against that antenna alone.
 
@@ -198,6 +204,66 @@ Otherwise its record, if any, must still carry its exact payload and an epoch th
 The rest of a burst cut by a reset may give a decoded record or header-only records on its channel after the reset.
 Such records are noted in the log.
 A channel demodulates one burst at a time, so the harness refuses a case whose bursts on one channel overlap on the air (with 5 ms to spare), the rest of a cut burst included.
+
+AGC at the end of the run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness works out each antenna's input level from the stimulus: twice the noise power per rail, every burst and interferer on that antenna (B's fade in steps of 5 ms) and the GAIN_TARGET in force, with DC left out because the DC remover takes it away.
+The level moves at the start and end of every burst and interferer and at a GAIN_TARGET write.
+The AGC starts again from its reset gain of 24 dB at the start of the run, at a reset in traffic and when B_ENABLE is set, and a restart of B's stream after a stop counts as a change.
+
+The gain only ever walks towards a level that the input held since the AGC last started, so the check of an antenna applies once, for every such level and for the reset gain, the walk from it to the final level has had time to finish after the input left it, plus two blocks for the power meter.
+The walk follows the description of GAIN_TARGET: ceil(2 (D - 1)) power blocks when the gain suited a level D dB above the final one, which the AGC takes back one 0.5 dB step a block, and ceil(D / 8) blocks when it suited a level D dB below, which the attack takes off, and nothing within 1 dB.
+The log gives the gain that the final input needs, the last change of level and the time from which the check applies.
+A case whose run ends before that time fails as a fault of the case file, unless it says ``expect agc=unsettled``.
+
+From there the AGC is in its window mode, and the check reads POWER (POWER_B for B) once a power block, with the gain.
+Every gain step starts a new span.
+The check passes when the median of the first five blocks of a span is within 0.37 dB of GAIN_TARGET x 2^16.
+Otherwise it waits until the span holds 48 blocks with the gain unchanged.
+The span then passes if, at one of the 16 phases, every complete 16-block window sums to between 16 x 60,160 and 16 x 71,424 x GAIN_TARGET, the limits within which the AGC holds its gain, and it fails otherwise.
+The check also fails if no span has passed within 112 blocks.
+Within 1 dB of the target the AGC steps at most once a window, and two steps bring any level within 1 dB inside the band, so an AGC that follows its description passes the check within about 40 blocks after the walk.
+A level that the AGC rightly holds close to the edge of its band passes through the window sums, where its median of five can read outside 0.37 dB.
+The 96 blocks that the description gives for a level 0.39 dB outside the band are a statistical figure for the median of five, so the check does not rely on them.
+
+You can check the stimulus of a case without the RTL: ``build/sim/tb_top/verilator/Vtb_top +seed=1 +case=dv/tests/cases/NAME.case +dry_run=1`` plans the case, applies this timing rule, runs both generators over the whole air time and counts the clipped samples, in a few seconds for a second of air.
+It checks nothing else and simulates no cycle.
+Every case in ``dv/tests/cases`` passes this dry run with seed 1, and none clips.
+At the default noise of 30 LSB the strong bursts of ``top_strong_antenna`` clipped 206 samples on A and 188 on B, so that case now runs at 16 LSB.
+
+These runs used the CI build with seed 1, on a machine loaded by other jobs, and each gave its processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Case
+     - Result
+     - Cycles (processor time)
+   * - ``top_agc_interferer``
+     - PASS: the check applied from 0.499 s, 2 ms after the last burst, and POWER read -0.27 dB (median of five) at 0.575 s with GAIN 97.
+     - 46,000,447 (456 s with a rebuild of the harness)
+   * - ``top_global_settings``
+     - PASS: after the GAIN_TARGET steps POWER read -0.23 dB at 0.675 s with GAIN 91.
+     - 54,000,443 (415 s)
+   * - ``top_antenna_levels``
+     - PASS: POWER -0.24 dB with GAIN 120 and POWER_B -0.11 dB with GAIN_B 94, the check of A after the walk of 40 blocks that the end of a strong burst on A allows, and all 16 bursts decoded. A first run ended at its time limit on the loaded machine and was run again with ``TIMEOUT_SCALE=4``.
+     - 44,801,136 (315 s)
+   * - ``top_capacity_combined``
+     - PASS with a run of 0.62 s: POWER -0.24 dB and POWER_B -0.09 dB 73 and 78 ms after the last burst, all 32 bursts decoded with Es/N0 within 1.09 dB, frequency within 1.40 Hz and stamps within 0.087 symbol.
+     - 50,401,136 (414 s)
+   * - ``top_strong_antenna``
+     - PASS at 16 LSB of noise, run from the CI build: no clipped sample, POWER -0.06 dB and POWER_B -0.08 dB, all 17 bursts decoded, the 16 strong ones at full scale, and channel 20 1.23 dB below its true Es/N0.
+     - 42,401,136 (298 s)
+   * - ``top_registers``
+     - PASS: the check applied from 0.050 s, after the walk of 48 blocks from the reset gain, and passed at 0.069 s after one more step of the gain during the check. Runs shorter than 0.2 s had no AGC check before.
+     - 5,520,681 (38 s)
+   * - ``top_strong_bursts``
+     - PASS: no clipped sample with 16 bursts at 25 to 30 dB, POWER -0.24 dB.
+     - 42,000,446 (269 s)
+
+Each of these runs passed on the median of its first five blocks, so the window sums have not yet decided a check on the RTL.
 
 Global settings under lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,8 +413,8 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 2 x 0.52
      - CI
    * - ``top_capacity_combined``
-     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles. The run ends about 0.19 s after the last burst, so that the end-of-run AGC checks come after the settling that B's AGC is allowed when the bursts' power falls away.
-     - 0.68
+     - Reduced capacity with all 32 channels combined: one 16-byte burst on each at 1,000 symbols/s on both antennas, AXI stalled on half the cycles. The run ends 0.07 s after the last burst, which leaves both AGCs in their window mode after the fall of 1.3 dB as the bursts end (AGC at the end of the run).
+     - 0.62
      - CI
    * - ``top_antenna_levels``
      - Antenna B's noise 13 dB above A's on 16 combined channels: eight with bursts on A alone (B dead), four with B's Es/N0 about 40 dB above A's and four with A's about 40 dB above B's, the weaker at 6 to 9 dB. The input noise is 8 LSB on A and 36 LSB on B, so that the strong bursts on B fit the 12-bit input.
@@ -387,7 +453,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - 0.95
      - full
    * - ``top_strong_antenna``
-     - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20.
+     - One antenna 40 dB stronger than the other on 16 combined channels, B the stronger on eight and A on the others, the weaker at 6 to 9 dB, and a carrier 52 dB strong on B alone beside channel 20. The input noise is 16 LSB on both antennas, so that no sample reaches the 12-bit limit.
      - 0.52
      - full
    * - ``top_isolation_antenna_full``
@@ -401,6 +467,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_combine_span``
      - The same combined bursts at COMBINE_SPAN 0 and 3, with B at A's level (11 and 15 dB) or noise alone on B.
      - 0.49
+     - full
+   * - ``top_strong_slow``
+     - One 8-byte burst at 62.5 symbols/s on each of the 32 channels, 20 to 25 dB, all on the air at once. Every record is checked against the true Es/N0 or the field's full scale (Records).
+     - 6.04
      - full
 
 ``make test`` runs the CI set, ``make test-top-regress`` runs the regress set on the same build, and ``make test-top-full`` runs the full set (``REGRESS=1`` or ``FULL=1`` adds them to any make call).
@@ -490,7 +560,7 @@ The machine carried a load of 25 to 45 on its 8 cores, so the wall times below a
      - PASS: the 8 records of channels 0 to 7 bit-identical to the run without commits and aborts, 31 decoded and 3 ABORTED records in all, records in the A, B and combined settings (8, 10 and 13), Es/N0 within 0.84 dB of the truth.
      - 42,401,916 and its reference (1,333 s)
    * - ``top_capacity_combined``
-     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on 54 % of busy cycles, Es/N0 within 1.09 dB, frequency within 1.40 Hz, stamps within 0.087 symbol, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed), because that check came about 70 ms after the last burst, before the 99 power blocks of settling that the harness's own power checks allow for B's fall of 1.3 dB. The case was lengthened for that reason.
+     - PASS with a run of 0.68 s: all 32 bursts decoded, no sample or record lost, AW or W stalled on 54 % of busy cycles, Es/N0 within 1.09 dB, frequency within 1.40 Hz, stamps within 0.087 symbol, and both AGC checks at the end within their band. A first run of 0.62 s decoded the same 32 bursts within the tolerances (Es/N0 within 1.10 dB, frequency within 1.40 Hz, stamps within 0.087 symbol) but failed the end-of-run check of B by 0.01 dB (POWER_B 0.38 dB below its target against the 0.37 dB allowed). That check took the median of five blocks alone, whatever the time since the last change of level. With the check of AGC at the end of the run the case runs 0.62 s again and passes (below).
      - 55,201,916 (820 s)
    * - ``top_antenna_levels``
      - PASS: all 16 bursts decoded, the eight on A alone within 1.03 dB of A's Es/N0 and the eight with one antenna about 40 dB stronger at full scale, as their truth requires, frequency within 1.17 Hz and stamps within 0.079 symbol.
@@ -550,7 +620,7 @@ The machine carried a load of 10 to 55 on its 8 cores from other jobs, so every 
      - 76,801,923
      - 542fc75, 754 s (eff7d36, 813 s)
    * - ``top_strong_antenna``
-     - PASS: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes.
+     - PASS: all 17 bursts decoded, the 16 with one antenna 40 dB stronger than the other at full scale. Channel 20, with both antennas at 12 dB, reads 12.94 dB, 1.05 dB below its true value of about 14.0 dB, which counts the sidelobes of those 16 bursts (Stimulus). B share checked on 15 records, worst 7.2 of 256, because two weaker antennas fall below 3 dB with the sidelobes. That run had 30 LSB of noise, at which the case clips, and its run at 16 LSB is under AGC at the end of the run.
      - 42,401,908
      - c460855, 1,662 s
    * - ``top_isolation_antenna_full``
@@ -622,7 +692,8 @@ Es/N0 of strong bursts
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Above 20 dB the Es/N0 of a record must be within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower (interface specification, Records).
-The scoreboard applies this to every decoded record, and ``top_strong_bursts`` is the only top-level case with bursts above 20 dB.
+The scoreboard applies this to every decoded record.
+``top_strong_bursts`` sends bursts at 25 to 30 dB at 1,000 symbols/s, and ``top_strong_slow`` (full set) sends one burst at 20 to 25 dB at 62.5 symbols/s on each channel.
 The field is also checked in the tracking lane by ``lane_estimates_strong``, which is declared in ``dv/lane/test.mk`` and stays outside ``make test``.
 You run it with ``make run-lane_estimates_strong``, or with ``FULL=1`` in a ``make test``.
 It sends 16 bursts at each of 20, 21, 22, 23, 24, 25, 26, 30 and 40 dB at 62.5 and 1,000 symbols/s, shaped by the DDC's halfbands, with the tap noise kept low enough for the peaks to fit the 16-bit tap.
@@ -631,6 +702,10 @@ It takes about 100 s with the default simulator.
 
 ``make run-top_strong_bursts`` (seed 1) passes on the release RTL.
 Its 16 bursts at 25 to 30 dB read 23.84 dB at the lowest, 15 of them at full scale, and the worst was 0.24 dB from full scale.
+
+``top_strong_slow`` (seed 1) fails on the combining RTL, run from the CI build (483,600,437 cycles, 3,633 s of processor time).
+All 32 bursts decoded, with frequency within 0.04 Hz and stamps within 0.082 symbol, but none read full scale, the lowest read 19.49 dB, and two read more than 1.5 dB low: 22.52 dB on channel 12 at 24.5 dB (1.56 dB below full scale) and 22.19 dB on channel 19 at 23.8 dB (1.61 dB low).
+This is the low reading that ``lane_estimates_strong`` finds at 21 to 25 dB.
 
 ``make run-lane_estimates_strong`` fails on the release RTL (see the known issues).
 The estimate reads further below the true value as the Es/N0 rises, until the ratio passes full scale from about 25 dB.
@@ -1136,8 +1211,8 @@ Requirements and findings
    * - A COALESCE_COUNT of 0 acts as 1
      - ``top_global_settings`` (rings 2 and 3), ``top_agc_interferer`` (ring 0)
      -
-   * - Es/N0 above 20 dB within 1.5 dB of the true value or of the field's full scale, saturating rather than wrapping. ``lane_estimates_strong`` is outside ``make test`` and fails at 21 to 25 dB.
-     - ``top_strong_bursts`` (25 to 30 dB, 1,000 symbols/s), ``lane_estimates_strong`` (20 to 40 dB, 62.5 and 1,000 symbols/s)
+   * - Es/N0 above 20 dB within 1.5 dB of the true value or of the field's full scale, saturating rather than wrapping. ``lane_estimates_strong`` and ``top_strong_slow`` are outside ``make test`` and fail at 21 to 25 dB.
+     - ``top_strong_bursts`` (25 to 30 dB, 1,000 symbols/s), ``top_strong_slow`` (20 to 25 dB, 62.5 symbols/s, full set, fails), ``lane_estimates_strong`` (20 to 40 dB, 62.5 and 1,000 symbols/s)
      -
    * - Detection threshold by rate: detection probability at 3 dB and false detections a window
      - ``search_detect_rate0``, ``search_false_rate0``; ``search_detect`` and ``search_false`` at 62.5 symbols/s; ``search_detect_rate2`` to ``search_detect_rate5`` and ``search_false_rate2`` to ``search_false_rate5`` (``make test-search-rates``)
