@@ -70,6 +70,17 @@ ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint3
   return settings;
 }
 
+// Value that a plain RW register holds after a write of all its fields
+uint32_t register_stored(uint16_t address, uint32_t written) {
+  if (address == WR_CTRL) {
+    const uint32_t power_log2 = (written & WR_CTRL_POWER_LOG2_MASK) >> WR_CTRL_POWER_LOG2_SHIFT;
+    if (power_log2 < WR_CTRL_POWER_LOG2_MIN) {
+      written = (written & ~WR_CTRL_POWER_LOG2_MASK) | (WR_CTRL_POWER_LOG2_MIN << WR_CTRL_POWER_LOG2_SHIFT);
+    }
+  }
+  return written;
+}
+
 // Register map
 
 std::vector<RegisterSpec> register_map() {

@@ -108,6 +108,7 @@ struct RegisterSpec {
 };
 
 std::vector<RegisterSpec> register_map();
+uint32_t register_stored(uint16_t address, uint32_t written);
 bool register_mapped(uint16_t address);
 bool register_is_status(uint16_t address);
 

@@ -1382,9 +1382,10 @@ void Env::register_test() {
     if (spec.address == WR_TB_CTRL || spec.address == WR_TB_STEP_NS || spec.address == WR_TB_STEP_FRAC) continue;
     const wr::ApbResult written = apb(true, spec.address, 0xFFFFFFFFu);
     const wr::ApbResult back = apb(false, spec.address);
-    if (written.error || back.error || back.data != spec.fields)
+    const uint32_t stored = wr::register_stored(spec.address, spec.fields);
+    if (written.error || back.error || back.data != stored)
       fail("%s: wrote 0xffffffff, read 0x%08x, expected the field bits 0x%08x", spec.name.c_str(), back.data,
-           spec.fields);
+           stored);
     apb(true, spec.address, spec.reset);
   }
   for (uint16_t address : {static_cast<uint16_t>(WR_TB_CTRL), static_cast<uint16_t>(WR_TB_STEP_NS)}) {
@@ -1408,8 +1409,9 @@ void Env::register_test() {
       const uint32_t value = pass == 0 ? pattern : (~pattern & spec.fields);
       const wr::ApbResult written = apb(true, spec.address, value);
       const wr::ApbResult back = apb(false, spec.address);
-      if (written.error || back.error || (back.data & spec.fields) != value)
-        fail("%s: wrote 0x%08x, read 0x%08x", spec.name.c_str(), value, back.data);
+      const uint32_t stored = wr::register_stored(spec.address, value);
+      if (written.error || back.error || (back.data & spec.fields) != stored)
+        fail("%s: wrote 0x%08x, read 0x%08x, expected 0x%08x", spec.name.c_str(), value, back.data, stored);
     }
     apb(true, spec.address, spec.reset);
   }
