@@ -862,7 +862,12 @@ class LaneTest {
       names.assign(kAttackNames, kAttackNames + kAttackProfiles);
       history_ = true;
     } else if (set == "short") {
-      const int power_log2 = int(plusarg(context_, "power_log2", 8));
+      const int power_log2 = int(plusarg(context_, "power_log2", 10));
+      if (power_log2 < 10 || power_log2 > 15) {
+        bench_.error("power_log2 %d is not a value that CTRL stores (10 to 15)", power_log2);
+        return;
+      }
+      block_frames_ = (1 << power_log2) / 16;
       block_ms = double(1 << power_log2) / 1024.0;
       rates = {2, 1, 0};
       names.assign(kShortNames, kShortNames + kShortProfiles);
@@ -1072,9 +1077,12 @@ class LaneTest {
           bench_.check(largest_change > 16, "%.1f symbols/s, %s: a tracking sample carries more "
                        "than 16 steps (%d)", rate, names[profile], largest_change);
         }
+        // One step a block is the fastest that the AGC walks, so the window holds a change a block
         if (set == "short" && profile != kShortNone) {
-          bench_.check(most_changes > 8, "%.1f symbols/s, %s: more than 8 changes within %d "
-                       "frames (%d)", rate, names[profile], kHistoryFrames, most_changes);
+          const int fastest = kHistoryFrames / block_frames_;
+          bench_.check(most_changes >= fastest, "%.1f symbols/s, %s: at least %d changes within %d "
+                       "frames, one a block (%d)", rate, names[profile], fastest, kHistoryFrames,
+                       most_changes);
         }
       }
     }
@@ -1982,6 +1990,7 @@ class LaneTest {
   Random random_;
   bool tap_filter_ = false;
   bool history_ = false;
+  int block_frames_ = 64;
   int combine_span_ = 0;
   Channel channels_[kChannels];
   std::deque<Job> pending_;

@@ -82,9 +82,29 @@ lane_gain_attack_TIMEOUT := 900
 lane_gain_short_blocks_TOP     := tb_lane
 lane_gain_short_blocks_F       := dv/lane/tb_lane.f
 lane_gain_short_blocks_CPP     := dv/lane/lane.cpp
-lane_gain_short_blocks_ARGS    := +seed=1 +mode=gain +ddc=1 +steps=short +power_log2=8
+lane_gain_short_blocks_ARGS    := +seed=1 +mode=gain +ddc=1 +steps=short +power_log2=10
 lane_gain_short_blocks_TIMEOUT := 900
 endif
+
+# The short-block steps at every POWER_LOG2 that CTRL stores, with two seeds each. FULL=1,
+# GAIN_BLOCKS=1 or a goal that names one declares them, and make test-lane-gain-blocks runs all twelve.
+LANE_GAIN_BLOCKS_TESTS := $(foreach log2,10 11 12 13 14 15,$(foreach seed,1 2,lane_gain_blocks_p$(log2)_s$(seed)))
+
+ifneq ($(filter 1,$(FULL) $(GAIN_BLOCKS))$(filter $(addprefix %,$(LANE_GAIN_BLOCKS_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(LANE_GAIN_BLOCKS_TESTS)
+endif
+
+$(foreach log2,10 11 12 13 14 15,$(foreach seed,1 2,\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_TOP     := tb_lane)\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_BUILD   := tb_lane_gain_blocks)\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_F       := dv/lane/tb_lane.f)\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_CPP     := dv/lane/lane.cpp)\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_ARGS    := +seed=$(seed) +mode=gain +ddc=1 +steps=short +power_log2=$(log2))\
+	$(eval lane_gain_blocks_p$(log2)_s$(seed)_TIMEOUT := 900)))
+
+.PHONY: test-lane-gain-blocks
+test-lane-gain-blocks:
+	@$(MAKE) --no-print-directory test GAIN_BLOCKS=1 TEST_FILTER="$(LANE_GAIN_BLOCKS_TESTS)"
 
 # Combined channels: antenna B on lane 1, outside CI until their run times are settled. FULL=1,
 # COMBINED=1 or a goal that names one declares them, and make test-lane-combined runs all seven.
