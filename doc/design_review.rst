@@ -5,6 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements later added the cases D1 to D6.
 The plan for two-antenna combining got the same review, which found C1 to C4 and c1 to c3.
+Probes and a reading of the combining RTL after its release found the weaknesses W1 to W11, which are in the table with their fixes or, where the fix is not done, the known issue that describes them.
 Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it.
 The test names are the names that ``make test`` prints, and the names ending in ``_prove`` are proofs of ``make formal``.
 
@@ -152,3 +153,58 @@ The test names are the names that ``make test`` prints, and the names ending in 
      - Minor
      - B's share travels with EV_FRAME_COMPLETE and is defined for records without a frame. The sums are each one bit wider.
      - ``tsrch_lanes_full``, ``fsync_share``
+   * - W1
+     - Each antenna at 0 dB (3 dB combined): some combined frames hold long runs of inverted decisions and a few bursts reach TRACK too late for the sync word, where A alone at 3.5 dB decodes every burst.
+     - Serious
+     - Partly fixed. The estimates' magnitudes average over four times the span once the sync word is found, and the weights follow each lane's gain steps. No combined frame of seed 1 holds an inverted stretch, but a few bursts still reach TRACK late, which the timing search's non-coherent sum decides, and seed 2 holds one stretch of 10 symbols (known issues ``lane_combined_low`` and ``combined_low_esn0_slips``).
+     - ``lane_combined_low`` (outside CI, fails)
+   * - W2
+     - Bursts at 21 to 25 dB through the DDC's filters read their Es/N0 up to 1.6 dB low, because the slip loop never holds its sample and the moments ignore which side of a transition loses energy.
+     - Serious
+     - The slip accumulator leaks and has a dead band, and the moments learn each side's transition loss from the burst, with the Es/N0 ratio scaled by 67/64.
+     - ``lane_estimates_strong``, ``lane_estimates_ddc``, ``top_strong_slow`` (full-size set)
+   * - W3
+     - Combined bursts at 12 dB on each antenna read 0.55 dB low on average, because the combined amplitude follows every error of the estimates' magnitudes.
+     - Minor
+     - The estimates' magnitudes average over four times the span in FRAME.
+     - ``lane_combined_esn0_spread`` (outside CI)
+   * - W4
+     - A combined burst whose B is absent for part of the frame has no true Es/N0 to check against.
+     - Minor
+     - The specification defines it as 1 / mean(1 / E_k) over the frame's symbols, with A's Es/N0 for the symbols with B absent and the 8 after B returns.
+     - ``trk_combine_absent``
+   * - W5
+     - With power blocks shorter than 1,024 samples the AGC can step more than eight times within the DDC's gain history, so some steps reach the tracker early (1.56 dB low at 62.5 symbols/s).
+     - Minor
+     - CTRL stores a POWER_LOG2 below 10 as 10, so the eight-change history is exact at every accepted value.
+     - ``lane_gain_blocks_*`` (outside CI), ``regs_power_log2``, ``ddc_gain_blocks``, ``top_registers``
+   * - W6
+     - When B drops out or returns, lane1_valid follows B's presence in the slot's own frame while the taps still carry the filters' memory, so a window or a tracker restart can take an outage's zeros as B's signal. A slip in a frame without a search sample leaves the window's B set.
+     - Serious
+     - lane1_valid is set only once B has been present for longer than the memory of the tap in use, and wr_acqbuf judges a window by every slot of its two hops.
+     - ``ddc_outage``, ``ddc_antenna``, ``acqbuf_slip``, ``acqbuf_present``
+   * - W7
+     - A channel adopted from the A to the B setting, or back, starts lane 0's quantiser at the other antenna's scale, so with antennas 13 dB apart the first windows are clipped or too coarse.
+     - Minor
+     - A restart that moves lane 0 between antennas restarts its scale at 2.
+     - ``acqbuf_antenna``, ``search_antenna_switch``
+   * - W8
+     - A kept combined hit is compared on P with a next window that weights other lanes, so a window holding 6 % of the carrier with both lanes beat the next one holding all of it, and the frequency was 0.88 bin off.
+     - Minor
+     - A kept hit and the next window are compared only when they weight the same lanes; otherwise the newer window is taken when it is a hit.
+     - ``fft_kept_lanes``
+   * - W9
+     - An AGC step of one antenna inside a symbol leaves that symbol weighted for the old gain, by up to 2.5 times in amplitude for 16 steps.
+     - Minor
+     - At each symbol end the weights are scaled to the gain of each lane's prompt.
+     - ``trk_combine_gain_symbol``
+   * - W10
+     - A dead lane with 13 dB more gain adds 0.6 to 5 times the live lane's noise to the timing search, because its weight comes from a floor that holds the live burst.
+     - Minor
+     - Each lane's shift comes from its floor without the peak bins of P, which bounds the dead lane's noise to one half to twice the live lane's.
+     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``, ``fft_combined_dead``
+   * - W11
+     - No test drives the combined prompt to either limit.
+     - Minor
+     - The limit of +/-(2^21 - 1) on the amplitude average is specified, and a test drives the weighted sums past both limits.
+     - ``trk_combine_saturation``
