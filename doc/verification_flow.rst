@@ -644,6 +644,7 @@ Full-size top-level runs
 That build compiles the same file list, checkers, harness and options as the CI build of ``tb_top``, and differs only in that ``TOP_FULL_THREADS`` sets Verilator's ``--threads`` (1 unless you give it).
 Both builds are listed in ``SIM_FAST_BUILDS`` and take Verilator's ``-O3``, the C++ at ``-O3`` and link-time optimisation, while every other build keeps the C++ at ``-O2`` (``tools/README.rst`` gives the options).
 They keep ``--assert``, ``--x-assign unique`` and ``--x-initial unique``, because a faster setting would drop checks or stop the runs from starting in a random state.
+Both are also trained with GCC's profile-guided optimisation on ``speed.case`` before their final compile (``SIM_PGO_BUILDS``, described in ``tools/README.rst``), which took about a quarter to a third off the processor time of the top-level cases measured and left their logs unchanged.
 
 ``top_rates_full`` is the longest run, because its two 31.25 symbols/s bursts take 11.7 s of air, which is about 0.96 billion cycles.
 At about 0.17 million cycles per second of processor time it needs about 95 minutes of a whole core, and far longer when the machine is shared.
