@@ -45,9 +45,10 @@ The ports, registers, record format, commit rules and the detection threshold fo
 make ci
 ```
 
-`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 44 mutants, the coverage run and every test, and ends with the line `N passed, N failed`.
+`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 44 mutants, the coverage run and every test of the CI set, and ends with the line `N passed, N failed`.
+It runs the tests of mutant M28 but leaves that mutant's equivalence proof, which takes about 1,100 s of one core, to `make mutants-equiv MUTANT_PROOFS=M28`.
 `.ci/run` installs what the checks need and calls `make ci`.
-Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make formal`, `make test-top-full`, `make synth`, `make pnr` and `make equiv`.
+Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make mutants-equiv`, `make formal`, `make test-top-regress`, `make test-top-full`, `make test-lane-combined`, `make test-lane-gain-blocks`, `make synth`, `make pnr` and `make equiv`.
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
@@ -56,8 +57,8 @@ Each figure names the make target that measured it.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Uncoded BER at Es/N0 = 7.8 dB, 62.5 symbols/s, 50,416 symbols | at most 1e-3 | 3.6e-4 | `make run-lane_ber` |
-| Uncoded BER at Es/N0 = 7.8 dB, 1,000 symbols/s, 50,248 symbols | at most 1e-3 | 3.0e-4 (theory 2.6e-4) | `make run-lane_ber` |
+| Uncoded BER at Es/N0 = 7.8 dB, 62.5 symbols/s, 50,416 symbols | at most 1e-3 | 2.8e-4 | `make run-lane_ber` |
+| Uncoded BER at Es/N0 = 7.8 dB, 1,000 symbols/s, 50,248 symbols | at most 1e-3 | 2.8e-4 (theory 2.6e-4) | `make run-lane_ber` |
 | Detection probability at Es/N0 = 3 dB, 62.5 symbols/s, 256 bursts | at least 0.9 | 1.000 (129 of 129 with the preamble starting mid-window) | `make run-search_detect` |
 | False detections over 2,001 noise-only windows of 2,048 points | at most 1e-3 per window | 0 | `make run-search_false` |
 | Detection probability at Es/N0 = 3 dB, 31.25 symbols/s, threshold 18.0, 128 bursts | at least 0.9 | 0.984 | `make run-search_detect_rate0` |
@@ -67,20 +68,22 @@ Each figure names the make target that measured it.
 | Frequency error of the first hit at 3 dB, offsets across the bin | at most 0.25 bin RMS | 0.165 bin | `make run-search_detect` |
 | Frequency error at +/-1.5 kHz, 3 dB, 65 bursts | at most 0.25 bin RMS | 0.181 bin | `make run-search_detect` |
 | Frequency error of the first hit at 20, 25 and 30 dB, 288 bursts | at most 0.25 bin RMS | 0.124 bin | `make run-search_strong` |
-| Es/N0 error from 3 to 20 dB, bursts shaped by the DDC filters, 32 a point | within 1.5 dB | mean plus 3 deviations at most 1.31 dB | `make run-lane_estimates_ddc` |
-| Es/N0 error with AGC steps of +6, -6 and -20 dB and back in mid-frame, 62.5 and 1,000 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst 1.15 dB, every burst decoded | `make run-lane_gain_steps` |
+| Es/N0 error from 3 to 20 dB, bursts shaped by the DDC filters, 32 a point | within 1.5 dB | mean plus 3 deviations at most 1.34 dB | `make run-lane_estimates_ddc` |
+| Es/N0 error with AGC steps of +6, -6 and -20 dB and back in mid-frame, 62.5 and 1,000 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst 1.03 dB, every burst decoded | `make run-lane_gain_steps` |
 | Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst -1.03 dB, every burst decoded with no loss of lock | `make FULL=1 run-lane_gain_attack` |
-| Es/N0 of strong bursts, 20 to 40 dB, 62.5 and 1,000 symbols/s, 16 a point | within 1.5 dB of the true value or of 24.08 dB, whichever is lower | missed: 3 of 288 bursts outside, at 24 and 25 dB (known issue) | `make run-lane_estimates_strong` |
+| Es/N0 of strong bursts, 20 to 40 dB, 62.5 and 1,000 symbols/s, 16 a point | within 1.5 dB of the true value or of 24.08 dB, whichever is lower | 0 of 288 outside, worst -1.03 dB (seed 1; 0 of 1,440 with seeds 1 to 3) | `make run-lane_estimates_strong` |
 | FFT SQNR against NumPy at 2,048 points | at least 50 dB | 58.2 dB | `make run-fft_sqnr` |
 | Worst search result after its window, 32 channels at 2,048 points | at most 8 ms | 5.55 ms | `make run-fft_sched` |
 | Channelizer passband ripple and stopband | 0.5 dB, 60 dB | 0.0009 dB, 74.4 dB | `make run-chan_mask` |
-| Bursts reaching the sync word in TRACK, every block length and detection phase, 3 dB | the design review's R1 case | 0.973 to 1.000 | `make run-lane_r1` |
+| Bursts reaching the sync word in TRACK, every block length and detection phase, 3 dB | the design review's R1 case | 0.980 to 1.000 | `make run-lane_r1` |
 | Decode of a 128-byte frame | at most 8,000 cycles | 5,572 cycles | `make run-vit_control` |
-| Combined: uncoded BER at 4.8 dB on each antenna, random antenna phases, 62.5 and 1,000 symbols/s, at least 50,000 symbols each | at most 1e-3 | 3.5e-4 and 4.0e-4 | `make run-lane_combined_ber` |
+| Combined: uncoded BER at 4.8 dB on each antenna, random antenna phases, 62.5 and 1,000 symbols/s, at least 50,000 symbols each | at most 1e-3 | 3.2e-4 and 3.4e-4 | `make run-lane_combined_ber` |
 | Combined: BER with B noise only (also at 13 dB more gain, and absent) and A at 8.3 dB | at most 1e-3 | at most 4.0e-4 in every cell | `make run-lane_combined_dead` |
 | Combined: B's relative phase turning at up to 0.5 Hz and its level falling 10 dB during the burst, 6 dB each | no burst lost | 32 of 32 decoded | `make run-lane_combined_fading` |
 | Combined: static phase differences of 170 to 190 degrees and a relative phase turning through 180 degrees | every burst decoded, no inverted stretch | 48 of 48 decoded, longest run of wrong decisions 1 | `make run-lane_combined_antiphase` |
-| Combined: Es/N0 of combined bursts, 3 to 20 dB, against the sum of the antennas' Es/N0 | within 1.5 dB | 141 of 141 within, worst -1.42 dB | `make run-lane_combined_esn0` |
+| Combined: Es/N0 of combined bursts, 3 to 20 dB, against the sum of the antennas' Es/N0 | within 1.5 dB | 141 of 141 decoded bursts within, worst -1.05 dB | `make run-lane_combined_esn0` |
+| Combined: Es/N0 of 256 bursts at 12 dB on each antenna against 256 on A alone at 15 dB, 62.5 and 1,000 symbols/s | mean error within 0.2 dB of A alone's, no larger fraction outside 1.5 dB | -0.15 dB against -0.02 dB, 0 outside for both, worst -1.21 dB | `make run-lane_combined_esn0_spread` |
+| Combined at low Es/N0: 0 and 1.5 dB on each antenna against A alone at 3.5 and 5.0 dB, 32 bursts a rate | as many bursts decoded as A alone, no inverted stretch | missed: 26 and 29 of 32 at 0 dB, 32 and 31 of 32 at 1.5 dB (62.5 and 1,000 symbols/s) against 32 of 32, no inverted stretch (known issue) | `make run-lane_combined_low` |
 | Combined: detection probability at 1.5 dB on each antenna, 62.5 symbols/s, threshold 16.0, 256 bursts | at least 0.9 | 0.996 | `make run-search_combined_detect` |
 | Combined: false detections over 2,003 noise-only windows, threshold 16.0 | at most 1e-3 per window | 0 | `make run-search_combined_false` |
 | Combined: frequency error of the first hit at 1.5 dB on each antenna | at most 0.25 bin RMS | 0.164 bin (0.206 at +/-1.5 kHz) | `make run-search_combined_detect` |
@@ -93,7 +96,8 @@ Each figure names the make target that measured it.
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
 They cover one burst, all 32 channels at once, back-to-back bursts, bursts at 250, 500 and 1,000 symbols/s at once with a commit that moves a channel from one rate to another, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that switches on and off, AXI error responses, a reset in traffic and a reset at a random time, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
-With B_ENABLE clear, every one of these release 1.0 cases runs unchanged in CI.
+With B_ENABLE clear, every one of these release 1.0 cases runs unchanged.
+Four of them run outside CI in `make test-top-regress`, because CI cases run each of their features: one burst, all 32 channels at once (`top_capacity`), the single-antenna reduced isolation (`top_isolation_antenna` holds channels in the A setting, and `top_disable_busy` aborts a channel while its frame decodes) and the reset at a random time (`top_reset_traffic` and `top_reset_two_streams`).
 The combining cases in CI add combined bursts on seven channels beside one channel in each single-antenna setting, antennas in antiphase and a relative phase turning through it, B late across a frame end, stalled and lost and paired again while the A channels' records stay bit-identical to a run with B quiet, ANTENNA commits and an abort while a combined frame decodes, B_ENABLE cleared and set while combined channels hold lock, a reset with both streams running, a dead B with 13 dB more noise beside antennas 40 dB apart, and reduced isolation and capacity runs with channels in all three settings.
 
 The full-size runs (`make test-top-full`) are outside CI.
