@@ -11,6 +11,14 @@ The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. T
 The RTL with two-antenna combining synthesizes to 627,959 cells. Every unit has been laid out and proved equal to its RTL, ``wr_trk`` through its synthesized netlist, and ``wr_top`` has been laid out whole with positive setup and hold slack at both corners (next section).
 The tools behind each make target are listed in ``tools/README.rst``.
 
+Tracker and combining fixes
+---------------------------
+
+The fixes that followed release 1.1 changed the RTL of ``wr_trk`` (the slip loop's leak and dead band, the learned transition losses, the combiner's weight scaling and longer magnitude average), ``wr_fft`` (lane shifts without the peak bins, kept hits within one lane set), ``wr_ddc`` (the presence count of antenna B), ``wr_acqbuf`` (lane 0's scale at a change of antenna, B's presence over every slot of a hop) and ``wr_regs`` (the smallest stored POWER_LOG2).
+``make synth`` on commit 14b7554 gives 646,137 cells, 102,042 of them registers, against 627,959 on the release 1.1 RTL, and a timing estimate of +0.06 ns at the slow corner, the same as before.
+The latest path of the estimate runs inside the AGC of antenna B's front end, which did not change.
+These five units have not been laid out or proved equal to their RTL again, so the layouts and proofs below belong to the release 1.1 RTL (commit eff7d36).
+
 Two-antenna combining
 ---------------------
 
