@@ -134,6 +134,7 @@ Every unit routed with no router DRC, antenna or unrouted faults and positive se
 The whole block routed as well (`make -o synth pnr`), on a die of 64.01 mm^2 with worst slacks of +0.97 ns for setup and +0.187 ns for hold over both corners, no router DRC, antenna or unrouted faults, and at least +0.68 ns of setup and +0.11 ns of hold at both corners in the open timer.
 The synthesized netlist leaves reset with every control output known (`make gls-reset`), and so does the routed netlist of the whole block, which also passed `top_registers` (`make gls-routed`, with a time limit of 12,000 s on a loaded machine).
 The equivalence check of the routed whole block was not run on this layout (see the known issues).
+The fixes after release 1.1 changed the RTL of `wr_trk`, `wr_fft`, `wr_ddc`, `wr_acqbuf` and `wr_regs`. On that RTL synthesis gives 646,137 cells and a timing estimate of +0.06 ns (`make synth`), and those five units have not been laid out or proved equal to their RTL again, so the layout and proof figures above belong to commit eff7d36.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
