@@ -70,7 +70,8 @@ Each figure names the make target that measured it.
 | Frequency error of the first hit at 20, 25 and 30 dB, 288 bursts | at most 0.25 bin RMS | 0.124 bin | `make run-search_strong` |
 | Es/N0 error from 3 to 20 dB, bursts shaped by the DDC filters, 32 a point | within 1.5 dB | mean plus 3 deviations at most 1.34 dB | `make run-lane_estimates_ddc` |
 | Es/N0 error with AGC steps of +6, -6 and -20 dB and back in mid-frame, 62.5 and 1,000 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst 1.03 dB, every burst decoded | `make run-lane_gain_steps` |
-| Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst -1.03 dB, every burst decoded with no loss of lock | `make FULL=1 run-lane_gain_attack` |
+| Es/N0 error with the AGC's attack putting 17 to 48 steps into one tracking sample, 62.5 and 31.25 symbols/s, 8 bursts a cell | within 1.5 dB, no loss of lock | worst +1.04 dB, every burst decoded with no loss of lock | `make FULL=1 run-lane_gain_attack` |
+| Es/N0 and BER with one AGC step a power block at every stored POWER_LOG2 (10 to 15), 125, 62.5 and 31.25 symbols/s, seeds 1 and 2 | within 1.5 dB, no loss of lock, BER at most 1e-3 at 7.8 dB | missed with seed 1: every check met but the BER of the -20 dB dip cells at 125 and 31.25 symbols/s (1.3e-3 and 1.5e-3, six bursts a cell); seed 2 met at every value; worst Es/N0 error +1.34 dB (known issue) | `make test-lane-gain-blocks` |
 | Es/N0 of strong bursts, 20 to 40 dB, 62.5 and 1,000 symbols/s, 16 a point | within 1.5 dB of the true value or of 24.08 dB, whichever is lower | 0 of 288 outside, worst -1.03 dB (seed 1; 0 of 1,440 with seeds 1 to 3) | `make run-lane_estimates_strong` |
 | FFT SQNR against NumPy at 2,048 points | at least 50 dB | 58.2 dB | `make run-fft_sqnr` |
 | Worst search result after its window, 32 channels at 2,048 points | at most 8 ms | 5.55 ms | `make run-fft_sched` |
