@@ -899,14 +899,15 @@ The lane tests ran on commit 7888faf and the search tests on commit 805195e, who
      - 134 s
    * - ``make run-lane_combined_low``
      - at 0 and 1.5 dB each, at least as many bursts to the end of the frame as A alone at 3.5 and 5.0 dB, no inverted stretch
-     - FAIL (known issue): at 0 dB each 25 and 29 of 32 against 32 and 32 (62.5 and 1,000 symbols/s), one inverted stretch of 101 symbols at 62.5 symbols/s; at 1.5 dB each 32 and 31 of 32 against 32 and 32, no inverted stretch
-     - 184 s
+     - FAIL (known issue): at 0 dB each 26 and 29 of 32 against 32 and 32 (62.5 and 1,000 symbols/s), no inverted stretch; at 1.5 dB each 32 and 31 of 32 against 32 and 32, no inverted stretch
+     - 227 s
    * - ``make run-lane_combined_esn0_spread``
      - combined mean error within 0.2 dB of A's, no larger share outside 1.5 dB
-     - FAIL (known issue): mean -0.43 dB against -0.15 dB, standard deviation 0.30 against 0.29 dB, none of 256 outside 1.5 dB of either kind (worst -1.43 and -1.03 dB)
-     - 378 s
+     - PASS: mean -0.15 dB against -0.02 dB, standard deviation 0.31 against 0.30 dB, none of 256 outside 1.5 dB of either kind (worst -1.21 and -1.09 dB)
+     - 371 s
 
-``lane_combined_low`` and ``lane_combined_esn0_spread`` ran on commit f24a200, and their run times are processor time.
+``lane_combined_low`` and ``lane_combined_esn0_spread`` ran on commit 59fdd48, whose tracker RTL is that of this tree, and their run times are processor time.
+On commit f24a200, before the tracker's slip loop, transition losses, weight scaling and magnitude average changed, both failed: ``lane_combined_low`` with 25 and 29 of 32 at 0 dB each and one inverted stretch of 101 symbols at 62.5 symbols/s, and ``lane_combined_esn0_spread`` with a mean of -0.43 dB against -0.15 dB.
 The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
 Combined Es/N0 by pair, from ``make run-lane_combined_esn0`` with 8 bursts a cell:
@@ -971,9 +972,7 @@ A alone at 3.5 dB also held one inverted stretch at each rate (80 and 71 wrong d
 ``lane_combined_esn0_spread`` measures the spread that a probe at the top level had suggested (see the known issues).
 Its combined readings at 12 dB on each antenna lie 0.28 dB further below the truth than A's at 15 dB, with the same spread, and no reading of either kind missed 1.5 dB in 256 bursts.
 
-Both tests also ran against a tracker RTL that follows the present design of ``wr_trk``, with its slip loop's leak, its learned transition losses, the weight scaling and the longer average of the estimates' magnitudes.
-There ``lane_combined_esn0_spread`` passed, with a mean error of -0.15 dB against -0.02 dB for A alone, deviations of 0.31 and 0.30 dB and no reading outside 1.5 dB (407 s).
-``lane_combined_low`` still failed, with 26 and 29 of 32 combined bursts at 0 dB on each antenna and 31 of 32 at 1,000 symbols/s and 1.5 dB, 8 of the 10 lost bursts late into TRACK, and no inverted stretch in a combined frame (227 s).
+On commit 59fdd48 ``lane_combined_esn0_spread`` passed, and ``lane_combined_low`` still failed with 8 of its 10 lost combined bursts late into TRACK and no inverted stretch in a combined frame.
 
 Combiner cases of the tracker harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
