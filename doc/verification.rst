@@ -487,6 +487,44 @@ Each run prints its progress every 50 ms of air, then a summary with the cycle c
 The summary also gives, for each symbol rate with decoded records, the worst frequency, stamp and Es/N0 errors next to that rate's tolerances.
 For bursts above 20 dB it gives the lowest Es/N0 reading, how many read full scale (0xFFFF) and the worst distance from the value that the reading must be within 1.5 dB of.
 
+Where each check runs
+~~~~~~~~~~~~~~~~~~~~~
+
+CI (``make ci``) runs every check that fits a 2-core machine in its time (Verification flow, Run time).
+The others have make targets of their own and are run before a release and after a change that they cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Checks
+     - Where
+     - Make target and last run
+   * - Lint, elaboration checks, the five proofs of ``make formal``
+     - CI
+     - ``make lint``, ``make elab``, ``make formal``
+   * - Every mutant row, with the equivalence proofs of M10, M20, M41 and M46
+     - CI
+     - ``make mutants``
+   * - Equivalence proof of M28 (its tests run in CI)
+     - outside CI
+     - ``make mutants-equiv MUTANT_PROOFS=M28``: proved in 1,058 s on commit 36371cf, whose ``wr_ctx`` and package are those of this tree
+   * - Coverage of the unit tests
+     - CI
+     - ``make coverage``
+   * - Unit, lane and search tests of the CI set, and the CI set of top-level cases (Set CI above)
+     - CI
+     - ``make test``
+   * - Regress set of top-level cases (Set regress above)
+     - outside CI
+     - ``make test-top-regress``: all four passed on commit 14b7554
+   * - Full-size set of top-level cases (Set full above)
+     - outside CI
+     - ``make test-top-full``: twelve of fourteen passed on commit 14b7554, and ``top_isolation_full`` and ``top_isolation_antenna_full`` failed on one Es/N0 reading each (see the known issues)
+   * - Combined lane targets, combined search targets, search thresholds by rate, strong Es/N0, gain attack and gain steps at every POWER_LOG2
+     - outside CI
+     - ``make test-lane-combined``, ``make test-search-combined``, ``make test-search-rates``, ``make FULL=1 run-lane_estimates_strong``, ``make FULL=1 run-lane_gain_attack``, ``make test-lane-gain-blocks`` (results in the README)
+
 Host actions timed by the channel state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
