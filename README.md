@@ -113,7 +113,7 @@ Every case reported 0 clipped input samples.
 | `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | FAIL (known issue): 96 records of the 16 quiet channels identical, 153 decoded, 43 aborted and 3 header-only records in all, but one reading 1.50 dB above its true Es/N0 | 200,400,451 |
 | `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 54 % of busy cycles | 396,400,439 |
 | `top_payload_lengths` | payloads of 8 to 128 bytes, one length a channel, all 32 channels at once | PASS: 32 of 32 decoded | 194,800,448 |
-| `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | RATES_RESULT | RATES_CYCLES |
+| `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors 1.52 Hz, 0.074 symbol and 1.22 dB | 959,600,442 |
 | `top_drain_race` | aborts and commits a few thousand cycles after DRAIN begins, rings of 2 to 8 slots wrapping, the AXI manager stalled on half the cycles, coalescing | PASS: 124 of 124 decoded, commits in DRAIN adopted as specified | 240,000,439 |
 | `top_slow_reset` | a reset while channels at 31.25 to 125 symbols/s are inside bursts, a commit is pending and a record write is on the bus | PASS: 36 of 36 bursts after the reset decoded, every register back at its reset value | 169,930,358 |
 | `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,446 |
