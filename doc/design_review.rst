@@ -161,7 +161,7 @@ The test names are the names that ``make test`` prints, and the names ending in 
    * - W2
      - Bursts at 21 to 25 dB through the DDC's filters read their Es/N0 up to 1.6 dB low, because the slip loop never holds its sample and the moments ignore which side of a transition loses energy.
      - Serious
-     - The slip accumulator leaks and has a dead band, and the moments learn each side's transition loss from the burst, with the Es/N0 ratio scaled by 67/64.
+     - The slip accumulator leaks and has a dead band, and the moments learn each side's transition loss from the burst, with the Es/N0 ratio scaled by 67/64. The learned losses add noise to short frames, and one 8-byte burst at about 14 dB in each of two full-size isolation cases now reads 1.50 and 1.62 dB high (known issues ``top_isolation_full`` and ``top_isolation_antenna_full``).
      - ``lane_estimates_strong``, ``lane_estimates_ddc``, ``top_strong_slow`` (full-size set)
    * - W3
      - Combined bursts at 12 dB on each antenna read 0.55 dB low on average, because the combined amplitude follows every error of the estimates' magnitudes.
