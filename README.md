@@ -147,17 +147,17 @@ The fixes after release 1.1 changed the RTL of `wr_trk`, `wr_fft`, `wr_ddc`, `wr
 None of them is data corruption or a hang.
 At the time of writing it holds these:
 
-- The Es/N0 estimate spreads by 0.25 to 0.35 dB from burst to burst and reads 0.4 to 0.5 dB low at 20 dB, so about one burst in several hundred may still miss the 1.5 dB tolerance.
-- Above 20 dB the Es/N0 estimate reads further below the true value as the Es/N0 rises (about 1.1 dB low at 24 dB on bursts through the DDC's filters), so a few bursts at 21 to 25 dB miss the tolerance (`lane_estimates_strong`). The cause is the symbol timing's slip loop and the halfbands' transition loss, not the estimator's arithmetic. No top-level case sends bursts at 20 to 25 dB.
+- Combining at low Es/N0: with each antenna at 0 dB, 26 and 29 of 32 combined bursts decode at 62.5 and 1,000 symbols/s against 32 of 32 on A alone at 3.5 dB, and 31 of 32 at 1,000 symbols/s with 1.5 dB on each against A alone at 5.0 dB (`lane_combined_low`). Most lost bursts reach TRACK too late, which the timing search's non-coherent sum of the two antennas decides, and one frame of another seed holds an inverted stretch of 10 symbols.
+- The Es/N0 estimate spreads by 0.2 to 0.4 dB from burst to burst, and the 3 dB point reads 0.15 to 0.23 dB high, so about one burst in 1,500 or fewer at 3 dB may read more than 1.5 dB high.
+- Above 20 dB every lane burst now reads within the rule (`lane_estimates_strong`, `top_strong_slow`), but the transition losses that the Es/N0 moments learn add noise to short frames: one 8-byte burst at about 14 dB in each of `top_isolation_full` and `top_isolation_antenna_full` reads 1.50 and 1.62 dB high, so those two full-size cases fail, where they passed on the release 1.1 RTL.
+- With seed 1 the gain-step runs at every stored POWER_LOG2 miss the uncoded BER of 1e-3 in the -20 dB dip cells at 125 and 31.25 symbols/s (1.3e-3 and 1.5e-3 over six bursts a cell), with the exact gain as well, so the errors are not tied to the gain path (`lane_gain_blocks_*`, `lane_gain_short_blocks`).
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
-- With power blocks shorter than 1,024 samples the DDC can apply some gain steps early to channels below 250 symbols/s, and one seed of `lane_gain_short_blocks` reads an Es/N0 1.56 dB low in its -20 dB dip.
-- Combining: with each antenna at 0 dB (3 dB combined) some frames hold long runs of wrong decisions, where antenna A alone at 3 dB decodes (`combined_low_esn0_slips`, no target at that level). A probe of 16 combined channels at 12 dB on each antenna read their Es/N0 0.55 dB low on average with a worst of 1.34 dB, so about 2 % of such bursts could miss the 1.5 dB tolerance. A dead antenna with 13 dB more gain still adds part of its noise to the timing search, because the weights are powers of two. `lane1_valid` follows B's presence in the slot's own frame and not the filters' memory, a kept combined hit can be compared with a window of the other lane set, lane 0's quantiser keeps the other antenna's scale after a change between A and B, an AGC step of one antenna inside a symbol leaves that symbol weighted for the old gain, and no test drives the combined prompt to its limits. Each is listed with its cause.
-- The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The top-level harness checks the AGC when a case ends, whenever the input level last changed, so a case must leave the allowed settling after its last burst.
-- The testbench does not report clipped input samples, and the bursts of `top_strong_antenna` at 46 to 49 dB may clip the 12-bit input.
+- Combining rules checked only in part: the true Es/N0 of a combined burst with B absent for part of the frame is checked in the tracker harness but not at the top level, the weight scaling at a gain step inside a symbol is checked for bit equality only, the combined prompt's test cannot tell -(2^21 - 1) from -2^21, no test runs the timing search on the shifts that `wr_fft` itself produced, and `ddc_antenna`'s frequent outages seldom let B's presence count pass a tap's memory (`ddc_outage` covers that).
+- The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The end-of-run AGC check has so far decided every run on its first five blocks, never on its window sums.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
-- The full-size runs are outside CI and ran once each, one seed each, and four of them on the harness before its last change.
+- The full-size and regress runs are outside CI and ran once each, with one seed.
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
-- The proof of mutant M28 takes about 1,100 s of the mutant step in a fresh run, and no faster form of it was found.
-- On 2 cores `.ci/run` of release 1.1 does not fit the 120 minutes of a CI run: pinned to two cores of a loaded machine its steps before the tests took 32 minutes and its top-level cases ran at about 0.09 to 0.10 million cycles a second, which puts the 1.42 billion cycles of the top-level CI set at about two hours. Release 1.0 took about 90 minutes there. The lane and search tests of the combining targets already run outside CI (`make test-lane-combined`, `make test-search-combined`).
+- CI runs the tests of mutant M28 but not its equivalence proof, which takes about 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it.
+- The 2-core CI time of 70.3 minutes was measured on the tree before its last fix, a 26 ms longer run of `top_host_actions`, which failed in that run on the end-of-run AGC check's rule for case files; the final tree was not timed on 2 cores.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
