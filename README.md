@@ -91,8 +91,8 @@ Each figure names the make target that measured it.
 | Combined: detection with B noise only at 13 dB more gain than A, A at 3 dB | at least 0.9 | 0.969, 0 false detections in 2,003 windows | `make run-search_combined_dead` |
 | Combined: worst search result after its window, 32 combined channels at 2,048 points | at most 8 ms | 6.44 ms | `make run-fft_sched_combined` |
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
-| Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.3 % of branches, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
-| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 5 proved equivalent, 1 waived (M38, by reasoning from a proved bound) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.4 % of branches, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
+| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 5 proved equivalent, 1 waived (M38, by reasoning from a proved bound); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it | `make mutants` |
 | CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 70.3 minutes on commit 9dca734, 130 passed and 1 failed (`top_host_actions`, fixed since by a longer run of its case file; the final tree was not timed on 2 cores) | `make ci` through `.ci/run`, pinned to two cores |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
