@@ -581,6 +581,7 @@ Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept t
 * The release 1.1 tree (commit c8c6c32), pinned to two cores while other work held the other six at a load of 8 to 12, took 15 s for lint, 1 s for the elaboration checks, 103 s for the proofs, 1,145 s for the mutants and 666 s for the coverage run. Its test step ran the top-level cases at 0.085 to 0.104 million cycles a second, and the run was stopped unfinished after 80 minutes, with 7 of the test step's 125 tests run and passed and about 24 top-level cases still to run. At that speed the top-level set alone, about 1.42 billion cycles with its reference runs, needs about two hours on two cores, so the tree does not fit the 120 minutes of a 2-core CI machine (see the known issues).
 
 * The tree after the CI-time changes (commit 9dca734, with the tracker and combining fixes), pinned to two cores (``taskset -c 0,1``) while a script moved every other process to cores 2 to 7, which carried a load of about 4 to 12 from full-size runs, took 4,216 s (70.3 minutes) from its start to its last line: 8 s for lint, 0 s for the elaboration checks, 41 s for the proofs, 356 s for the mutants (M28's proof deferred) and 797 s for the coverage run, then about 50 minutes for the test step, which ended with ``130 passed, 1 failed``. The failure was ``top_host_actions``, whose case file ended at 0.070 s, before the end-of-run AGC check may apply after the case's reset at 0.045 s, so the harness failed the case file. The case now runs to 0.096 s and passed in 9.1 million cycles and 30 s of one core (commit 14e402d), which adds under a minute to the 2-core run. That final tree was not timed again on 2 cores. The top-level cases ran at 0.17 to 0.26 million cycles a second on the pinned cores, ``top_mixed_rates`` (126 million cycles, 491 s) the longest.
+* The final tree (commit 14e402d), as a clean clone with an empty ``HOME`` on the eight cores of the same machine, unpinned, passed in 1,739 s with ``131 passed, 0 failed``: 4 s for lint, 1 s for the elaboration checks, 44 s for the proofs, 148 s for the mutants and 507 s for the coverage run.
 * An earlier run of the same CI set (commit 14b7554) took 12 s for lint, 63 s for the proofs, 514 s for the mutants and 831 s for the coverage run, and was stopped in its test step after its mutant step had failed on a row whose line number no longer named one line (M31). The table now names the lines that every row moved to.
 
 Four changes took the top-level set and the mutant step down, without dropping a check:
