@@ -74,7 +74,7 @@ module wr_trk_esn0
 
   always_comb begin
     logic signed [ESN0_PRODUCT_W-1:0] esn0_shifted;
-    esn0_shifted = esn0_product >>> (7'(s10_variance_exponent) + 7'd8);
+    esn0_shifted = (esn0_product >>> 8) >>> s10_variance_exponent;
     if (!s10_moments_valid) begin
       s10_esn0 = '0;
     end else if (s10_no_variance || (esn0_shifted > $signed(ESN0_PRODUCT_W'(16'hffff)))) begin
