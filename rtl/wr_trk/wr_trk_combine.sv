@@ -25,7 +25,12 @@ module wr_trk_combine
   localparam int unsigned SQUARE_W = COMBINE_SQUARE_W;
   localparam int unsigned CONJ_W = COMBINE_CONJ_W;
   localparam int unsigned ENTRY_W = $bits(combine_entry_t);
-  localparam int unsigned WORD_W = WEIGHTS_W + 2 * GAIN_W;
+  localparam int unsigned STATE_WORD_W = 32;
+  localparam int unsigned PAIR_W = 2 * STATE_WORD_W;
+  localparam int unsigned PAIRS = (ESTIMATES_W + PAIR_W - 1) / PAIR_W;
+  localparam int unsigned PAIR_INDEX_W = $clog2(PAIRS);
+  localparam int unsigned SLOT_W = $clog2(2 * PAIRS);
+  localparam int unsigned STATE_ADDR_W = CHANNEL_W + SLOT_W;
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam int unsigned MAG_W = COMBINE_MAG_W;
   localparam logic [VARIANCE_W_EST-1:0] VARIANCE_MAX = '1;
@@ -33,6 +38,22 @@ module wr_trk_combine
   localparam logic signed [UNIT_W-1:0] UNIT_ONE = UNIT_W'(1 << 15);
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_HIGH = (MUL_P_W'(1) <<< (ESTIMATE_W - 1)) - 1;
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_LOW = -(MUL_P_W'(1) <<< (ESTIMATE_W - 1));
+  localparam logic [AMP_W-1:0] RESTART_AMP = AMP_W'(1 << UNIT_LOG2);
+
+  // Weights as stored, without the restart amplitude, which is always 2^15
+  typedef struct packed {
+    logic signed [WEIGHT_W-1:0] weight0_i;
+    logic signed [WEIGHT_W-1:0] weight0_q;
+    logic signed [WEIGHT_W-1:0] weight1_i;
+    logic signed [WEIGHT_W-1:0] weight1_q;
+    logic [OFFSET_W-1:0]        offset;
+    logic                       combining;
+    logic                       rotate;
+    logic [ANGLE_W-1:0]         delta;
+    logic [SHARE_W-1:0]         b_share;
+  } stored_weights_t;
+
+  localparam int unsigned WORD_W = WEIGHTS_W - AMP_W + 2 * GAIN_W;
 
 
 
@@ -47,12 +68,23 @@ module wr_trk_combine
   combine_entry_t                        queue_head;
   logic                                  queue_frame;
   logic           [   QUEUE_COUNT_W-1:0] queue_count;
-  estimates_t                            estimates_read;
-  estimates_t                            estimates_unused;
+  logic           [    STATE_WORD_W-1:0] state_unused     [2];
   logic           [          WORD_W-1:0] word_unused;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  write_enable;
   logic                                  write_blocked;
+  logic                                  load_read;
+  logic           [    PAIR_INDEX_W-1:0] load_pair;
+  logic           [    PAIR_INDEX_W-1:0] read_pair;
+  logic           [       CHANNEL_W-1:0] read_state_channel;
+  logic                                  storing;
+  logic           [    PAIR_INDEX_W-1:0] store_pair;
+  logic           [    STATE_ADDR_W-1:0] state_addr       [2];
+  logic           [    STATE_WORD_W-1:0] state_wdata      [2];
+  logic           [    STATE_WORD_W-1:0] state_rdata      [2];
+  estimates_t                            held;
+  logic           [PAIRS*PAIR_W-1:0]     held_padded;
+  estimates_t                            incoming;
 
   // Working state of one update
   combine_entry_t                        work;
@@ -80,7 +112,8 @@ module wr_trk_combine
   logic           [     RECIP_EXP_W-1:0] held_exponent    [2];
   logic signed    [          UNIT_W-1:0] unit             [2];
   logic signed    [          CONJ_W-1:0] conj             [2] [2];
-  weights_t                              result;
+  stored_weights_t                       result;
+  stored_weights_t                       word_weights;
   logic           [          WORD_W-1:0] word_read;
 
   // Combinational helpers
@@ -161,41 +194,70 @@ module wr_trk_combine
 
   assign queue_pop = (step == STEP_IDLE) && queue_valid;
 
+  // The estimates take six pairs of 32-bit words in one deeper memory, both ports reading a pair
+  // during the load and writing a pair in the steps after the last change to them
+  assign held = '{
+          h0_i: h[0][0],
+          h0_q: h[0][1],
+          h1_i: h[1][0],
+          h1_q: h[1][1],
+          variance0: variance[0],
+          variance1: variance[1],
+          count0: count[0],
+          count1: count[1],
+          gain0: lane_gain[0],
+          gain1: lane_gain[1],
+          reference_lane: reference_lane,
+          stale1: stale1,
+          pending: pending,
+          delta: delta,
+          share0: snr_average[0],
+          share1: snr_average[1],
+          share_count: share_count
+      };
+  assign held_padded = (PAIRS * PAIR_W)'(held);
+  assign incoming = ESTIMATES_W'({held, state_rdata[0], state_rdata[1]});
+
+  // Read the first pair as the entry leaves the queue, the rest while the load runs
+  assign load_read = queue_pop || (step == STEP_LOAD && load_pair != PAIR_INDEX_W'(PAIRS - 1));
+  assign read_pair = queue_pop ? '0 : load_pair + 1'b1;
+  assign read_state_channel = queue_pop ? queue_head.channel : work.channel;
+
+  // Store from the first step of the weights on, when no estimate changes any more
+  assign storing = (step == STEP_UNIT_RECIP) || (store_pair != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_pair <= '0;
+    end else if (storing) begin
+      store_pair <= (store_pair == PAIR_INDEX_W'(PAIRS - 1)) ? '0 : store_pair + 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_state_port
+    assign state_addr[port] = storing ? {work.channel, store_pair, 1'(port)} :
+        {read_state_channel, read_pair, 1'(port)};
+    assign state_wdata[port] =
+        held_padded[(PAIRS-32'(store_pair))*PAIR_W-1-port*STATE_WORD_W-:STATE_WORD_W];
+  end
+
   wr_ram_2p #(
-      .WIDTH(ESTIMATES_W),
-      .DEPTH(NUM_CHANNELS)
+      .WIDTH(STATE_WORD_W),
+      .DEPTH(NUM_CHANNELS << SLOT_W)
   ) u_estimates_ram (
-      .clk(clk),
-      .a_en(queue_pop),
-      .a_we(1'b0),
-      .a_addr(queue_head.channel),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(estimates_read),
-      .b_en(write_enable),
-      .b_we(1'b1),
-      .b_addr(work.channel),
-      .b_wdata({
-        h[0][0],
-        h[0][1],
-        h[1][0],
-        h[1][1],
-        variance[0],
-        variance[1],
-        count[0],
-        count[1],
-        lane_gain[0],
-        lane_gain[1],
-        reference_lane,
-        stale1,
-        pending,
-        delta,
-        snr_average[0],
-        snr_average[1],
-        share_count
-      }),
+      .clk    (clk),
+      .a_en   (load_read || storing),
+      .a_we   (storing),
+      .a_addr (state_addr[0]),
+      .a_wdata(state_wdata[0]),
+      .a_wmask('1),
+      .a_rdata(state_rdata[0]),
+      .b_en   (load_read || storing),
+      .b_we   (storing),
+      .b_addr (state_addr[1]),
+      .b_wdata(state_wdata[1]),
       .b_wmask('1),
-      .b_rdata(estimates_unused)
+      .b_rdata(state_rdata[1])
   );
 
   // The tracker reads a channel's word on port A, so hold a write to the word it reads
@@ -222,9 +284,20 @@ module wr_trk_combine
       .b_rdata(word_unused)
   );
 
-  assign read_word = word_read[WORD_W-1-:WEIGHTS_W];
-  assign read_gain[0] = word_read[2*GAIN_W-1-:GAIN_W];
-  assign read_gain[1] = word_read[GAIN_W-1:0];
+  assign {word_weights, read_gain[0], read_gain[1]} = word_read;
+
+  assign read_word = '{
+          weight0_i: word_weights.weight0_i,
+          weight0_q: word_weights.weight0_q,
+          weight1_i: word_weights.weight1_i,
+          weight1_q: word_weights.weight1_q,
+          offset: word_weights.offset,
+          amplitude: RESTART_AMP,
+          combining: word_weights.combining,
+          rotate: word_weights.rotate,
+          delta: word_weights.delta,
+          b_share: word_weights.b_share
+      };
 
   // Multipliers, reciprocals, tables and the selection of their operands
   wr_trk_combine_math u_math (
@@ -276,6 +349,7 @@ module wr_trk_combine
     if (!rst_n) begin
       step <= STEP_IDLE;
       after_wait <= STEP_IDLE;
+      load_pair <= '0;
       cover_both_weighted <= 1'b0;
       cover_switch <= 1'b0;
       cover_absent <= 1'b0;
@@ -291,26 +365,32 @@ module wr_trk_combine
           if (queue_valid) begin
             work <= queue_head;
             work_frame <= queue_frame;
+            load_pair <= '0;
             step <= STEP_LOAD;
           end
         end
 
-        // Restart on a burst's first symbol, and lane 1 when it returns
+        // Shift each pair in as it arrives, and restart on a burst's first symbol, and lane 1
+        // when it returns, once the last pair is in
         STEP_LOAD: begin
           estimates_t loaded;
-          loaded = estimates_read;
-          if (work.first) begin
-            loaded = '0;
-            loaded.gain0 = work.gain0;
-            loaded.gain1 = work.gain1;
-          end
-          if (work.absent) begin
-            loaded.stale1 = 1'b1;
-            cover_absent <= 1'b1;
-          end else if (loaded.stale1) begin
-            loaded.stale1 = 1'b0;
-            loaded.count1 = '0;
-            loaded.gain1  = work.gain1;
+          loaded = incoming;
+          load_pair <= load_pair + 1'b1;
+          if (load_pair == PAIR_INDEX_W'(PAIRS - 1)) begin
+            if (work.first) begin
+              loaded = '0;
+              loaded.gain0 = work.gain0;
+              loaded.gain1 = work.gain1;
+            end
+            if (work.absent) begin
+              loaded.stale1 = 1'b1;
+              cover_absent <= 1'b1;
+            end else if (loaded.stale1) begin
+              loaded.stale1 = 1'b0;
+              loaded.count1 = '0;
+              loaded.gain1  = work.gain1;
+            end
+            step <= STEP_GAIN;
           end
           h[0][0] <= loaded.h0_i;
           h[0][1] <= loaded.h0_q;
@@ -329,7 +409,6 @@ module wr_trk_combine
           snr_average[0] <= loaded.share0;
           snr_average[1] <= loaded.share1;
           share_count <= loaded.share_count;
-          step <= STEP_GAIN;
         end
 
         // Bring the estimates to each lane's gain
@@ -620,7 +699,6 @@ module wr_trk_combine
           result.weight1_q <= weighted[1] ?
               WEIGHT_W'((product[3] >>> 15) >>> (lane_offset[1] - common_offset)) : '0;
           result.offset <= common_offset;
-          result.amplitude <= AMP_W'(1 << UNIT_LOG2);
           result.combining <= weighted[0] || weighted[1];
           result.rotate <= pending;
           result.delta <= delta;
