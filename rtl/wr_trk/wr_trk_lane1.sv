@@ -36,6 +36,30 @@ module wr_trk_lane1
     output logic        [   GAIN_W-1:0] s8_gain1
 );
 
+  // Lane 1's state as stored. A late sum is dead once its boundary sum is formed at the third
+  // sample, and a boundary sum is used only at the symbol end, so each pair shares one field.
+  typedef struct packed {
+    logic signed [PROMPT_W-1:0] prompt_i;
+    logic signed [PROMPT_W-1:0] prompt_q;
+    logic signed [EDGE_W-1:0]   early0_q;
+    logic signed [EDGE_W-1:0]   early_i;
+    logic signed [EDGE_W-1:0]   early_q;
+    logic signed [EDGE_W-1:0]   edge_i;
+    logic signed [EDGE_W-1:0]   edge_q;
+  } lane_word_t;
+
+  // The rest of it stays in flops
+  typedef struct packed {
+    logic signed [EDGE_W-1:0] edge0_q;
+    logic                     absent;
+    logic [GAIN_W-1:0]        gain;
+  } lane_side_t;
+
+  // Refuse a field of the context that neither memory holds
+  if (LANE1_CTX_W != $bits(lane_word_t) + $bits(lane_side_t) + 3 * EDGE_W) begin : g_layout
+    $error("lane 1 memories do not cover lane1_ctx_t");
+  end
+
   logic signed [    TAP_W-1:0] s1_sample_i;
   logic signed [    TAP_W-1:0] s1_sample_q;
   logic        [   GAIN_W-1:0] sample_gain    [1:7];
@@ -44,6 +68,11 @@ module wr_trk_lane1
   logic signed [ROTATED_W-1:0] rotated_i;
   logic signed [ROTATED_W-1:0] rotated_q;
   lane1_ctx_t                  lane_read;
+  lane_word_t                  word_read;
+  lane_side_t                  side_read;
+  lane_word_t                  word_write;
+  lane_side_t                  side_write;
+  logic                        keep_late      [5:8];
   lane1_ctx_t                  s3_lane;
   lane1_ctx_t                  lane_stage     [4:8];
   lane1_ctx_t                  s4_lane_next;
@@ -56,7 +85,8 @@ module wr_trk_lane1
   // verilator lint_off UNUSEDSIGNAL
   // Lane 1 keeps no amplitude of its own, and the write port never reads.
   logic        [    AMP_W-1:0] s7_gained_amp;
-  lane1_ctx_t                  lane_unused;
+  lane_word_t                  word_unused;
+  lane_side_t                  side_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   // Stage 1: take lane 1's sample, zero while it is absent
@@ -87,7 +117,7 @@ module wr_trk_lane1
   );
 
   wr_ram_2p #(
-      .WIDTH(LANE1_CTX_W),
+      .WIDTH($bits(lane_word_t)),
       .DEPTH(NUM_CHANNELS)
   ) u_lane_ram (
       .clk    (clk),
@@ -96,14 +126,64 @@ module wr_trk_lane1
       .a_addr (s2_channel),
       .a_wdata('0),
       .a_wmask('0),
-      .a_rdata(lane_read),
+      .a_rdata(word_read),
       .b_en   (s8_write),
       .b_we   (1'b1),
       .b_addr (s8_channel),
-      .b_wdata(lane_stage[8]),
+      .b_wdata(word_write),
       .b_wmask('1),
-      .b_rdata(lane_unused)
+      .b_rdata(word_unused)
   );
+
+  wr_ram_2p #(
+      .WIDTH($bits(lane_side_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_side_ram (
+      .clk    (clk),
+      .a_en   (s2_read),
+      .a_we   (1'b0),
+      .a_addr (s2_channel),
+      .a_wdata('0),
+      .a_wmask('0),
+      .a_rdata(side_read),
+      .b_en   (s8_write),
+      .b_we   (1'b1),
+      .b_addr (s8_channel),
+      .b_wdata(side_write),
+      .b_wmask('1),
+      .b_rdata(side_unused)
+  );
+
+  // Give each shared field to both sums on the way out
+  always_comb begin
+    lane_read.prompt_i    = word_read.prompt_i;
+    lane_read.prompt_q    = word_read.prompt_q;
+    lane_read.early0_q    = word_read.early0_q;
+    lane_read.late0_q     = side_read.edge0_q;
+    lane_read.boundary0_q = side_read.edge0_q;
+    lane_read.early_i     = word_read.early_i;
+    lane_read.early_q     = word_read.early_q;
+    lane_read.late_i      = word_read.edge_i;
+    lane_read.late_q      = word_read.edge_q;
+    lane_read.boundary_i  = word_read.edge_i;
+    lane_read.boundary_q  = word_read.edge_q;
+    lane_read.absent      = side_read.absent;
+    lane_read.gain        = side_read.gain;
+  end
+
+  // Keep the late sums after the first two samples of a symbol, the boundary sums after the rest
+  always_comb begin
+    word_write.prompt_i = lane_stage[8].prompt_i;
+    word_write.prompt_q = lane_stage[8].prompt_q;
+    word_write.early0_q = lane_stage[8].early0_q;
+    word_write.early_i  = lane_stage[8].early_i;
+    word_write.early_q  = lane_stage[8].early_q;
+    word_write.edge_i   = keep_late[8] ? lane_stage[8].late_i : lane_stage[8].boundary_i;
+    word_write.edge_q   = keep_late[8] ? lane_stage[8].late_q : lane_stage[8].boundary_q;
+    side_write.edge0_q  = keep_late[8] ? lane_stage[8].late0_q : lane_stage[8].boundary0_q;
+    side_write.absent   = lane_stage[8].absent;
+    side_write.gain     = lane_stage[8].gain;
+  end
 
   // Stage 3: start or retime with lane 0
   always_comb begin
@@ -154,19 +234,23 @@ module wr_trk_lane1
     end
     if (stage_enable[4]) begin
       lane_stage[5] <= s4_lane_next;
+      keep_late[5]  <= (s4_count == '0) || (s4_count == COUNT_W'(1));
       s5_prompt1_i  <= s4_prompt1_i;
       s5_prompt1_q  <= s4_prompt1_q;
     end
     if (stage_enable[5]) begin
       lane_stage[6] <= lane_stage[5];
+      keep_late[6]  <= keep_late[5];
       s6_prompt1_i  <= s5_prompt1_i;
       s6_prompt1_q  <= s5_prompt1_q;
     end
     if (stage_enable[6]) begin
       lane_stage[7] <= lane_stage[6];
+      keep_late[7]  <= keep_late[6];
     end
     if (stage_enable[7]) begin
       lane_stage[8] <= s7_lane_gained;
+      keep_late[8]  <= keep_late[7];
     end
   end
 
