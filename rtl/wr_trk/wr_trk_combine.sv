@@ -84,6 +84,7 @@ module wr_trk_combine
   logic           [    STATE_WORD_W-1:0] state_rdata      [2];
   estimates_t                            held;
   logic           [PAIRS*PAIR_W-1:0]     held_padded;
+  logic           [          PAIR_W-1:0] held_pairs       [2**PAIR_INDEX_W];
   estimates_t                            incoming;
 
   // Working state of one update
@@ -234,11 +235,18 @@ module wr_trk_combine
     end
   end
 
+  for (genvar pair = 0; pair < 2 ** PAIR_INDEX_W; pair++) begin : g_pair
+    if (pair < PAIRS) begin : g_held
+      assign held_pairs[pair] = held_padded[(PAIRS-pair)*PAIR_W-1-:PAIR_W];
+    end else begin : g_spare
+      assign held_pairs[pair] = '0;
+    end
+  end
+
   for (genvar port = 0; port < 2; port++) begin : g_state_port
     assign state_addr[port] = storing ? {work.channel, store_pair, 1'(port)} :
         {read_state_channel, read_pair, 1'(port)};
-    assign state_wdata[port] =
-        held_padded[(PAIRS-32'(store_pair))*PAIR_W-1-port*STATE_WORD_W-:STATE_WORD_W];
+    assign state_wdata[port] = held_pairs[store_pair][(2-port)*STATE_WORD_W-1-:STATE_WORD_W];
   end
 
   wr_ram_2p #(
