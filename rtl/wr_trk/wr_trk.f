@@ -9,11 +9,13 @@ wr_trk_rotator.sv
 wr_trk_recip.sv
 wr_trk_scale.sv
 wr_trk_accum.sv
+wr_trk_sample.sv
 wr_trk_loop.sv
 wr_trk_lock.sv
 wr_trk_moments.sv
 wr_trk_esn0.sv
 wr_trk_gain.sv
+wr_trk_normalise.sv
 wr_trk_accum1.sv
 wr_trk_lane1.sv
 wr_trk_weigh.sv

@@ -24,7 +24,7 @@ module wr_trk
   logic                             tap_accept;
   logic                             tap_combined;
 
-  // Stages 1 to 4: derotation
+  // Stages 1 to 4: derotation and accumulation
   logic                             s1_valid;
   logic                             s1_fresh;
   logic                             s1_retime;
@@ -33,36 +33,22 @@ module wr_trk
   logic signed  [        TAP_W-1:0] s1_sample_i;
   logic signed  [        TAP_W-1:0] s1_sample_q;
   logic         [       GAIN_W-1:0] sample_gain          [1:7];
-  oscillator_t                      oscillator_read;
-  oscillator_t                      s1_oscillator;
-
+  logic         [              9:0] s1_phase_index;
   logic                             s2_valid;
-  logic                             s2_fresh;
-  logic                             s2_retime;
-  logic         [              3:0] s2_timing_offset;
   tag_t                             s2_tag;
-  oscillator_t                      s2_oscillator;
-
   logic                             s3_valid;
   logic                             s3_fresh;
   logic                             s3_retime;
-  logic         [              3:0] s3_timing_offset;
   tag_t                             s3_tag;
-  oscillator_t                      s3_oscillator;
-
   logic                             s4_valid;
   tag_t                             s4_tag;
   oscillator_t                      s4_oscillator;
-  logic signed  [    ROTATED_W-1:0] rotated_i;
-  logic signed  [    ROTATED_W-1:0] rotated_q;
-  symbol_ctx_t                      symbol_read;
-  moments_t                         moments_read;
-  symbol_ctx_t                      s3_ctx;
-  moments_t                         s3_moments;
+  // verilator lint_off UNUSEDSIGNAL
+  // Lane 1, the combiner and the gain step take a few fields of the state as read.
   symbol_ctx_t                      s4_symbol;
-  moments_t                         s4_moments_read;
-
-  // Stage 4 accumulation
+  // verilator lint_on UNUSEDSIGNAL
+  moments_t                         s4_moments;
+  logic signed  [    ROTATED_W-1:0] s4_rotated_q;
   symbol_ctx_t                      s4_ctx;
   work_t                            s4_work;
   logic         [        AMP_W-1:0] s4_amp_use;
@@ -110,38 +96,28 @@ module wr_trk
   moments_t                         s5_moments;
   work_t                            s5_work;
   logic         [        AMP_W-1:0] s5_amp_use;
-
   logic                             s6_valid;
   tag_t                             s6_tag;
   oscillator_t                      s6_oscillator;
   symbol_ctx_t                      s6_ctx;
   moments_t                         s6_moments;
   work_t                            s6_work;
-  logic         [             15:0] amp_mantissa;
-  logic         [    AMP_EXP_W-1:0] amp_exponent;
-
   logic                             s7_valid;
   tag_t                             s7_tag;
   oscillator_t                      s7_oscillator;
   symbol_ctx_t                      s7_ctx;
   symbol_ctx_t                      s7_ctx_gained;
-  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_i;
-  logic signed  [     PROMPT_W-1:0] s7_gained_prompt_q;
-  logic         [        AMP_W-1:0] s7_gained_amp;
-  logic         [       GAIN_W-1:0] s7_gained_gain;
   moments_t                         s7_moments;
   late_work_t                       s7_work;
-
   logic                             s8_valid;
   tag_t                             s8_tag;
   oscillator_t                      s8_oscillator;
   symbol_ctx_t                      s8_ctx;
   moments_t                         s8_moments;
   late_work_t                       s8_work;
-  logic signed  [       NORM_W-1:0] norm_i;
-  logic signed  [       NORM_W-1:0] norm_q;
-  logic signed  [       NORM_W-1:0] norm_boundary;
-
+  logic signed  [       NORM_W-1:0] s8_norm_i;
+  logic signed  [       NORM_W-1:0] s8_norm_q;
+  logic signed  [       NORM_W-1:0] s8_norm_boundary;
   logic                             s9_valid;
   tag_t                             s9_tag;
   oscillator_t                      s9_oscillator;
@@ -180,15 +156,10 @@ module wr_trk
   event_entry_t                     event_head;
   logic                             event_push;
   // verilator lint_off UNUSEDSIGNAL
-  // The event queue cannot fill, which the checker asserts, and the write ports never read.
+  // The event queue cannot fill, which the checker asserts.
   logic                             event_ready;
   logic         [EVENT_COUNT_W-1:0] event_count;
-  logic         [ OSCILLATOR_W-1:0] oscillator_unused;
-  logic         [ SYMBOL_CTX_W-1:0] symbol_unused;
-  logic         [    MOMENTS_W-1:0] moments_unused;
   // verilator lint_on UNUSEDSIGNAL
-
-
 
   // Decode the tap
   assign tap_lane_state = (taps.token.state == ST_TIMING) || (taps.token.state == ST_TRACK) ||
@@ -227,7 +198,7 @@ module wr_trk
     end
   end
 
-  // Stage 1: register the tap, read the oscillator
+  // Stage 1: register the tap
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -268,39 +239,39 @@ module wr_trk
     frame_stage[2:6] <= frame_stage[1:5];
   end
 
-  wr_ram_2p #(
-      .WIDTH(OSCILLATOR_W),
-      .DEPTH(NUM_CHANNELS)
-  ) u_oscillator_ram (
-      .clk    (clk),
-      .a_en   (tap_accept),
-      .a_we   (1'b0),
-      .a_addr (taps.token.channel),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(oscillator_read),
-      .b_en   (s10_valid),
-      .b_we   (1'b1),
-      .b_addr (s10_tag.channel),
-      .b_wdata(s10_oscillator),
-      .b_wmask('1),
-      .b_rdata(oscillator_unused)
+  // Stages 1 to 4: read the contexts, derotate and add the sample
+  wr_trk_sample u_sample (
+      .clk             (clk),
+      .tap_read        (tap_accept),
+      .tap_channel     (taps.token.channel),
+      .s1_fresh        (s1_fresh),
+      .s1_retime       (s1_retime),
+      .s1_timing_offset(s1_timing_offset),
+      .s1_sample_i     (s1_sample_i),
+      .s1_sample_q     (s1_sample_q),
+      .s2_valid        (s2_valid),
+      .s2_channel      (s2_tag.channel),
+      .s3_sample_gain  (sample_gain[3]),
+      .s10_write       (s10_valid),
+      .s10_channel     (s10_tag.channel),
+      .s10_oscillator  (s10_oscillator),
+      .s10_ctx         (s10_ctx),
+      .s11_write       (s11_valid),
+      .s11_channel     (s11_channel),
+      .s11_moments     (s11_moments_next),
+      .s1_phase_index  (s1_phase_index),
+      .s3_fresh        (s3_fresh),
+      .s3_retime       (s3_retime),
+      .s4_oscillator   (s4_oscillator),
+      .s4_symbol       (s4_symbol),
+      .s4_moments      (s4_moments),
+      .s4_rotated_q    (s4_rotated_q),
+      .s4_ctx          (s4_ctx),
+      .s4_work         (s4_work),
+      .s4_amp_use      (s4_amp_use)
   );
 
-  // Stages 2 to 4: derotate, starting a fresh channel at phase and frequency zero
-  assign s1_oscillator = s1_fresh ? '0 : oscillator_read;
-
-  wr_trk_rotator #(
-      .OUT_W(ROTATED_W)
-  ) u_rotator (
-      .clk        (clk),
-      .phase_index(s1_oscillator.phase[NCO_W-1:NCO_W-10]),
-      .sample_i   (s1_sample_i),
-      .sample_q   (s1_sample_q),
-      .rotated_i  (rotated_i),
-      .rotated_q  (rotated_q)
-  );
-
+  // Stages 2 to 4: carry the slot's tag
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -314,101 +285,10 @@ module wr_trk
   end
 
   always_ff @(posedge clk) begin
-    s2_fresh         <= s1_fresh;
-    s2_retime        <= s1_retime;
-    s2_tag           <= s1_tag;
-    s2_timing_offset <= s1_timing_offset;
-    s2_oscillator    <= s1_oscillator;
-    s3_fresh         <= s2_fresh;
-    s3_retime        <= s2_retime;
-    s3_tag           <= s2_tag;
-    s3_timing_offset <= s2_timing_offset;
-    s3_oscillator    <= s2_oscillator;
-    s4_tag           <= s3_tag;
-    s4_oscillator    <= s3_oscillator;
-    s4_symbol        <= s3_ctx;
-    s4_moments_read  <= s3_moments;
+    s2_tag <= s1_tag;
+    s3_tag <= s2_tag;
+    s4_tag <= s3_tag;
   end
-
-  // Read the symbol state and moments at stage 2 and register them at stage 4, so the macro's
-  // access time stays out of the accumulation
-  wr_ram_2p #(
-      .WIDTH(SYMBOL_CTX_W),
-      .DEPTH(NUM_CHANNELS)
-  ) u_symbol_ram (
-      .clk    (clk),
-      .a_en   (s2_valid),
-      .a_we   (1'b0),
-      .a_addr (s2_tag.channel),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(symbol_read),
-      .b_en   (s10_valid),
-      .b_we   (1'b1),
-      .b_addr (s10_tag.channel),
-      .b_wdata(s10_ctx),
-      .b_wmask('1),
-      .b_rdata(symbol_unused)
-  );
-
-  wr_ram_2p #(
-      .WIDTH(MOMENTS_W),
-      .DEPTH(NUM_CHANNELS)
-  ) u_moments_ram (
-      .clk    (clk),
-      .a_en   (s2_valid),
-      .a_we   (1'b0),
-      .a_addr (s2_tag.channel),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(moments_read),
-      .b_en   (s11_valid),
-      .b_we   (1'b1),
-      .b_addr (s11_channel),
-      .b_wdata(s11_moments_next),
-      .b_wmask('1),
-      .b_rdata(moments_unused)
-  );
-
-  // Stage 3: start or retime the channel as its state comes out of the RAM
-  always_comb begin
-    s3_ctx = symbol_read;
-    s3_moments = moments_read;
-    if (s3_fresh) begin
-      s3_ctx       = '0;
-      s3_ctx.count = COUNT_W'(NOMINAL_LAST - TENTATIVE_OFFSET);
-      s3_ctx.last  = COUNT_W'(NOMINAL_LAST);
-      s3_ctx.gain  = sample_gain[3];
-      s3_moments   = '0;
-    end
-    if (s3_retime) begin
-      s3_ctx.count = COUNT_W'(NOMINAL_LAST) - COUNT_W'(4'(s3_timing_offset - s3_ctx.sample_index));
-      s3_ctx.last = COUNT_W'(NOMINAL_LAST);
-      s3_ctx.prompt_i = '0;
-      s3_ctx.prompt_q = '0;
-      s3_ctx.partial = 1'b1;
-      s3_ctx.boundary_valid = 1'b0;
-      s3_ctx.decision_valid = 1'b0;
-      s3_ctx.timing_acc = '0;
-      s3_ctx.lock_count = '0;
-      s3_ctx.lock_sum = '0;
-      s3_ctx.mag_sum = '0;
-      s3_ctx.fail_count = '0;
-      s3_ctx.lol_sent = 1'b0;
-      s3_moments.valid = 1'b0;
-      s3_moments.count = '0;
-    end
-  end
-
-  // Stage 4: add the sample to the prompt, early and late sums
-  wr_trk_accum u_accum (
-      .rotated_i (rotated_i),
-      .rotated_q (rotated_q),
-      .s4_symbol (s4_symbol),
-      .s4_ctx    (s4_ctx),
-      .s4_work   (s4_work),
-      .s4_amp_use(s4_amp_use)
-  );
 
   // Lane 1 in lockstep with lane 0, for combined channels only
   wr_trk_lane1 u_lane1 (
@@ -419,7 +299,7 @@ module wr_trk
       .tap_i         (taps.lane1_track_i),
       .tap_q         (taps.lane1_track_q),
       .tap_gain      (taps.lane1_gain),
-      .s1_phase_index(s1_oscillator.phase[NCO_W-1:NCO_W-10]),
+      .s1_phase_index(s1_phase_index),
       .s2_read       (s2_valid && s2_tag.combined),
       .s2_channel    (s2_tag.channel),
       .s3_fresh      (s3_fresh),
@@ -428,7 +308,7 @@ module wr_trk
       .s4_count      (s4_symbol.count),
       .s4_last       (s4_symbol.last),
       .s4_partial    (s4_symbol.partial),
-      .s4_rotated0_q (rotated_q),
+      .s4_rotated0_q (s4_rotated_q),
       .s7_rescale    (s7_ctx.count != '0),
       .s8_write      (s8_valid && s8_tag.combined),
       .s8_channel    (s8_tag.channel),
@@ -528,7 +408,7 @@ module wr_trk
     s5_tag                 <= s4_tag;
     s5_oscillator          <= s4_oscillator;
     s5_ctx                 <= s4_ctx_combined;
-    s5_moments             <= s4_moments_read;
+    s5_moments             <= s4_moments;
     s5_work                <= s4_work;
     s5_amp_use             <= s4_amp_use_combined;
     s6_tag                 <= s5_tag;
@@ -555,53 +435,35 @@ module wr_trk
     s9_ctx                 <= s8_ctx;
     s9_moments             <= s8_moments;
     s9_work                <= s8_work;
-    s9_norm_i              <= norm_i;
-    s9_norm_q              <= norm_q;
-    s9_norm_boundary       <= norm_boundary;
+    s9_norm_i              <= s8_norm_i;
+    s9_norm_q              <= s8_norm_q;
+    s9_norm_boundary       <= s8_norm_boundary;
   end
 
-  // Stages 4 to 7: bring the prompt and the amplitude to a new AGC gain
+  // Stages 4 to 8: follow the AGC gain and normalise the prompt and the boundary sum
   always_ff @(posedge clk) begin
     sample_gain[2:7] <= sample_gain[1:6];
   end
 
-  wr_trk_gain u_gain (
-      .clk            (clk),
-      .s4_sample_gain (sample_gain[4]),
-      .s4_context_gain(s4_symbol.gain),
-      .s5_prompt_i    (s5_ctx.prompt_i),
-      .s5_prompt_q    (s5_ctx.prompt_q),
-      .s5_amp         (s5_ctx.amp),
-      .s7_prompt_i    (s7_gained_prompt_i),
-      .s7_prompt_q    (s7_gained_prompt_q),
-      .s7_amp         (s7_gained_amp),
-      .s7_gain        (s7_gained_gain)
-  );
-
-  // A symbol's last sample leaves the change to the next sample, so the amplitude update at
-  // stage 9 never meets a rescale
-  always_comb begin
-    s7_ctx_gained = s7_ctx;
-    if (sample_gain[7] != s7_ctx.gain && s7_ctx.count != '0) begin
-      s7_ctx_gained.prompt_i = s7_gained_prompt_i;
-      s7_ctx_gained.prompt_q = s7_gained_prompt_q;
-      // An amplitude of the weighted sum counts in units of S, which no gain moves
-      if (!(s7_tag.combined && s7_ctx.amp_combined)) begin
-        s7_ctx_gained.amp = s7_gained_amp;
-      end
-      s7_ctx_gained.gain = s7_gained_gain;
-    end
-  end
-
-  // Stage 5: reciprocal of the amplitude
-  wr_trk_recip #(
-      .VALUE_W   (AMP_W),
-      .EXPONENT_W(AMP_EXP_W)
-  ) u_amp_recip (
-      .clk     (clk),
-      .value   (s5_amp_use),
-      .mantissa(amp_mantissa),
-      .exponent(amp_exponent)
+  wr_trk_normalise u_normalise (
+      .clk              (clk),
+      .s4_sample_gain   (sample_gain[4]),
+      .s4_context_gain  (s4_symbol.gain),
+      .s5_prompt_i      (s5_ctx.prompt_i),
+      .s5_prompt_q      (s5_ctx.prompt_q),
+      .s5_amp           (s5_ctx.amp),
+      .s5_amp_use       (s5_amp_use),
+      .s6_value_i       (s6_value_i),
+      .s6_value_q       (s6_value_q),
+      .s6_value_boundary(s6_value_boundary),
+      .s6_value_offset  (s6_value_offset),
+      .s7_sample_gain   (sample_gain[7]),
+      .s7_combined      (s7_tag.combined),
+      .s7_ctx           (s7_ctx),
+      .s7_ctx_gained    (s7_ctx_gained),
+      .s8_norm_i        (s8_norm_i),
+      .s8_norm_q        (s8_norm_q),
+      .s8_norm_boundary (s8_norm_boundary)
   );
 
   // Stages 5 to 10: Es/N0 from the moments
@@ -611,49 +473,6 @@ module wr_trk
       .s7_m2           (s7_moments.m2),
       .s9_moments_valid(s9_moments.valid),
       .s10_esn0        (s10_esn0)
-  );
-
-  // Stages 6 to 8: normalise the prompt and the boundary sum
-  wr_trk_scale #(
-      .VALUE_W   (COMBINED_W),
-      .EXPONENT_W(AMP_EXP_W),
-      .SHIFT     (15 - NORM_BITS),
-      .OUT_W     (NORM_W)
-  ) u_scale_i (
-      .clk     (clk),
-      .value   (s6_value_i),
-      .mantissa(amp_mantissa),
-      .exponent(amp_exponent),
-      .offset  (s6_value_offset),
-      .scaled  (norm_i)
-  );
-
-  wr_trk_scale #(
-      .VALUE_W   (COMBINED_W),
-      .EXPONENT_W(AMP_EXP_W),
-      .SHIFT     (15 - NORM_BITS),
-      .OUT_W     (NORM_W)
-  ) u_scale_q (
-      .clk     (clk),
-      .value   (s6_value_q),
-      .mantissa(amp_mantissa),
-      .exponent(amp_exponent),
-      .offset  (s6_value_offset),
-      .scaled  (norm_q)
-  );
-
-  wr_trk_scale #(
-      .VALUE_W   (COMBINED_W),
-      .EXPONENT_W(AMP_EXP_W),
-      .SHIFT     (15 - NORM_BITS),
-      .OUT_W     (NORM_W)
-  ) u_scale_boundary (
-      .clk     (clk),
-      .value   (s6_value_boundary),
-      .mantissa(amp_mantissa),
-      .exponent(amp_exponent),
-      .offset  (s6_value_offset),
-      .scaled  (norm_boundary)
   );
 
   // Stage 9: loop filter, timing slip, amplitude, lock detector and soft symbol
