@@ -338,12 +338,13 @@ S_i follows each lane over only 2^(``combine_span`` + 4) symbols, which is why B
 Taken from the S_i of one symbol, the B share of the worst of the 32 bursts of ``trk_combine_antiphase`` (5 dB a lane, ``combine_span`` 1) was 43 counts off at the end of the frame, against the record's tolerance of 32, and with the average it is 24 counts off.
 The average follows a change of the antennas' levels within about 256 symbols.
 A step of more than 16 steps within one symbol leaves the weights scaled by 16 steps, and the estimates follow the rest at 16 steps an update.
-The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the gain-ratio table and 896 flops for the lane gains and the gains in the word, and synthesis has not been run on it.
+The weight scaling costs four 17 x 17 two-stage multipliers, two copies of the gain-ratio table and 896 flops for the lane gains and the gains in the word, which the implementation figures (under Memories) include.
 While lane 1 is absent, the weighted sum carries lane 0 alone at the same amplitude, so the moments take those symbols with lane 0's larger noise.
 The Es/N0 of a burst whose lane 1 was absent for part of the frame is therefore the inverse of the mean of 1 / Es/N0 over its symbols, as the interface specification gives it (Records), and lies between the two lanes' sum and lane 0's own.
 
-The combiner takes up to 75 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,400 cycles after the symbol end.
+The combiner takes up to 80 cycles for a symbol, from a queue of 32 symbol ends, so its word is written at most about 2,600 cycles after the symbol end.
 The channel's next symbol end comes at least 14 tap samples later.
+Six of the 80 cycles load the channel's estimates, a pair of words a cycle (Combiner state, under Memories).
 The pipeline reads the word at each tap of a combined channel and, to avoid a collision on the memory, the combiner holds its write for a cycle in which the pipeline reads the same channel.
 
 Channel settings
@@ -451,7 +452,7 @@ Every multiply is split over two register stages.
 Modules
 -------
 
-``wr_trk`` holds the unit's ports, the channel flags, the memories, the stage registers and the output.
+``wr_trk`` holds the unit's ports, the channel flags, the tap's stage 1, the tag and valid bits of every stage, the symbol step of stage 9 and the output.
 The work of the stages is shared with the modules below, which take the types and widths of ``wr_trk_pkg`` on named ports.
 
 .. list-table::
@@ -460,15 +461,18 @@ The work of the stages is shared with the modules below, which take the types an
    * - Module
      - Cycles
      - Work
+   * - ``wr_trk_sample``
+     - 1 to 4
+     - Oscillator, symbol state and moments memories, start and retime of a channel, and the rotator and sums below.
    * - ``wr_trk_rotator``
      - 1 to 3
-     - Cosine table and complex multiply.
+     - Cosine table and complex multiply, inside ``wr_trk_sample`` and ``wr_trk_lane1``.
    * - ``wr_trk_accum``
      - 4
      - Prompt, early, late and boundary sums, symbol end and the amplitude to use.
-   * - ``wr_trk_recip``, ``wr_trk_scale``
-     - 5 to 8
-     - Reciprocal of the amplitude and normalisation of the prompt and the boundary sum.
+   * - ``wr_trk_normalise``
+     - 4 to 8
+     - Gain steps of the prompt and the amplitude (``wr_trk_gain``), and the reciprocal of the amplitude and the normalisation of the prompt and the boundary sum (``wr_trk_recip``, ``wr_trk_scale``).
    * - ``wr_trk_loop``
      - 9
      - Carrier loop, timing slip, decision, amplitude average and soft symbol.
@@ -481,12 +485,9 @@ The work of the stages is shared with the modules below, which take the types an
    * - ``wr_trk_esn0``
      - 5 to 10
      - Variance of v, its reciprocal and the Es/N0 ratio.
-   * - ``wr_trk_gain``
-     - 4 to 7
-     - Ratio of a gain change and the rescaled prompt and amplitude.
    * - ``wr_trk_lane1``, ``wr_trk_accum1``
      - 1 to 8
-     - Lane 1's sample, rotator, sums, state memory and gain steps (a second ``wr_trk_gain``).
+     - Lane 1's sample, rotator, sums, state memories and gain steps (a second ``wr_trk_gain``).
    * - ``wr_trk_join``
      - 0 to 10
      - The combiner's word and its scaling to the lanes' gains at a symbol end, the amplitude restart, the choice between lane 0 and the weighted sums, the hand-over to the combiner and the turn and B share that travel to the loop and the output.
@@ -503,36 +504,45 @@ The work of the stages is shared with the modules below, which take the types an
 Memories
 --------
 
+Every memory is a ``wr_ram_2p`` with one read port and one write port, except the combiner state, whose two ports both read during a load and both write during a store.
+The RAM wrapper keeps an array of up to 4,096 bits in flops and builds a larger one from dual-port SRAM macros of 256 x 32 or 512 x 32 bits.
+The pipeline must read a channel's symbol state and lane 1's state whole in one cycle, because a tap can arrive in every cycle, so their macros are set by their width.
+The combiner works at symbol rate and reads its state over several cycles from one deeper macro.
+
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Depth x width
-     - Type
+     - Storage
      - Contents
    * - Oscillator
      - 32 x 64
-     - ``wr_ram_2p``, read and write port (flops)
+     - Flops
      - Loop phase and frequency.
    * - Symbol state
      - 32 x 223
-     - ``wr_ram_2p``, read and write port
+     - 7 macros of 256 x 32
      - Sample counters, prompt, early, late and boundary sums, decision, amplitude, timing accumulator, lock windows, the gain step that the sums and the amplitude are in, and for a combined channel whether the amplitude is in units of S and whether the loop has just turned.
    * - Lane 1 state
-     - 32 x 232
-     - ``wr_ram_2p``, read and write port
-     - Lane 1's prompt, early, late and boundary sums, the quadrature edge sums of lane 0, lane 1's absence in the symbol and its gain step.
+     - 32 x 144
+     - 5 macros of 256 x 32
+     - Lane 1's prompt, the early sums of lane 1 and the quadrature early sum of lane 0, and one shared field for each of lane 1's late and boundary sums.
+   * - Lane 1 side state
+     - 32 x 28
+     - Flops
+     - The shared field of lane 0's quadrature late and boundary sums, lane 1's absence in the symbol and its gain step.
    * - Combiner state
-     - 32 x 369
-     - ``wr_ram_2p``, read and write port
-     - Estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
+     - 512 x 32
+     - 1 macro of 512 x 32
+     - For each channel, in 12 of a block of 16 words: estimates, variances, their counts and gains, the reference lane, a pending change, and the averaged S of both lanes for B share with their count.
    * - Combiner word
-     - 32 x 130
-     - ``wr_ram_2p``, read and write port (flops)
-     - Weights and their offset, the gains they are in, the amplitude for a restart, the pending turn and the B share of the next symbol.
+     - 32 x 108
+     - Flops
+     - Weights and their offset, the gains they are in, the pending turn and the B share of the next symbol.
    * - Lane gains
      - 32 x 14
-     - ``wr_ram_2p``, read and write port (flops)
+     - Flops
      - The gain of each lane's symbol state after a combined channel's last tap, written with lane 1's state.
    * - Combiner queue
      - 32 x 113
@@ -540,7 +550,7 @@ Memories
      - Symbol ends waiting for the combiner.
    * - Moments
      - 32 x 119
-     - ``wr_ram_2p``, read and write port (flops)
+     - Flops
      - Es/N0 moments, their count, the two transition losses, and the previous symbol's \|Re P_n\| and transition.
    * - Event queue
      - 32 x 37
@@ -553,11 +563,37 @@ Run ``python3 rtl/wr_trk/wr_trk_tables.py`` after you change it.
 A channel reports loss of lock once per burst, so the event queue of 32 entries never overflows, whatever ``events.ready`` does.
 A channel has at most one symbol end in the combiner's queue, so that queue never overflows either, which the checker asserts.
 
-With the combiner, ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` gives 190,064 cells, 24,586 of them registers, and 27 SRAM macros, against 58,776 cells, 12,364 registers and 7 macros for the single-antenna tracker, with a timing estimate of +0.27 ns on a path of the combiner into its reciprocal.
-Lane 1's state and the combiner's state take 20 of the macros, and the combiner's word and queue most of the new registers.
+Shared late and boundary fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A late sum is complete after the second sample of a symbol and is read only at the third, where it forms the boundary sum.
+The boundary sum is then read only at the symbol end.
+Lane 1's memories therefore keep one field for each late and boundary pair (lane 1's two rails and lane 0's quadrature rail).
+The write at stage 8 stores the late sums when the sample was the first or second of its symbol (count 0 or 1) and the boundary sums otherwise, and the read gives the stored field to both sums.
+A retime can set the count to any sample of the symbol, so the first late or boundary sum after it can come from a stale field.
+That symbol is partial and does not reach the loop, and the next symbol forms its own boundary sum before its end, so no symbol or event depends on the stale value.
+Lane 0's symbol state keeps its three sums apart, because sharing them would not save a macro.
+
+Combiner state
+~~~~~~~~~~~~~~
+
+The 369 bits of a channel's estimates are held as six pairs of 32-bit words, pair p in words 2p and 2p + 1 of the channel's block of 16, with the first pair holding the most significant bits.
+When an entry leaves the queue, both ports read the first pair, and in each of the next five cycles of the load they read the next pair while the last one is shifted into the working registers.
+The restart of both lanes on a burst's first symbol and of lane 1 after an absence are applied as the sixth pair arrives, and the update's steps follow.
+The estimates do not change after the decision on the reference lane, so both ports write the six pairs in the first six cycles of the weights' steps, and the word is written in the update's last step.
+The combiner reads a channel's estimates only after its own previous store has ended, so a load never meets a store.
+A reset during a store leaves a channel with some new and some old words, which no later update reads, because the channel's next symbol restarts its estimates.
+
+Implementation figures
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` the tracker has 218,601 cells, 28,078 of them registers, and 13 SRAM macros (twelve of 256 x 32 bits and one of 512 x 32 bits) in an area of 4.47 mm^2.
+The timing estimate meets the 12.5 ns clock by 0.05 ns, on a path from the rotator through the prompt's sum into the first stage of the weighted sums.
+The same command on commit 255ba97, which kept lane 1's state and the combiner's state whole in one word a channel, gave 200,171 cells, 23,946 registers and 32 macros of 256 x 32 bits in 5.90 mm^2, with 0.02 ns to spare on a path of the combiner.
+Most of the added registers are the combiner word's 3,456 flops, which took five macros while the word was 130 bits wide, and the 896 of lane 1's side state.
+Synthesis keeps no register of the Es/N0 product below bit 8, because those bits are shifted out before the shift by the variance's exponent.
+The single-antenna tracker had 58,776 cells, 12,364 registers and 7 macros.
 The layout and the equivalence check have not been run on this RTL.
-The slip loop's leak and dead band, the learned transition losses and the 67/64 scale came later, and synthesis has not been run on them.
-They add 30 bits a channel to the moments memory and to its seven pipeline stages (about 1,170 register bits) and some ten adders, which is estimated at about 4,000 cells, 2 % of the tracker.
 
 Verification
 ------------
