@@ -504,8 +504,8 @@ The work of the stages is shared with the modules below, which take the types an
 Memories
 --------
 
-Every memory is a ``wr_ram_2p`` with one read port and one write port, except the combiner state, whose two ports both read during a load and both write during a store.
-The RAM wrapper keeps an array of up to 4,096 bits in flops and builds a larger one from dual-port SRAM macros of 256 x 32 or 512 x 32 bits.
+Every memory but the two queues is a ``wr_ram_2p`` with one read port and one write port, except the combiner state, whose two ports both read during a load and both write during a store.
+The RAM wrapper keeps an array of up to 4,096 bits in flops and builds a larger one from the dual-port SRAM macros that cover it in the least area, here of 256 x 32 and 512 x 32 bits.
 The pipeline must read a channel's symbol state and lane 1's state whole in one cycle, because a tap can arrive in every cycle, so their macros are set by their width.
 The combiner works at symbol rate and reads its state over several cycles from one deeper macro.
 
