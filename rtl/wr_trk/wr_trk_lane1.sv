@@ -36,8 +36,9 @@ module wr_trk_lane1
     output logic        [   GAIN_W-1:0] s8_gain1
 );
 
-  // Lane 1's state as stored. A late sum is dead once its boundary sum is formed at the third
-  // sample, and a boundary sum is used only at the symbol end, so each pair shares one field.
+  // Lane 1's state as stored and staged after the sums. A late sum is dead once its boundary sum
+  // is formed at the third sample, and a boundary sum is used only at the symbol end, so each pair
+  // shares one field.
   typedef struct packed {
     logic signed [PROMPT_W-1:0] prompt_i;
     logic signed [PROMPT_W-1:0] prompt_q;
@@ -46,18 +47,18 @@ module wr_trk_lane1
     logic signed [EDGE_W-1:0]   early_q;
     logic signed [EDGE_W-1:0]   edge_i;
     logic signed [EDGE_W-1:0]   edge_q;
-  } lane_word_t;
+    logic signed [EDGE_W-1:0]   edge0_q;
+    logic                       absent;
+    logic [GAIN_W-1:0]          gain;
+  } lane_state_t;
 
-  // The rest of it stays in flops
-  typedef struct packed {
-    logic signed [EDGE_W-1:0] edge0_q;
-    logic                     absent;
-    logic [GAIN_W-1:0]        gain;
-  } lane_side_t;
+  // The last three fields stay in flops
+  localparam int unsigned SIDE_W = EDGE_W + 1 + GAIN_W;
+  localparam int unsigned MAIN_W = $bits(lane_state_t) - SIDE_W;
 
-  // Refuse a field of the context that neither memory holds
-  if (LANE1_CTX_W != $bits(lane_word_t) + $bits(lane_side_t) + 3 * EDGE_W) begin : g_layout
-    $error("lane 1 memories do not cover lane1_ctx_t");
+  // Refuse a field of the context that the stored state lacks
+  if (LANE1_CTX_W != $bits(lane_state_t) + 3 * EDGE_W) begin : g_layout
+    $error("lane 1 state does not cover lane1_ctx_t");
   end
 
   logic signed [    TAP_W-1:0] s1_sample_i;
@@ -67,26 +68,24 @@ module wr_trk_lane1
   logic                        stage_enable   [4:7];
   logic signed [ROTATED_W-1:0] rotated_i;
   logic signed [ROTATED_W-1:0] rotated_q;
-  lane1_ctx_t                  lane_read;
-  lane_word_t                  word_read;
-  lane_side_t                  side_read;
-  lane_word_t                  word_write;
-  lane_side_t                  side_write;
-  logic                        keep_late      [5:8];
+  logic        [   MAIN_W-1:0] main_read;
+  logic        [   SIDE_W-1:0] side_read;
+  lane_state_t                 lane_read;
   lane1_ctx_t                  s3_lane;
-  lane1_ctx_t                  lane_stage     [4:8];
+  lane1_ctx_t                  s4_lane;
   lane1_ctx_t                  s4_lane_next;
-  lane1_ctx_t                  s7_lane_gained;
+  lane_state_t                 lane_stage     [5:8];
+  lane_state_t                 s7_lane_gained;
   logic signed [ PROMPT_W-1:0] s5_prompt1_i;
   logic signed [ PROMPT_W-1:0] s5_prompt1_q;
   logic signed [ PROMPT_W-1:0] s7_gained_i;
   logic signed [ PROMPT_W-1:0] s7_gained_q;
   logic        [   GAIN_W-1:0] s7_gained_gain;
   // verilator lint_off UNUSEDSIGNAL
-  // Lane 1 keeps no amplitude of its own, and the write port never reads.
+  // Lane 1 keeps no amplitude of its own, and the write ports never read.
   logic        [    AMP_W-1:0] s7_gained_amp;
-  lane_word_t                  word_unused;
-  lane_side_t                  side_unused;
+  logic        [   MAIN_W-1:0] main_unused;
+  logic        [   SIDE_W-1:0] side_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   // Stage 1: take lane 1's sample, zero while it is absent
@@ -117,7 +116,7 @@ module wr_trk_lane1
   );
 
   wr_ram_2p #(
-      .WIDTH($bits(lane_word_t)),
+      .WIDTH(MAIN_W),
       .DEPTH(NUM_CHANNELS)
   ) u_lane_ram (
       .clk    (clk),
@@ -126,17 +125,17 @@ module wr_trk_lane1
       .a_addr (s2_channel),
       .a_wdata('0),
       .a_wmask('0),
-      .a_rdata(word_read),
+      .a_rdata(main_read),
       .b_en   (s8_write),
       .b_we   (1'b1),
       .b_addr (s8_channel),
-      .b_wdata(word_write),
+      .b_wdata(lane_stage[8][SIDE_W+:MAIN_W]),
       .b_wmask('1),
-      .b_rdata(word_unused)
+      .b_rdata(main_unused)
   );
 
   wr_ram_2p #(
-      .WIDTH($bits(lane_side_t)),
+      .WIDTH(SIDE_W),
       .DEPTH(NUM_CHANNELS)
   ) u_side_ram (
       .clk    (clk),
@@ -149,45 +148,28 @@ module wr_trk_lane1
       .b_en   (s8_write),
       .b_we   (1'b1),
       .b_addr (s8_channel),
-      .b_wdata(side_write),
+      .b_wdata(lane_stage[8][SIDE_W-1:0]),
       .b_wmask('1),
       .b_rdata(side_unused)
   );
 
-  // Give each shared field to both sums on the way out
-  always_comb begin
-    lane_read.prompt_i    = word_read.prompt_i;
-    lane_read.prompt_q    = word_read.prompt_q;
-    lane_read.early0_q    = word_read.early0_q;
-    lane_read.late0_q     = side_read.edge0_q;
-    lane_read.boundary0_q = side_read.edge0_q;
-    lane_read.early_i     = word_read.early_i;
-    lane_read.early_q     = word_read.early_q;
-    lane_read.late_i      = word_read.edge_i;
-    lane_read.late_q      = word_read.edge_q;
-    lane_read.boundary_i  = word_read.edge_i;
-    lane_read.boundary_q  = word_read.edge_q;
-    lane_read.absent      = side_read.absent;
-    lane_read.gain        = side_read.gain;
-  end
+  assign lane_read = {main_read, side_read};
 
-  // Keep the late sums after the first two samples of a symbol, the boundary sums after the rest
+  // Stage 3: give each shared field to both sums, then start or retime with lane 0
   always_comb begin
-    word_write.prompt_i = lane_stage[8].prompt_i;
-    word_write.prompt_q = lane_stage[8].prompt_q;
-    word_write.early0_q = lane_stage[8].early0_q;
-    word_write.early_i  = lane_stage[8].early_i;
-    word_write.early_q  = lane_stage[8].early_q;
-    word_write.edge_i   = keep_late[8] ? lane_stage[8].late_i : lane_stage[8].boundary_i;
-    word_write.edge_q   = keep_late[8] ? lane_stage[8].late_q : lane_stage[8].boundary_q;
-    side_write.edge0_q  = keep_late[8] ? lane_stage[8].late0_q : lane_stage[8].boundary0_q;
-    side_write.absent   = lane_stage[8].absent;
-    side_write.gain     = lane_stage[8].gain;
-  end
-
-  // Stage 3: start or retime with lane 0
-  always_comb begin
-    s3_lane = lane_read;
+    s3_lane.prompt_i    = lane_read.prompt_i;
+    s3_lane.prompt_q    = lane_read.prompt_q;
+    s3_lane.early0_q    = lane_read.early0_q;
+    s3_lane.late0_q     = lane_read.edge0_q;
+    s3_lane.boundary0_q = lane_read.edge0_q;
+    s3_lane.early_i     = lane_read.early_i;
+    s3_lane.early_q     = lane_read.early_q;
+    s3_lane.late_i      = lane_read.edge_i;
+    s3_lane.late_q      = lane_read.edge_q;
+    s3_lane.boundary_i  = lane_read.edge_i;
+    s3_lane.boundary_q  = lane_read.edge_q;
+    s3_lane.absent      = lane_read.absent;
+    s3_lane.gain        = lane_read.gain;
     if (s3_fresh) begin
       s3_lane      = '0;
       s3_lane.gain = sample_gain[3];
@@ -217,40 +199,52 @@ module wr_trk_lane1
       .s4_count     (s4_count),
       .s4_last      (s4_last),
       .s4_partial   (s4_partial),
-      .s4_lane1     (lane_stage[4]),
+      .s4_lane1     (s4_lane),
       .s4_lane1_next(s4_lane_next),
       .s4_prompt1_i (s4_prompt1_i),
       .s4_prompt1_q (s4_prompt1_q),
       .s4_absent    (s4_absent)
   );
 
-  assign s4_boundary0_q = lane_stage[4].boundary0_q;
-  assign s4_boundary1_i = lane_stage[4].boundary_i;
-  assign s4_boundary1_q = lane_stage[4].boundary_q;
+  assign s4_boundary0_q = s4_lane.boundary0_q;
+  assign s4_boundary1_i = s4_lane.boundary_i;
+  assign s4_boundary1_q = s4_lane.boundary_q;
+
+  // Keep the late sums after the first two samples of a symbol, the boundary sums after the rest
+  function automatic lane_state_t pack(input lane1_ctx_t lane, input logic keep_late);
+    lane_state_t state;
+    state.prompt_i = lane.prompt_i;
+    state.prompt_q = lane.prompt_q;
+    state.early0_q = lane.early0_q;
+    state.early_i  = lane.early_i;
+    state.early_q  = lane.early_q;
+    state.edge_i   = keep_late ? lane.late_i : lane.boundary_i;
+    state.edge_q   = keep_late ? lane.late_q : lane.boundary_q;
+    state.edge0_q  = keep_late ? lane.late0_q : lane.boundary0_q;
+    state.absent   = lane.absent;
+    state.gain     = lane.gain;
+    return state;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (s3_enable) begin
-      lane_stage[4] <= s3_lane;
+      s4_lane <= s3_lane;
     end
     if (stage_enable[4]) begin
-      lane_stage[5] <= s4_lane_next;
-      keep_late[5]  <= (s4_count == '0) || (s4_count == COUNT_W'(1));
+      lane_stage[5] <= pack(s4_lane_next, (s4_count == '0) || (s4_count == COUNT_W'(1)));
       s5_prompt1_i  <= s4_prompt1_i;
       s5_prompt1_q  <= s4_prompt1_q;
     end
     if (stage_enable[5]) begin
       lane_stage[6] <= lane_stage[5];
-      keep_late[6]  <= keep_late[5];
       s6_prompt1_i  <= s5_prompt1_i;
       s6_prompt1_q  <= s5_prompt1_q;
     end
     if (stage_enable[6]) begin
       lane_stage[7] <= lane_stage[6];
-      keep_late[7]  <= keep_late[6];
     end
     if (stage_enable[7]) begin
       lane_stage[8] <= s7_lane_gained;
-      keep_late[8]  <= keep_late[7];
     end
   end
 
@@ -261,7 +255,7 @@ module wr_trk_lane1
   wr_trk_gain u_gain (
       .clk            (clk),
       .s4_sample_gain (sample_gain[4]),
-      .s4_context_gain(lane_stage[4].gain),
+      .s4_context_gain(s4_lane.gain),
       .s5_prompt_i    (lane_stage[5].prompt_i),
       .s5_prompt_q    (lane_stage[5].prompt_q),
       .s5_amp         ('0),
