@@ -569,7 +569,7 @@ Shared late and boundary fields
 A late sum is complete after the second sample of a symbol and is read only at the third, where it forms the boundary sum.
 The boundary sum is then read only at the symbol end.
 Lane 1's memories therefore keep one field for each late and boundary pair (lane 1's two rails and lane 0's quadrature rail).
-The write at stage 8 stores the late sums when the sample was the first or second of its symbol (count 0 or 1) and the boundary sums otherwise, and the read gives the stored field to both sums.
+Lane 1's state takes its stored form as it leaves stage 4, with the late sums when the sample was the first or second of its symbol (count 0 or 1) and the boundary sums otherwise, and the read at stage 3 gives the stored field to both sums.
 A retime can set the count to any sample of the symbol, so the first late or boundary sum after it can come from a stale field.
 That symbol is partial and does not reach the loop, and the next symbol forms its own boundary sum before its end, so no symbol or event depends on the stale value.
 Lane 0's symbol state keeps its three sums apart, because sharing them would not save a macro.
@@ -587,9 +587,9 @@ A reset during a store leaves a channel with some new and some old words, which 
 Implementation figures
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` the tracker has 218,601 cells, 28,078 of them registers, and 13 SRAM macros (twelve of 256 x 32 bits and one of 512 x 32 bits) in an area of 4.47 mm^2.
-The timing estimate meets the 12.5 ns clock by 0.05 ns, on a path from the rotator through the prompt's sum into the first stage of the weighted sums.
-The same command on commit 255ba97, which kept lane 1's state and the combiner's state whole in one word a channel, gave 200,171 cells, 23,946 registers and 32 macros of 256 x 32 bits in 5.90 mm^2, with 0.02 ns to spare on a path of the combiner.
+With ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` the tracker has 217,496 cells, 27,834 of them registers, and 13 SRAM macros (twelve of 256 x 32 bits and one of 512 x 32 bits) in a cell area of 4.45 mm^2.
+The timing estimate meets the 12.5 ns clock by 0.03 ns, on a path from lane 1's state through its prompt's sum into the first stage of the weighted sums.
+The same command on commit 255ba97, which kept lane 1's state and the combiner's state whole in one word a channel, gave 200,171 cells, 23,946 registers and 32 macros of 256 x 32 bits in a cell area of 5.90 mm^2, with 0.02 ns to spare on a path of the combiner.
 Most of the added registers are the combiner word's 3,456 flops, which took five macros while the word was 130 bits wide, and the 896 of lane 1's side state.
 Synthesis keeps no register of the Es/N0 product below bit 8, because those bits are shifted out before the shift by the variance's exponent.
 The single-antenna tracker had 58,776 cells, 12,364 registers and 7 macros.
