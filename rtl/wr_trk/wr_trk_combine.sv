@@ -68,7 +68,6 @@ module wr_trk_combine
   combine_entry_t                        queue_head;
   logic                                  queue_frame;
   logic           [   QUEUE_COUNT_W-1:0] queue_count;
-  logic           [    STATE_WORD_W-1:0] state_unused     [2];
   logic           [          WORD_W-1:0] word_unused;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  write_enable;
