@@ -20,6 +20,7 @@ wr_trk_accum1.sv
 wr_trk_lane1.sv
 wr_trk_weigh.sv
 wr_trk_combine_math.sv
+wr_trk_combine_memories.sv
 wr_trk_combine.sv
 wr_trk_join.sv
 wr_trk.sv

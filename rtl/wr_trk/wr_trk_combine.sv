@@ -25,12 +25,6 @@ module wr_trk_combine
   localparam int unsigned SQUARE_W = COMBINE_SQUARE_W;
   localparam int unsigned CONJ_W = COMBINE_CONJ_W;
   localparam int unsigned ENTRY_W = $bits(combine_entry_t);
-  localparam int unsigned STATE_WORD_W = 32;
-  localparam int unsigned PAIR_W = 2 * STATE_WORD_W;
-  localparam int unsigned PAIRS = (ESTIMATES_W + PAIR_W - 1) / PAIR_W;
-  localparam int unsigned PAIR_INDEX_W = $clog2(PAIRS);
-  localparam int unsigned SLOT_W = $clog2(2 * PAIRS);
-  localparam int unsigned STATE_ADDR_W = CHANNEL_W + SLOT_W;
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam int unsigned MAG_W = COMBINE_MAG_W;
   localparam logic [VARIANCE_W_EST-1:0] VARIANCE_MAX = '1;
@@ -38,52 +32,25 @@ module wr_trk_combine
   localparam logic signed [UNIT_W-1:0] UNIT_ONE = UNIT_W'(1 << 15);
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_HIGH = (MUL_P_W'(1) <<< (ESTIMATE_W - 1)) - 1;
   localparam logic signed [MUL_P_W-1:0] ESTIMATE_LOW = -(MUL_P_W'(1) <<< (ESTIMATE_W - 1));
-  localparam logic [AMP_W-1:0] RESTART_AMP = AMP_W'(1 << UNIT_LOG2);
-
-  // Weights as stored, without the restart amplitude, which is always 2^15
-  typedef struct packed {
-    logic signed [WEIGHT_W-1:0] weight0_i;
-    logic signed [WEIGHT_W-1:0] weight0_q;
-    logic signed [WEIGHT_W-1:0] weight1_i;
-    logic signed [WEIGHT_W-1:0] weight1_q;
-    logic [OFFSET_W-1:0]        offset;
-    logic                       combining;
-    logic                       rotate;
-    logic [ANGLE_W-1:0]         delta;
-    logic [SHARE_W-1:0]         b_share;
-  } stored_weights_t;
-
-  localparam int unsigned WORD_W = WEIGHTS_W - AMP_W + 2 * GAIN_W;
 
 
 
   combine_step_e                         step;
   combine_step_e                         after_wait;
 
-  // Queue and memories
+  // Queue
   // verilator lint_off UNUSEDSIGNAL
-  // The queue cannot fill, which the checker asserts, and the write ports never read.
+  // The queue cannot fill, which the checker asserts.
   logic                                  queue_valid;
   logic                                  queue_pop;
   combine_entry_t                        queue_head;
   logic                                  queue_frame;
   logic           [   QUEUE_COUNT_W-1:0] queue_count;
-  logic           [          WORD_W-1:0] word_unused;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  write_enable;
   logic                                  write_blocked;
-  logic                                  load_read;
-  logic           [    PAIR_INDEX_W-1:0] load_pair;
-  logic           [    PAIR_INDEX_W-1:0] read_pair;
-  logic           [       CHANNEL_W-1:0] read_state_channel;
-  logic                                  storing;
-  logic           [    PAIR_INDEX_W-1:0] store_pair;
-  logic           [    STATE_ADDR_W-1:0] state_addr       [2];
-  logic           [    STATE_WORD_W-1:0] state_wdata      [2];
-  logic           [    STATE_WORD_W-1:0] state_rdata      [2];
+  logic                                  load_done;
   estimates_t                            held;
-  logic           [PAIRS*PAIR_W-1:0]     held_padded;
-  logic           [          PAIR_W-1:0] held_pairs       [2**PAIR_INDEX_W];
   estimates_t                            incoming;
 
   // Working state of one update
@@ -112,9 +79,7 @@ module wr_trk_combine
   logic           [     RECIP_EXP_W-1:0] held_exponent    [2];
   logic signed    [          UNIT_W-1:0] unit             [2];
   logic signed    [          CONJ_W-1:0] conj             [2] [2];
-  stored_weights_t                       result;
-  stored_weights_t                       word_weights;
-  logic           [          WORD_W-1:0] word_read;
+  weights_t                              result;
 
   // Combinational helpers
   logic signed    [         MUL_P_W-1:0] product          [4];
@@ -194,8 +159,6 @@ module wr_trk_combine
 
   assign queue_pop = (step == STEP_IDLE) && queue_valid;
 
-  // The estimates take six pairs of 32-bit words in one deeper memory, both ports reading a pair
-  // during the load and writing a pair in the steps after the last change to them
   assign held = '{
           h0_i: h[0][0],
           h0_q: h[0][1],
@@ -215,96 +178,31 @@ module wr_trk_combine
           share1: snr_average[1],
           share_count: share_count
       };
-  assign held_padded = (PAIRS * PAIR_W)'(held);
-  assign incoming = ESTIMATES_W'({held, state_rdata[0], state_rdata[1]});
-
-  // Read the first pair as the entry leaves the queue, the rest while the load runs
-  assign load_read = queue_pop || (step == STEP_LOAD && load_pair != PAIR_INDEX_W'(PAIRS - 1));
-  assign read_pair = queue_pop ? '0 : load_pair + 1'b1;
-  assign read_state_channel = queue_pop ? queue_head.channel : work.channel;
-
-  // Store from the first step of the weights on, when no estimate changes any more
-  assign storing = (step == STEP_UNIT_RECIP) || (store_pair != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      store_pair <= '0;
-    end else if (storing) begin
-      store_pair <= (store_pair == PAIR_INDEX_W'(PAIRS - 1)) ? '0 : store_pair + 1'b1;
-    end
-  end
-
-  for (genvar pair = 0; pair < 2 ** PAIR_INDEX_W; pair++) begin : g_pair
-    if (pair < PAIRS) begin : g_held
-      assign held_pairs[pair] = held_padded[(PAIRS-pair)*PAIR_W-1-:PAIR_W];
-    end else begin : g_spare
-      assign held_pairs[pair] = '0;
-    end
-  end
-
-  for (genvar port = 0; port < 2; port++) begin : g_state_port
-    assign state_addr[port] = storing ? {work.channel, store_pair, 1'(port)} :
-        {read_state_channel, read_pair, 1'(port)};
-    assign state_wdata[port] = held_pairs[store_pair][(2-port)*STATE_WORD_W-1-:STATE_WORD_W];
-  end
-
-  wr_ram_2p #(
-      .WIDTH(STATE_WORD_W),
-      .DEPTH(NUM_CHANNELS << SLOT_W)
-  ) u_estimates_ram (
-      .clk    (clk),
-      .a_en   (load_read || storing),
-      .a_we   (storing),
-      .a_addr (state_addr[0]),
-      .a_wdata(state_wdata[0]),
-      .a_wmask('1),
-      .a_rdata(state_rdata[0]),
-      .b_en   (load_read || storing),
-      .b_we   (storing),
-      .b_addr (state_addr[1]),
-      .b_wdata(state_wdata[1]),
-      .b_wmask('1),
-      .b_rdata(state_rdata[1])
-  );
 
   // The tracker reads a channel's word on port A, so hold a write to the word it reads
   assign write_blocked = read_enable && (read_channel == work.channel);
   assign write_enable  = (step == STEP_WRITE) && !write_blocked;
 
-  // The word carries the gains that its weights are in
-  wr_ram_2p #(
-      .WIDTH(WORD_W),
-      .DEPTH(NUM_CHANNELS)
-  ) u_weights_ram (
-      .clk    (clk),
-      .a_en   (read_enable),
-      .a_we   (1'b0),
-      .a_addr (read_channel),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(word_read),
-      .b_en   (write_enable),
-      .b_we   (1'b1),
-      .b_addr (work.channel),
-      .b_wdata({result, lane_gain[0], lane_gain[1]}),
-      .b_wmask('1),
-      .b_rdata(word_unused)
+  // Load the estimates a pair of words a cycle, and store them in the weights' first steps
+  wr_trk_combine_memories u_memories (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_start  (queue_pop),
+      .load_channel(queue_head.channel),
+      .loading     (step == STEP_LOAD),
+      .store_start (step == STEP_UNIT_RECIP),
+      .channel     (work.channel),
+      .held        (held),
+      .incoming    (incoming),
+      .load_done   (load_done),
+      .read_enable (read_enable),
+      .read_channel(read_channel),
+      .read_word   (read_word),
+      .read_gain   (read_gain),
+      .write_enable(write_enable),
+      .write_word  (result),
+      .write_gain  (lane_gain)
   );
-
-  assign {word_weights, read_gain[0], read_gain[1]} = word_read;
-
-  assign read_word = '{
-          weight0_i: word_weights.weight0_i,
-          weight0_q: word_weights.weight0_q,
-          weight1_i: word_weights.weight1_i,
-          weight1_q: word_weights.weight1_q,
-          offset: word_weights.offset,
-          amplitude: RESTART_AMP,
-          combining: word_weights.combining,
-          rotate: word_weights.rotate,
-          delta: word_weights.delta,
-          b_share: word_weights.b_share
-      };
 
   // Multipliers, reciprocals, tables and the selection of their operands
   wr_trk_combine_math u_math (
@@ -356,7 +254,6 @@ module wr_trk_combine
     if (!rst_n) begin
       step <= STEP_IDLE;
       after_wait <= STEP_IDLE;
-      load_pair <= '0;
       cover_both_weighted <= 1'b0;
       cover_switch <= 1'b0;
       cover_absent <= 1'b0;
@@ -372,7 +269,6 @@ module wr_trk_combine
           if (queue_valid) begin
             work <= queue_head;
             work_frame <= queue_frame;
-            load_pair <= '0;
             step <= STEP_LOAD;
           end
         end
@@ -382,8 +278,7 @@ module wr_trk_combine
         STEP_LOAD: begin
           estimates_t loaded;
           loaded = incoming;
-          load_pair <= load_pair + 1'b1;
-          if (load_pair == PAIR_INDEX_W'(PAIRS - 1)) begin
+          if (load_done) begin
             if (work.first) begin
               loaded = '0;
               loaded.gain0 = work.gain0;
@@ -706,6 +601,7 @@ module wr_trk_combine
           result.weight1_q <= weighted[1] ?
               WEIGHT_W'((product[3] >>> 15) >>> (lane_offset[1] - common_offset)) : '0;
           result.offset <= common_offset;
+          result.amplitude <= AMP_W'(1 << UNIT_LOG2);
           result.combining <= weighted[0] || weighted[1];
           result.rotate <= pending;
           result.delta <= delta;
