@@ -496,7 +496,10 @@ The work of the stages is shared with the modules below, which take the types an
      - Weighted sums of the prompts and boundary sums, inside ``wr_trk_join``.
    * - ``wr_trk_combine``, ``wr_trk_combine_math``
      - after 6
-     - The combiner: queue, memories and the steps of an update, and the four shared multipliers, two reciprocals, tables and operand selection that the steps use.
+     - The combiner: queue and the steps of an update, and the four shared multipliers, two reciprocals, tables and operand selection that the steps use.
+   * - ``wr_trk_combine_memories``
+     - after 6
+     - The combiner state with its load and store of word pairs, and the combiner word without its fixed restart amplitude.
 
 ``wr_trk_accum``, ``wr_trk_accum1``, ``wr_trk_loop`` and ``wr_trk_lock`` hold no registers.
 ``wr_trk_loop`` changes no lock field, so ``wr_trk_lock`` takes the loop's next state and adds its own fields to it.
@@ -583,12 +586,13 @@ The restart of both lanes on a burst's first symbol and of lane 1 after an absen
 The estimates do not change after the decision on the reference lane, so both ports write the six pairs in the first six cycles of the weights' steps, and the word is written in the update's last step.
 The combiner reads a channel's estimates only after its own previous store has ended, so a load never meets a store.
 A reset during a store leaves a channel with some new and some old words, which no later update reads, because the channel's next symbol restarts its estimates.
+The combiner word stores no restart amplitude, which is always 2^15, so its 108 bits stay in flops.
 
 Implementation figures
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` the tracker has 217,496 cells, 27,834 of them registers, and 13 SRAM macros (twelve of 256 x 32 bits and one of 512 x 32 bits) in a cell area of 4.45 mm^2.
-The timing estimate meets the 12.5 ns clock by 0.03 ns, on a path from lane 1's state through its prompt's sum into the first stage of the weighted sums.
+With ``make synth DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f`` the tracker has 218,528 cells, 27,834 of them registers, and 13 SRAM macros (twelve of 256 x 32 bits and one of 512 x 32 bits) in a cell area of 4.46 mm^2.
+The timing estimate meets the 12.5 ns clock by 0.14 ns, on a path from the rotator through the prompt's sum into the first stage of the weighted sums.
 The same command on commit 255ba97, which kept lane 1's state and the combiner's state whole in one word a channel, gave 200,171 cells, 23,946 registers and 32 macros of 256 x 32 bits in a cell area of 5.90 mm^2, with 0.02 ns to spare on a path of the combiner.
 Most of the added registers are the combiner word's 3,456 flops, which took five macros while the word was 130 bits wide, and the 896 of lane 1's side state.
 Synthesis keeps no register of the Es/N0 product below bit 8, because those bits are shifted out before the shift by the variance's exponent.
