@@ -1,6 +1,7 @@
 // Tracking-lane test
 
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <deque>
 #include <memory>
@@ -62,6 +63,8 @@ struct Job {
   int profile = 0;               // AGC profile, kNoSteps for none
   double profile_symbol = 0.0;   // burst symbol of its first step
   std::vector<PlanStep> plan;    // the profile's gain steps
+  double profile_turn = 0.0;     // burst symbol of the step furthest from the start gain
+  double profile_end = 0.0;      // burst symbol of the last step
   double noise_min = 60.0;       // lowest tap noise, steps RMS
   double noise_max = 3000.0;     // highest tap noise, steps RMS
   int cell = 0;
@@ -149,6 +152,13 @@ inline std::vector<PlanStep> walk_plan(double block_ms, int level, bool back) {
   return plan;
 }
 
+// Stretches of a frame against its AGC profile: before the first step, stepping away from the
+// start gain, stepping back, the 32 symbols after the last step, and the rest
+enum Stretch { kBefore, kStepAway, kStepBack, kSettle, kAfter, kStretches };
+const char* const kStretchNames[kStretches] = {"before", "stepping away", "stepping back",
+                                               "32 after", "later"};
+constexpr double kSettleSymbols = 32.0;
+
 enum class Outcome { kPending, kDecoded, kNoTiming, kLate, kNoSync, kWrongSync, kLostLock };
 
 struct Channel {
@@ -172,6 +182,8 @@ struct Channel {
   int errors = 0;
   int first_error = -1;
   int last_error = -1;
+  std::array<long, kStretches> stretch_symbols{};
+  std::array<long, kStretches> stretch_errors{};
   int locked = 0;
   int unlocked_after_fade = 0;
   double lol_symbol = -1.0;
@@ -244,6 +256,8 @@ class LaneTest {
       run_lock();
     } else if (mode == "estimates") {
       run_estimates();
+    } else if (mode == "estimates_short") {
+      run_estimates_short();
     } else if (mode == "strong") {
       run_strong();
     } else if (mode == "gain") {
@@ -632,24 +646,40 @@ class LaneTest {
   // tolerance, so that a bias or a wide spread fails before single bursts do.
   // -------------------------------------------------------------------------
   void run_estimates() {
-    const int bursts_per_point = int(plusarg(context_, "bursts", 32));
-    constexpr int kPoints = 5;
-    const double points[kPoints] = {3.0, 7.8, 12.0, 15.0, 20.0};
+    run_estimate_points({3.0, 7.8, 12.0, 15.0, 20.0}, 8, 64, 32, 0.0);
+  }
+
+  // Shortest frames only: an 8-byte payload gives the moments the fewest symbols. At these
+  // points every burst should reach the end of its frame, so at least 95 % must.
+  void run_estimates_short() {
+    if (!tap_filter_) {
+      bench_.error("the short-frame estimates run through the DDC's halfbands and need +ddc=1");
+      return;
+    }
+    run_estimate_points({10.0, 12.0, 14.0, 16.0}, 8, 8, 128, 0.95);
+  }
+
+  void run_estimate_points(const std::vector<double>& point_list, int payload_low,
+                           int payload_high, int default_bursts, double decoded_share) {
+    const int bursts_per_point = int(plusarg(context_, "bursts", uint64_t(default_bursts)));
+    const int point_count = int(point_list.size());
     std::vector<Job> jobs;
     for (int rate : {1, 5}) {
-      for (int point = 0; point < kPoints; ++point) {
+      for (int point = 0; point < point_count; ++point) {
         for (int i = 0; i < bursts_per_point; ++i) {
           Job job;
           job.rate = rate;
           job.timing_block = random_.range(0, 3);
           job.window_end = random_.uniform(16.0, 64.0);
-          job.esn0_db = points[point];
-          job.payload = random_.range(8, 64);
-          job.cell = (rate == 1 ? 0 : kPoints) + point;
+          job.esn0_db = point_list[size_t(point)];
+          job.payload = random_.range(payload_low, payload_high);
+          job.cell = (rate == 1 ? 0 : point_count) + point;
           jobs.push_back(job);
         }
       }
     }
+    bench_.progress("%zu bursts of %d to %d bytes, %d a point and rate", jobs.size(), payload_low,
+                    payload_high, bursts_per_point);
     struct Spread {
       int bursts = 0;
       int decoded = 0;
@@ -660,7 +690,7 @@ class LaneTest {
       int esn0_misses = 0;
       int freq_misses = 0;
     };
-    Spread spread[2 * kPoints];
+    std::vector<Spread> spread(size_t(2 * point_count));
     size_t next = 0;
     size_t finished = 0;
     run_jobs(
@@ -692,15 +722,18 @@ class LaneTest {
           }
           if (std::fabs(error_db) > kEsn0Tolerance) {
             ++t.esn0_misses;
+            bench_.progress("%.1f symbols/s at %.1f dB, %d bytes: Es/N0 read %.2f dB, %+.2f dB off",
+                            symbol_rate(ch.job.rate), ch.job.esn0_db, ch.job.payload,
+                            ch.job.esn0_db + error_db, error_db);
           }
           if (std::fabs(ch.last_word_hz) > limit_hz) {
             ++t.freq_misses;
           }
         });
-    for (int cell = 0; cell < 2 * kPoints; ++cell) {
+    for (int cell = 0; cell < 2 * point_count; ++cell) {
       const Spread& t = spread[cell];
-      const int rate = cell < kPoints ? 1 : 5;
-      const double point_db = points[cell % kPoints];
+      const int rate = cell < point_count ? 1 : 5;
+      const double point_db = point_list[size_t(cell % point_count)];
       const int count = std::max(1, t.decoded);
       const double mean_db = t.sum_db / count;
       const double deviation_db = std::sqrt(std::max(0.0, t.square_db / count - mean_db * mean_db));
@@ -718,6 +751,12 @@ class LaneTest {
                    "%.1f symbols/s at %.1f dB: Es/N0 error |mean| + %.0f x deviation %.2f dB <= "
                    "%.1f dB over %d bursts",
                    symbol_rate(rate), point_db, kSpreadFactor, reach_db, kEsn0Tolerance, t.decoded);
+      if (decoded_share > 0.0) {
+        bench_.check(t.bursts == bursts_per_point && t.decoded >= decoded_share * t.bursts,
+                     "%.1f symbols/s at %.1f dB: %d of %d bursts decoded, at least %.0f %% of %d",
+                     symbol_rate(rate), point_db, t.decoded, t.bursts, 100.0 * decoded_share,
+                     bursts_per_point);
+      }
     }
   }
 
@@ -890,6 +929,15 @@ class LaneTest {
       bench_.progress("the tap gain is exact, and the DDC's gain history is not used");
     }
     top_->gain_from_history = from_history;
+
+    // Narrow a study to some profiles, points and rates by bit masks; the unmasked run is the test
+    const uint64_t profile_mask = plusarg(context_, "profile_mask", ~0ull);
+    const uint64_t point_mask = plusarg(context_, "point_mask", ~0ull);
+    const uint64_t rate_mask = plusarg(context_, "rate_mask", ~0ull);
+    auto selected = [&](size_t rate_index, int profile, int point) {
+      return ((profile_mask >> profile) & 1) && ((point_mask >> point) & 1) &&
+             ((rate_mask >> rate_index) & 1);
+    };
     const int profiles = int(names.size());
     const int cells = int(rates.size()) * profiles * kPoints;
     auto cell_of = [&](int rate_index, int profile, int point) {
@@ -944,8 +992,11 @@ class LaneTest {
             const double span = span_ms * step_symbols(job.rate);
             const double room = std::max(0.0, coded_symbols(job.payload) - span - 64.0);
             job.profile_symbol = kSyncEnd + 32.0 + random_.uniform(0.0, room);
+            mark_profile(job);
             job.cell = cell_of(int(r), profile, point);
-            jobs.push_back(job);
+            if (selected(r, profile, point)) {
+              jobs.push_back(job);
+            }
           }
         }
       }
@@ -969,6 +1020,8 @@ class LaneTest {
       int freq_misses = 0;
       int largest_change = 0;
       int most_changes = 0;
+      std::array<long, kStretches> stretch_symbols{};
+      std::array<long, kStretches> stretch_errors{};
     };
     std::vector<Cell> tally(cells);
     size_t next = 0;
@@ -1005,6 +1058,10 @@ class LaneTest {
           t.symbols += ch.frame_index;
           t.errors += ch.errors;
           t.locked += ch.locked;
+          for (int k = 0; k < kStretches; ++k) {
+            t.stretch_symbols[size_t(k)] += ch.stretch_symbols[size_t(k)];
+            t.stretch_errors[size_t(k)] += ch.stretch_errors[size_t(k)];
+          }
           const double error_db = 10.0 * std::log10(std::max(ch.last_esn0, 1e-6)) - ch.job.esn0_db;
           // Show where a burst's decision errors cluster against its steps, in frame symbols
           if (history_ && ch.errors >= 3 && ch.job.esn0_db >= kBerEsn0Db) {
@@ -1037,7 +1094,12 @@ class LaneTest {
       for (int profile = 0; profile < profiles; ++profile) {
         int largest_change = 0;
         int most_changes = 0;
+        bool any = false;
         for (int point = 0; point < kPoints; ++point) {
+          if (!selected(r, profile, point)) {
+            continue;
+          }
+          any = true;
           const Cell& t = tally[cell_of(int(r), profile, point)];
           largest_change = std::max(largest_change, t.largest_change);
           most_changes = std::max(most_changes, t.most_changes);
@@ -1063,9 +1125,21 @@ class LaneTest {
                        rate, names[profile], points[point], kEsn0Tolerance,
                        2.0 + 0.01 * rate, t.esn0_misses, t.freq_misses);
           if (points[point] == kBerEsn0Db) {
+            std::string stretches;
+            for (int k = 0; k < kStretches; ++k) {
+              char text[96];
+              std::snprintf(text, sizeof text, "%s%s %ld/%ld", k ? ", " : "", kStretchNames[k],
+                            t.stretch_errors[size_t(k)], t.stretch_symbols[size_t(k)]);
+              stretches += text;
+            }
+            bench_.progress("%.1f symbols/s, %s at %.1f dB: decision errors/symbols by stretch: %s",
+                            rate, names[profile], points[point], stretches.c_str());
             bench_.check(ber <= kBerTarget, "%.1f symbols/s, %s: uncoded BER %.2g <= %.0e at "
                          "%.1f dB", rate, names[profile], ber, kBerTarget, kBerEsn0Db);
           }
+        }
+        if (!any) {
+          continue;
         }
         if (history_) {
           bench_.progress("%.1f symbols/s, %s: largest change between two tracking samples %d "
@@ -1657,6 +1731,8 @@ class LaneTest {
     ch.errors = 0;
     ch.first_error = -1;
     ch.last_error = -1;
+    ch.stretch_symbols.fill(0);
+    ch.stretch_errors.fill(0);
     ch.locked = 0;
     ch.lol_symbol = -1.0;
     ch.track_count = 0;
@@ -1680,15 +1756,7 @@ class LaneTest {
     link.fade_symbol = job.fade_symbol;
     link.tap_filter = tap_filter_;
     link.rate = job.rate;
-    if (job.plan.empty()) {
-      const std::vector<int> steps = profile_steps(job.profile);
-      for (size_t k = 0; k < steps.size(); ++k) {
-        link.gain_steps.push_back({job.profile_symbol + double(k) * step_symbols(job.rate), steps[k]});
-      }
-    }
-    for (const auto& step : job.plan) {
-      link.gain_steps.push_back({job.profile_symbol + step.ms * step_symbols(job.rate), step.steps});
-    }
+    link.gain_steps = job_steps(job);
     if (history_) {
       link.gain_code = kGainReset;
     }
@@ -1938,7 +2006,10 @@ class LaneTest {
       }
     } else if (ch.state == kFrame) {
       const bool decided = ch.polarity > 0 ? bit : !bit;
+      const int stretch = stretch_of(ch.job, double(kSyncEnd + ch.frame_index) + 0.5);
+      ++ch.stretch_symbols[size_t(stretch)];
       if (decided != bool(ch.coded[ch.frame_index])) {
+        ++ch.stretch_errors[size_t(stretch)];
         ch.longest_run = std::max(ch.longest_run, ++ch.error_run);
         ++ch.errors;
         if (ch.errors == 1) {
@@ -1965,6 +2036,50 @@ class LaneTest {
         finish_burst(ch, Outcome::kDecoded);
       }
     }
+  }
+
+  // Gain steps of a job in burst symbols, from its profile or its plan
+  static std::vector<GainStep> job_steps(const Job& job) {
+    std::vector<GainStep> steps;
+    if (job.plan.empty()) {
+      const std::vector<int> walk = profile_steps(job.profile);
+      for (size_t k = 0; k < walk.size(); ++k) {
+        steps.push_back({job.profile_symbol + double(k) * step_symbols(job.rate), walk[k]});
+      }
+    }
+    for (const auto& step : job.plan) {
+      steps.push_back({job.profile_symbol + step.ms * step_symbols(job.rate), step.steps});
+    }
+    return steps;
+  }
+
+  // Mark where a job's steps turn back and where they end
+  static void mark_profile(Job& job) {
+    int furthest = 0;
+    for (const GainStep& step : job_steps(job)) {
+      if (std::abs(step.steps) > furthest) {
+        furthest = std::abs(step.steps);
+        job.profile_turn = step.symbol;
+      }
+      job.profile_end = step.symbol;
+    }
+  }
+
+  // Stretch of the frame that a burst symbol falls in, against the job's gain steps
+  static int stretch_of(const Job& job, double symbol) {
+    if (job.plan.empty() && job.profile == kNoSteps) {
+      return kBefore;
+    }
+    if (symbol < job.profile_symbol) {
+      return kBefore;
+    }
+    if (symbol <= job.profile_turn) {
+      return kStepAway;
+    }
+    if (symbol <= job.profile_end) {
+      return kStepBack;
+    }
+    return symbol <= job.profile_end + kSettleSymbols ? kSettle : kAfter;
   }
 
   static uint32_t nco_word(int c) { return 0x10000000u + uint32_t(c) * 0x01000000u; }

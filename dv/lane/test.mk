@@ -61,6 +61,18 @@ lane_estimates_strong_CPP     := dv/lane/lane.cpp
 lane_estimates_strong_ARGS    := +seed=1 +mode=strong +ddc=1
 lane_estimates_strong_TIMEOUT := 600
 
+# Es/N0 of the shortest frames (8-byte payloads) at 10 to 16 dB through the DDC's halfbands,
+# 128 bursts a point and rate. It stays out of the CI set for its run time and joins the tests
+# with FULL=1 or when a goal names it (make run-lane_estimates_short).
+ifneq ($(filter 1,$(FULL))$(filter %lane_estimates_short,$(MAKECMDGOALS)),)
+TESTS += lane_estimates_short
+endif
+lane_estimates_short_TOP     := tb_lane
+lane_estimates_short_F       := dv/lane/tb_lane.f
+lane_estimates_short_CPP     := dv/lane/lane.cpp
+lane_estimates_short_ARGS    := +seed=1 +mode=estimates_short +ddc=1 +max_cycles=600000000
+lane_estimates_short_TIMEOUT := 2400
+
 # Floating-point model of the Es/N0 floor on bursts through the DDC's halfbands,
 # outside the test set (make lane-esn0-floor)
 .PHONY: lane-esn0-floor
