@@ -34,3 +34,11 @@ $(eval $(call tsrch_lanes_test,dead,4))
 # generator's boundary wherever the live lane alone does
 $(eval $(call tsrch_lanes_test,dead_low,5))
 tsrch_lanes_dead_low_ARGS := +seed=5 +test=dead_low +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1
+
+# The dead-lane trios with the shifts that wr_fft's rule gives on each trio's own detecting
+# window, quantized as the search buffer does, at 12 to 16 dB and at 6 to 12 dB
+$(eval $(call tsrch_lanes_test,dead_fft,4))
+tsrch_lanes_dead_fft_ARGS := +seed=4 +test=dead_fft +fft_shifts=1
+
+$(eval $(call tsrch_lanes_test,dead_fft_low,5))
+tsrch_lanes_dead_fft_low_ARGS := +seed=5 +test=dead_fft_low +fft_shifts=1 +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1

@@ -10,6 +10,7 @@
 #include "../lane/lane_bench.h"
 #include "../lane/lane_env.h"
 #include "Vtb_tsrch_lanes.h"
+#include "fft_shift_model.h"
 #include "tsrch_model.h"
 
 using lane::Bench;
@@ -28,6 +29,14 @@ constexpr int kAntennaB = 1;
 constexpr int kAntennaCombined = 2;
 constexpr int kTrios = kChannels / 3;
 constexpr double kDeadGainDb = 13.0;
+
+// Search hits of the dead-lane trios at 1,000 symbols/s: 128-point windows of 4 search samples a
+// symbol, the reset search range, and TIMING 8 symbols (512 frames) after the window's end
+constexpr int kSearchPoints = 128;
+constexpr int kSearchPerSymbol = 4;
+constexpr int kSearchRange = 0x300;
+constexpr double kApplySymbols = 8.0;
+constexpr int kWindowIndex = 6;
 
 enum class Mode { kFull, kShift, kDrop, kDead };
 
@@ -105,6 +114,10 @@ class LanesTest {
     live_low_db_ = double(lane::plusarg(context_, "live_low_db", 12));
     live_high_db_ = double(lane::plusarg(context_, "live_high_db", 16));
     judge_truth_ = lane::plusarg(context_, "judge_truth", 0) != 0;
+    fft_shifts_ = lane::plusarg(context_, "fft_shifts", 0) != 0;
+    if (fft_shifts_) {
+      bench_.progress("lane shifts from the rule of wr_fft on each trio's detecting window");
+    }
     for (int c = 0; c < kChannels; ++c) {
       channels_[size_t(c)].wait_slots = random_.range(1, 40);
     }
@@ -194,8 +207,16 @@ class LanesTest {
                         "boundaries equal to the live lane's alone, %llu with both lanes unweighted",
                         kDeadGainDb, live_low_db_, live_high_db_, ull(trios_), ull(trios_equal_),
                         ull(trios_unweighted_equal_));
-        bench_.progress("dead lane's noise after its shift: %.2f to %.2f times the live lane's "
-                        "(limits 0.5 and 2)", worst_after_[0], worst_after_[1]);
+        if (fft_shifts_) {
+          bench_.progress("dead lane's floor after its shift: %.2f to %.2f times the live lane's "
+                          "(limits 0.5 and 2); its noise %.2f to %.2f times, above 2 in %llu "
+                          "bursts; live lane shifted in %llu bursts; quantizer scales seen 0x%02x",
+                          worst_after_[0], worst_after_[1], worst_noise_[0], worst_noise_[1],
+                          ull(noise_over_two_), ull(live_shifted_), scales_seen_);
+        } else {
+          bench_.progress("dead lane's noise after its shift: %.2f to %.2f times the live lane's "
+                          "(limits 0.5 and 2)", worst_after_[0], worst_after_[1]);
+        }
         if (judge_truth_) {
           bench_.progress("live lane alone more than a sample from the generator's boundary in "
                           "%llu bursts", ull(alone_missed_));
@@ -448,6 +469,87 @@ class LanesTest {
   // the hit's peak bins out
   static double noise_floor(const Link& link) { return 2.0 * link.noise_rms * link.noise_rms; }
 
+  // Search samples of one lane from a restart through its detecting window, through the search
+  // buffer's quantizer. The search tap carries the tracking tap's white noise at a quarter of
+  // its power, and the carrier at the same amplitude.
+  fftshift::LaneWindow search_window(const Link& link, const std::vector<uint8_t>& bits,
+                                     double window_end, Random& noise) {
+    constexpr int kHop = kSearchPoints / 2;
+    const int last = fftshift::kSettleSamples + kSearchPoints + kWindowIndex * kHop;
+    const int first_of_window = last - kSearchPoints + 1;
+    const double rms = link.noise_rms / 2.0;
+    const double amplitude = std::sqrt(std::pow(10.0, link.esn0_db / 10.0) * 2.0 *
+                                       link.noise_rms * link.noise_rms / lane::kSamplesPerSymbol);
+    fftshift::Quantizer quantizer(kHop);
+    fftshift::LaneWindow window;
+    for (int sample = 1; sample <= last; ++sample) {
+      const double t = window_end - double(last - sample) / kSearchPerSymbol;
+      double xi = rms * noise.gauss();
+      double xq = rms * noise.gauss();
+      const int symbol = int(std::floor(t));
+      if (symbol >= 0 && symbol < int(bits.size())) {
+        const double value = bits[size_t(symbol)] ? -amplitude : amplitude;
+        const double theta = 2.0 * M_PI *
+            (link.phase + link.freq_cycles * (t * lane::kSamplesPerSymbol - link.timing_phase));
+        xi += value * std::cos(theta);
+        xq += value * std::sin(theta);
+      }
+      if (sample == first_of_window) {
+        window.scale_first = quantizer.scale();
+      } else if (sample == first_of_window + kHop) {
+        window.scale_second = quantizer.scale();
+      }
+      const auto clamp = [](double v) {
+        return int(std::min(32767L, std::max(-32768L, std::lround(v))));
+      };
+      const std::complex<int> q = quantizer.take(clamp(xi), clamp(xq));
+      if (sample >= first_of_window) {
+        window.samples.push_back(q);
+      }
+    }
+    return window;
+  }
+
+  // Lane shifts of the trio's detecting window by the rule of wr_fft, checked against the
+  // interface's bound on the dead lane's noise after its shift, measured by the hit's floors
+  std::array<int, 2> hit_shifts(int trio, const Link& live, const Link& silent, int dead,
+                                const std::vector<uint8_t>& bits, double window_end) {
+    Random noise(random_.next());
+    std::array<fftshift::LaneWindow, 2> windows;
+    windows[size_t(dead)] = search_window(silent, bits, window_end, noise);
+    windows[size_t(1 - dead)] = search_window(live, bits, window_end, noise);
+    const fftshift::Result hit = fftshift::window_shifts(windows, kSearchRange);
+    if (hit.weighted != 3) {
+      bench_.error("trio %d: the hit weights lanes %d, not both", trio, hit.weighted);
+      return {0, 0};
+    }
+    const auto& dead_lane = hit.lanes[size_t(dead)];
+    const auto& live_lane = hit.lanes[size_t(1 - dead)];
+    const int dead_shift = hit.shift[size_t(dead)];
+    const int live_shift = hit.shift[size_t(1 - dead)];
+    const double by_floor = std::ldexp(dead_lane.floor_tap / live_lane.floor_tap, live_shift - dead_shift);
+    const double by_noise = std::ldexp(noise_floor(silent) / noise_floor(live), live_shift - dead_shift);
+    worst_after_[0] = std::min(worst_after_[0], by_floor);
+    worst_after_[1] = std::max(worst_after_[1], by_floor);
+    worst_noise_[0] = std::min(worst_noise_[0], by_noise);
+    worst_noise_[1] = std::max(worst_noise_[1], by_noise);
+    scales_seen_ |= 1u << windows[size_t(dead)].scale_second;
+    scales_seen_ |= 1u << windows[size_t(1 - dead)].scale_second;
+    if (dead_shift < fftshift::kShiftLimit && (by_floor < 0.5 || by_floor > 2.0)) {
+      bench_.error("trio %d: dead lane's floor %.2f times the live lane's after shifts of %d and %d",
+                   trio, by_floor, dead_shift, live_shift);
+    }
+    if (by_noise > 2.0) {
+      ++noise_over_two_;
+      bench_.progress("trio %d: window ending at burst symbol %.1f, live lane at %.1f dB: dead lane's "
+                      "noise %.2f times the live lane's after shifts of %d and %d (floors %.3g and "
+                      "%.3g against noise %.3g and %.3g)", trio, window_end, live.esn0_db, by_noise,
+                      dead_shift, live_shift, dead_lane.floor_tap, live_lane.floor_tap,
+                      noise_floor(silent) / 4.0 * kSearchPoints, noise_floor(live) / 4.0 * kSearchPoints);
+    }
+    return hit.shift;
+  }
+
   // Start the three channels of a trio on the same streams
   void start_trio(int trio) {
     const double live_esn0 = random_.uniform(live_low_db_, live_high_db_);
@@ -471,16 +573,29 @@ class LanesTest {
     silent.noise_rms = dead_rms;
     const uint64_t live_seed = random_.next();
     const uint64_t dead_seed = random_.next();
-    const int shift = leading_one(noise_floor(silent)) - leading_one(noise_floor(live));
-    ++dead_shift_[size_t(std::min(std::max(shift, 0), 7))];
+    std::array<int, 2> shifts = {0, 0};
+    if (fft_shifts_) {
+      // Detect in a window that ends 16 to 64 symbols into the burst, as the search does
+      const double window_end = random_.uniform(16.0, 64.0);
+      live.timing_phase = (window_end + kApplySymbols) * lane::kSamplesPerSymbol;
+      silent.timing_phase = live.timing_phase;
+      shifts = hit_shifts(trio, live, silent, dead, bits, window_end);
+    } else {
+      shifts[size_t(dead)] = leading_one(noise_floor(silent)) - leading_one(noise_floor(live));
 
-    // The dead lane's noise after its shift must lie within a factor of 2 of the live lane's
-    const double after = noise_floor(silent) / noise_floor(live) / std::ldexp(1.0, shift);
-    worst_after_[0] = std::min(worst_after_[0], after);
-    worst_after_[1] = std::max(worst_after_[1], after);
-    if (after < 0.5 || after > 2.0) {
-      bench_.error("trio %d: dead lane's noise %.2f times the live lane's after a shift of %d", trio,
-                   after, shift);
+      // The dead lane's noise after its shift must lie within a factor of 2 of the live lane's
+      const double after =
+          noise_floor(silent) / noise_floor(live) / std::ldexp(1.0, shifts[size_t(dead)]);
+      worst_after_[0] = std::min(worst_after_[0], after);
+      worst_after_[1] = std::max(worst_after_[1], after);
+      if (after < 0.5 || after > 2.0) {
+        bench_.error("trio %d: dead lane's noise %.2f times the live lane's after a shift of %d",
+                     trio, after, shifts[size_t(dead)]);
+      }
+    }
+    ++dead_shift_[size_t(std::min(std::max(shifts[size_t(dead)], 0), 7))];
+    if (shifts[size_t(1 - dead)] > 0) {
+      ++live_shifted_;
     }
 
     for (int role = 0; role < 3; ++role) {
@@ -501,7 +616,7 @@ class LanesTest {
       ch.lane_weighted = role == 0 ? 1 : 3;
       ch.lane_shift = {0, 0};
       if (role == 1) {
-        ch.lane_shift[size_t(dead)] = shift;
+        ch.lane_shift = shifts;
       }
       const int live_lane = role == 0 ? 0 : 1 - dead;
       ch.lanes[size_t(live_lane)].pattern = Pattern::kBurst;
@@ -731,6 +846,11 @@ class LanesTest {
   std::array<double, 2> worst_after_{1e9, 0.0};
   bool judge_truth_ = false;
   uint64_t alone_missed_ = 0;
+  bool fft_shifts_ = false;
+  std::array<double, 2> worst_noise_{1e9, 0.0};
+  uint64_t noise_over_two_ = 0;
+  uint64_t live_shifted_ = 0;
+  unsigned scales_seen_ = 0;
 };
 
 }  // namespace
@@ -745,13 +865,13 @@ int main(int argc, char** argv) {
     mode = Mode::kShift;
   } else if (test == "drop") {
     mode = Mode::kDrop;
-  } else if (test == "dead" || test == "dead_low") {
+  } else if (test == "dead" || test == "dead_low" || test == "dead_fft" || test == "dead_fft_low") {
     mode = Mode::kDead;
   }
   const std::string name = "tsrch_lanes_" + test;
   auto top = std::make_unique<Vtb_tsrch_lanes>(context.get());
   Bench bench(context.get(), name.c_str(), 200000000ull);
-  if (test != "full" && test != "shift" && test != "drop" && test != "dead" && test != "dead_low") {
+  if (mode == Mode::kFull && test != "full") {
     bench.error("unknown test %s", test.c_str());
     return bench.finish();
   }
