@@ -235,7 +235,7 @@ constexpr int kTentativeOffset = 15;
 constexpr int kNormBits = 8;          // a symbol at the mean amplitude reads 256
 constexpr int kNormW = 12;            // normalised values saturate to 12 bits
 constexpr int kAmplitudeShift = 4;    // amplitude average, 16 symbols
-constexpr int kMomentShiftMax = 10;   // Es/N0 moments: running mean, then 1,024 symbols
+constexpr int kMomentWeightMax = 1024;  // Es/N0 moments: running mean, then 1,024 symbols
 constexpr int kMomentCountMax = 1023;
 constexpr int kMuFraction = 18;       // fraction bits of the first moment
 constexpr int kM2Fraction = 12;       // and of the second
@@ -306,6 +306,22 @@ inline int64_t learn_losses(TransitionLosses& losses, int64_t held_abs, bool lea
   losses.lead = saturate(losses.lead + floor_shift((lead ? -residual : residual) + 64, kLossStep), kLossW);
   losses.trail = saturate(losses.trail + floor_shift((trail ? -residual : residual) + 64, kLossStep), kLossW);
   return std::max<int64_t>(0, value);
+}
+
+// One step of an Es/N0 moment towards x, weighed by about 1 / n with n = min(count + 1, 1,024):
+// 2^-e times 1, 3/4, 5/8 or 9/16 by the two bits of n below its leading one
+inline int64_t moment_step(int64_t moment, int64_t x, int count) {
+  const int n = std::min(count + 1, kMomentWeightMax);
+  const int e = leading_one(uint64_t(n));
+  const int j = (e >= 2 ? n >> (e - 2) : n << (2 - e)) & 3;
+  const int64_t d = x - moment;
+  auto term = [d](int shift) { return floor_shift(d + (int64_t(1) << (shift - 1)), shift); };
+  switch (j) {
+    case 0: return moment + term(e);
+    case 1: return moment + term(e) - term(e + 2);
+    case 2: return moment + term(e + 1) + term(e + 3);
+    default: return moment + term(e + 1) + term(e + 4);
+  }
 }
 
 struct TrkParams {
@@ -555,10 +571,8 @@ class TrkModel {
           ++longest_average_symbols_;
         }
         // Weigh the new symbol by about 1 / (count + 1), at least 1/1,024
-        const int shift = std::min(leading_one(uint64_t(c.moment_count) + 1), kMomentShiftMax);
-        const int64_t half = int64_t(1) << (shift - 1);
-        c.mu += floor_shift((value << (kMuFraction - 1)) - c.mu + half, shift);
-        c.m2 += floor_shift(((value * value) << (kM2Fraction - 2)) - c.m2 + half, shift);
+        c.mu = moment_step(c.mu, value << (kMuFraction - 1), c.moment_count);
+        c.m2 = moment_step(c.m2, (value * value) << (kM2Fraction - 2), c.moment_count);
         c.moment_count = std::min(c.moment_count + 1, kMomentCountMax);
       } else if (c.moment_count < kMomentHoldoff) {
         // Wait for the amplitude average to settle, so its transient stays out of the moments

@@ -681,10 +681,8 @@ class CombModel {
       c.held_abs = abs_re;
       c.held_lead = trail;
       if (c.moments_valid) {
-        const int mshift = std::min(leading_one(uint64_t(c.moment_count) + 1), lane::kMomentShiftMax);
-        const int64_t half = int64_t(1) << (mshift - 1);
-        c.mu += floor_shift((value << (lane::kMuFraction - 1)) - c.mu + half, mshift);
-        c.m2 += floor_shift(((value * value) << (lane::kM2Fraction - 2)) - c.m2 + half, mshift);
+        c.mu = lane::moment_step(c.mu, value << (lane::kMuFraction - 1), c.moment_count);
+        c.m2 = lane::moment_step(c.m2, (value * value) << (lane::kM2Fraction - 2), c.moment_count);
         c.moment_count = std::min(c.moment_count + 1, lane::kMomentCountMax);
       } else if (c.moment_count < lane::kMomentHoldoff) {
         c.moment_count += 1;
