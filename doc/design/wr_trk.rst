@@ -71,7 +71,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Loss of lock
      - In TRACK and FRAME, ``lock_windows`` consecutive windows below the threshold send ``EV_LOSS_OF_LOCK``, once per burst. ``lock_windows`` = 0 turns the report off.
    * - Es/N0 moments
-     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + (L if a transition leads the symbol) + (T if one trails it) is taken one symbol late, once the next decision is known, and L and T are the symbol's transition losses learned from the burst (below). They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs 2^-s, s = min(floor(log2(count + 1)), 10), which is a running mean at first and a 1,024-symbol average later, with rounding to nearest.
+     - Mean of v (mu) with 18 fraction bits and mean of v^2 (m2) with 12, where v = \|Re P_n\| + (L if a transition leads the symbol) + (T if one trails it) is taken one symbol late, once the next decision is known, and L and T are the symbol's transition losses learned from the burst (below). They start 48 symbols after the start of TRACK, so that the amplitude average has settled. A new symbol weighs about 1 / (count + 1), and 1/1,024 once the count has reached 1,023, which is a running mean at first and a 1,024-symbol average later. The weight and its rounding are given under Es/N0 estimate.
    * - Transition losses
      - L (leading side) and T (trailing side) are signed 15-bit values with 8 fraction bits. They restart as the moments start and are updated at every symbol that enters the moments, as given under Es/N0 estimate.
    * - Es/N0
@@ -109,6 +109,36 @@ The shifts are arithmetic (rounded toward minus infinity).
 The losses are not learned before the moments start, for two reasons.
 The preamble holds a single class of symbol (no transition in the carrier, two in the alternating symbols), which the fit cannot split, and the window may still be pulling in from the timing search's boundary, with transitions inside it.
 Either would leave L and T far off when the moments start, and a short frame would not outlast the error.
+
+The moments count their symbols from 1 at the start, and the count saturates at 1,023.
+Each later symbol moves each moment m by a step of about (x - m) / n, where x is the symbol's value in the moment's own units (the moment value of step 2 with 18 fraction bits for mu, its square with 12 for m2) and n = min(count + 1, 1,024) with the count before the symbol.
+With e = floor(log2 n) and j the two bits of n below its leading one (zeros where n has fewer bits), the step is formed from d = x - m as in the table, and the moment takes m plus the step.
+Every shift is arithmetic (rounded toward minus infinity), and each term carries its own rounding constant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - Weight
+     - Step
+   * - 0
+     - 2^-e
+     - (d + 2^(e-1)) >>> e
+   * - 1
+     - 3/4 x 2^-e
+     - ((d + 2^(e-1)) >>> e) - ((d + 2^(e+1)) >>> (e + 2))
+   * - 2
+     - 5/8 x 2^-e
+     - ((d + 2^e) >>> (e + 1)) + ((d + 2^(e+2)) >>> (e + 3))
+   * - 3
+     - 9/16 x 2^-e
+     - ((d + 2^e) >>> (e + 1)) + ((d + 2^(e+3)) >>> (e + 4))
+
+n is at least 2, so e is at least 1.
+The weight is exact where n is a power of two and within a quarter of 1 / n elsewhere.
+An 8-byte frame leaves about 220 to 280 symbols to the moments, and the spread of their variance, about sqrt(2 / N) for N equally weighted symbols, sets the spread of the estimate.
+With these weights the moments of such a frame are worth 99 % of its symbols.
+With a weight of 2^-e alone, as in the earlier design, the newest symbols weighed up to twice as much as the oldest, the moments were worth 85 to 88 % of the symbols, and the spread of the estimate was about 8 % wider.
 
 The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
 Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
