@@ -21,14 +21,20 @@ module wr_trk_moments
   localparam logic signed [RESIDUAL_W-1:0] MAX_LOSS = RESIDUAL_W'((1 << (LOSS_W - 1)) - 1);
   localparam logic signed [RESIDUAL_W-1:0] MIN_LOSS = -RESIDUAL_W'(1 << (LOSS_W - 1));
 
+  // Moment steps, as wide as the second moment's
+  localparam int unsigned MOMENT_STEP_W = M2_W + 10;
+
   // Stage 9 moment step
   logic           [            MU_W-1:0] s9_mu_next;
   logic           [  MOMENT_COUNT_W-1:0] s9_count_next;
   logic           [                 3:0] s9_moment_shift;
+  logic           [                 1:0] s9_moment_fraction;
   logic                                  s9_trail;
   logic           [  MOMENT_VALUE_W-1:0] s9_moment_value;
   moment_action_e                        s9_moment_action;
-  logic signed    [            MU_W+1:0] moment_half;
+  logic           [            MU_W-1:0] mu_value;
+  logic signed    [   MOMENT_STEP_W-1:0] mu_difference;
+  logic           [            MU_W-1:0] mu_step;
 
   // Stage 9 transition losses
   logic                                  s9_loss_restart;
@@ -52,15 +58,46 @@ module wr_trk_moments
   // Stages 10 and 11: second moment
   moments_t                              s10_moments;
   logic           [                 3:0] s10_moment_shift;
+  logic           [                 1:0] s10_moment_fraction;
   moment_action_e                        s10_moment_action;
   moments_t                              s11_moments;
   logic           [                 3:0] s11_moment_shift;
+  logic           [                 1:0] s11_moment_fraction;
   moment_action_e                        s11_moment_action;
   logic signed    [2*MOMENT_VALUE_W+1:0] re_square;
   logic           [            M2_W+8:0] re_square_scaled;
-  logic signed    [            M2_W+9:0] moment_half_late;
+  logic signed    [   MOMENT_STEP_W-1:0] m2_difference;
+  logic           [            M2_W-1:0] m2_step;
 
-  assign moment_half = (MU_W + 2)'(1) << (s9_moment_shift - 1'b1);
+  // Weigh a difference by 2^-shift times 1, 3/4, 5/8 or 9/16, each term rounded on its own
+  function automatic logic signed [MOMENT_STEP_W-1:0] weighted_step(
+      input logic signed [MOMENT_STEP_W-1:0] difference, input logic [3:0] shift,
+      input logic [1:0] fraction);
+    logic        [              4:0] first_shift;
+    logic        [              4:0] second_shift;
+    logic signed [MOMENT_STEP_W-1:0] first_half;
+    logic signed [MOMENT_STEP_W-1:0] second_half;
+    logic signed [MOMENT_STEP_W-1:0] first_term;
+    logic signed [MOMENT_STEP_W-1:0] second_term;
+    case (fraction)
+      2'd0, 2'd1: first_shift = {1'b0, shift};
+      default:    first_shift = {1'b0, shift} + 5'd1;
+    endcase
+    case (fraction)
+      2'd1:    second_shift = {1'b0, shift} + 5'd2;
+      2'd2:    second_shift = {1'b0, shift} + 5'd3;
+      default: second_shift = {1'b0, shift} + 5'd4;
+    endcase
+    first_half  = MOMENT_STEP_W'(1) <<< (first_shift - 5'd1);
+    second_half = MOMENT_STEP_W'(1) <<< (second_shift - 5'd1);
+    first_term  = (difference + first_half) >>> first_shift;
+    second_term = (difference + second_half) >>> second_shift;
+    case (fraction)
+      2'd0:    return first_term;
+      2'd1:    return first_term - second_term;
+      default: return first_term + second_term;
+    endcase
+  endfunction
 
   // Restart the losses as the moments start, and learn them only while the moments run
   assign s9_loss_restart = !s9_moments.valid &&
@@ -118,7 +155,12 @@ module wr_trk_moments
         s9_moment_shift = 4'(bit_index);
       end
     end
+    s9_moment_fraction = 2'({count_plus, 2'b00} >> s9_moment_shift);
   end
+
+  assign mu_value = MU_W'(s9_moment_value) << (MU_FRACTION - 1);
+  assign mu_difference = MOMENT_STEP_W'(mu_value) - MOMENT_STEP_W'(s9_moments.mu);
+  assign mu_step = MU_W'(weighted_step(mu_difference, s9_moment_shift, s9_moment_fraction));
 
   // Start the moments once the amplitude average has settled, then average with rounding
   always_comb begin
@@ -129,9 +171,7 @@ module wr_trk_moments
     if (symbol_end) begin
       if (s9_moments.valid) begin
         s9_moment_action = MOMENT_UPDATE;
-        s9_mu_next = s9_moments.mu +
-            MU_W'(($signed({1'b0, MU_W'(s9_moment_value) << (MU_FRACTION - 1)}) -
-                   $signed({1'b0, s9_moments.mu}) + moment_half) >>> s9_moment_shift);
+        s9_mu_next = s9_moments.mu + mu_step;
         s9_count_next = (s9_moments.count == '1) ? s9_moments.count : s9_moments.count + 1'b1;
       end else if (s9_moments.count < MOMENT_COUNT_W'(MOMENT_HOLDOFF)) begin
         s9_moment_action = MOMENT_HOLD;
@@ -157,11 +197,13 @@ module wr_trk_moments
       s10_moments.held_abs  <= abs_norm_i;
       s10_moments.held_lead <= s9_trail;
     end
-    s10_moment_shift  <= s9_moment_shift;
-    s10_moment_action <= s9_moment_action;
-    s11_moments       <= s10_moments;
-    s11_moment_shift  <= s10_moment_shift;
-    s11_moment_action <= s10_moment_action;
+    s10_moment_shift    <= s9_moment_shift;
+    s10_moment_fraction <= s9_moment_fraction;
+    s10_moment_action   <= s9_moment_action;
+    s11_moments         <= s10_moments;
+    s11_moment_shift    <= s10_moment_shift;
+    s11_moment_fraction <= s10_moment_fraction;
+    s11_moment_action   <= s10_moment_action;
   end
 
   // Stage 11: square the moment value and write the second moment
@@ -176,15 +218,14 @@ module wr_trk_moments
   );
 
   assign re_square_scaled = (M2_W + 9)'($unsigned(re_square)) << (M2_FRACTION - 2);
-  assign moment_half_late = (M2_W + 10)'(1) << (s11_moment_shift - 1'b1);
+  assign m2_difference = $signed({1'b0, re_square_scaled}) - $signed({10'b0, s11_moments.m2});
+  assign m2_step = M2_W'(weighted_step(m2_difference, s11_moment_shift, s11_moment_fraction));
 
   always_comb begin
     s11_moments_next = s11_moments;
     case (s11_moment_action)
       MOMENT_UPDATE: begin
-        s11_moments_next.m2 = s11_moments.m2 +
-            M2_W'(($signed({1'b0, re_square_scaled}) - $signed({10'b0, s11_moments.m2}) +
-                   $signed(moment_half_late)) >>> s11_moment_shift);
+        s11_moments_next.m2 = s11_moments.m2 + m2_step;
       end
       MOMENT_START: begin
         s11_moments_next.valid = 1'b1;
