@@ -34,3 +34,8 @@ $(eval $(call tsrch_lanes_test,dead,4))
 # generator's boundary wherever the live lane alone does
 $(eval $(call tsrch_lanes_test,dead_low,5))
 tsrch_lanes_dead_low_ARGS := +seed=5 +test=dead_low +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1
+
+# Floating-point model of the timing search's combining metrics, outside the test set
+.PHONY: tsrch-combine-study
+tsrch-combine-study:
+	python3 dv/tsrch/combine_study.py --trials 4000 --seed 1
