@@ -270,7 +270,7 @@ Pipeline and cycle budget
    * - 5
      - Form E, D and Z, add them to the partial sums and slide the totals.
    * - 6
-     - Form m.
+     - Write the offset word, lane 1's sums word and a completed block's sums. Form m.
    * - 7
      - Scale m to c.
    * - 8
@@ -278,9 +278,9 @@ Pipeline and cycle budget
    * - 9
      - Update the running best and sum.
    * - 10
-     - Test, queue an event, write the channel, offset and sums words, the block sums and the count back.
+     - Test, queue an event, write the channel word and the count back.
 
-The channel's context is written back 10 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
+The channel's context is written back by 10 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
 Lane 1's moving sums and history are final in cycle 2 and are written back then, so they need no stage registers beyond it.
 A single-lane channel takes the same path with M = T, so its events leave at the same cycle as a combined channel's.
 The checker asserts that no tap arrives while its channel's update is in flight.

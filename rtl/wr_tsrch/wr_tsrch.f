@@ -1,2 +1,3 @@
 // Symbol timing search
+wr_tsrch_metric.sv
 wr_tsrch.sv
