@@ -283,6 +283,7 @@ Pipeline and cycle budget
 The channel's context is written back by 10 cycles after its tap, far inside the 1,088 cycles before the channel's next tap.
 Lane 1's moving sums and history are final in cycle 2 and are written back then, so they need no stage registers beyond it.
 A single-lane channel takes the same path with M = T, so its events leave at the same cycle as a combined channel's.
+``wr_tsrch_energy`` holds the eight multipliers and forms E, D and Z, and ``wr_tsrch_metric`` holds cycles 6 to 8.
 The checker asserts that no tap arrives while its channel's update is in flight.
 
 Memories

@@ -33,9 +33,7 @@ module wr_tsrch
   localparam int unsigned METRIC_W = TOTAL_W + 1;
   localparam int unsigned SUM_W = METRIC_W + 4;
   localparam int unsigned DIFFERENCE_W = LANE_ENERGY_W + 1;
-  localparam int unsigned CROSS_SUM_W = SQUARE_W + 1;
-  localparam int unsigned CROSS_W = CROSS_SUM_W - ENERGY_SHIFT;
-  localparam int unsigned CROSS_ROUND = 1 << (ENERGY_SHIFT - 1);
+  localparam int unsigned CROSS_W = SQUARE_W + 1 - ENERGY_SHIFT;
   localparam int unsigned TEST_W = SUM_W + 5;
   localparam int unsigned OFFSET_ADDR_W = CHANNEL_W + OFFSET_W;
   localparam int unsigned BLOCK_ADDR_W = CHANNEL_W + OFFSET_W + SLOT_W;
@@ -285,23 +283,7 @@ module wr_tsrch
   logic signed        [           MOVING_W-1:0] s2_lane1_moving_i;
   logic signed        [           MOVING_W-1:0] s2_lane1_moving_q;
 
-  // Energy, difference and cross product
-  logic signed        [           SQUARE_W-1:0] square_i;
-  logic signed        [           SQUARE_W-1:0] square_q;
-  logic signed        [           SQUARE_W-1:0] lane1_square_i;
-  logic signed        [           SQUARE_W-1:0] lane1_square_q;
-  logic signed        [           SQUARE_W-1:0] cross_ii;
-  logic signed        [           SQUARE_W-1:0] cross_qq;
-  logic signed        [           SQUARE_W-1:0] cross_qi;
-  logic signed        [           SQUARE_W-1:0] cross_iq;
-  logic               [             SQUARE_W:0] power;
-  logic               [             SQUARE_W:0] lane1_power;
-  logic signed        [        CROSS_SUM_W-1:0] cross_sum_i;
-  logic signed        [        CROSS_SUM_W-1:0] cross_sum_q;
-  logic               [      LANE_ENERGY_W-1:0] lane0_energy;
-  logic               [      LANE_ENERGY_W-1:0] lane1_energy;
-  logic               [      LANE_ENERGY_W-1:0] lane0_weighted;
-  logic               [      LANE_ENERGY_W-1:0] lane1_weighted;
+  // Energy, difference and cross product of the sample
   logic               [           ENERGY_W-1:0] energy;
   logic signed        [       DIFFERENCE_W-1:0] difference;
   logic signed        [            CROSS_W-1:0] cross_i;
@@ -644,86 +626,25 @@ module wr_tsrch
     end
   end
 
-  // Stages 4 and 5: square the reduced sums
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_square_i (
-      .clk    (clk),
-      .a      (s3_reduced_i),
-      .b      (s3_reduced_i),
-      .product(square_i)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_square_q (
-      .clk    (clk),
-      .a      (s3_reduced_q),
-      .b      (s3_reduced_q),
-      .product(square_q)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_lane1_square_i (
-      .clk    (clk),
-      .a      (s3_lane1_reduced_i),
-      .b      (s3_lane1_reduced_i),
-      .product(lane1_square_i)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_lane1_square_q (
-      .clk    (clk),
-      .a      (s3_lane1_reduced_q),
-      .b      (s3_lane1_reduced_q),
-      .product(lane1_square_q)
-  );
-
-  // Cross products of lane 0 with lane 1's conjugate
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_cross_ii (
-      .clk    (clk),
-      .a      (s3_reduced_i),
-      .b      (s3_lane1_reduced_i),
-      .product(cross_ii)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_cross_qq (
-      .clk    (clk),
-      .a      (s3_reduced_q),
-      .b      (s3_lane1_reduced_q),
-      .product(cross_qq)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_cross_qi (
-      .clk    (clk),
-      .a      (s3_reduced_q),
-      .b      (s3_lane1_reduced_i),
-      .product(cross_qi)
-  );
-
-  wr_mult #(
-      .A_W(TAP_W),
-      .B_W(TAP_W)
-  ) u_cross_iq (
-      .clk    (clk),
-      .a      (s3_reduced_i),
-      .b      (s3_lane1_reduced_q),
-      .product(cross_iq)
+  // Stages 4 to 6: square and cross the reduced sums, then weigh them
+  wr_tsrch_energy #(
+      .ENERGY_SHIFT (ENERGY_SHIFT),
+      .LANE_ENERGY_W(LANE_ENERGY_W),
+      .ENERGY_W     (ENERGY_W),
+      .DIFFERENCE_W (DIFFERENCE_W),
+      .CROSS_W      (CROSS_W)
+  ) u_energy (
+      .clk       (clk),
+      .lane0_i   (s3_reduced_i),
+      .lane0_q   (s3_reduced_q),
+      .lane1_i   (s3_lane1_reduced_i),
+      .lane1_q   (s3_lane1_reduced_q),
+      .take      (s5_tag.weight.take),
+      .shift     (s5_tag.weight.shift),
+      .energy    (energy),
+      .difference(difference),
+      .cross_i   (cross_i),
+      .cross_q   (cross_q)
   );
 
   always_ff @(posedge clk) begin
@@ -764,22 +685,6 @@ module wr_tsrch
   end
 
   // Stage 6: add the energy, difference and cross product to the offset and slide the totals
-  assign power = {1'b0, square_i} + {1'b0, square_q};
-  assign lane1_power = {1'b0, lane1_square_i} + {1'b0, lane1_square_q};
-  assign lane0_energy = LANE_ENERGY_W'(power >> ENERGY_SHIFT);
-  assign lane1_energy = LANE_ENERGY_W'(lane1_power >> ENERGY_SHIFT);
-
-  // Scale each lane by its floor relative to the lower one
-  assign lane0_weighted = s5_tag.weight.take[0] ? lane0_energy >> s5_tag.weight.shift[0] : '0;
-  assign lane1_weighted = s5_tag.weight.take[1] ? lane1_energy >> s5_tag.weight.shift[1] : '0;
-  assign energy = ENERGY_W'(lane0_weighted) + ENERGY_W'(lane1_weighted);
-  assign difference = $signed({1'b0, lane0_weighted}) - $signed({1'b0, lane1_weighted});
-
-  // Round the cross product to the energies' scale, halves up
-  assign cross_sum_i = CROSS_SUM_W'(cross_ii) + CROSS_SUM_W'(cross_qq) + CROSS_SUM_W'(CROSS_ROUND);
-  assign cross_sum_q = CROSS_SUM_W'(cross_qi) - CROSS_SUM_W'(cross_iq) + CROSS_SUM_W'(CROSS_ROUND);
-  assign cross_i = (s5_tag.weight.take == 2'b11) ? CROSS_W'(cross_sum_i >>> ENERGY_SHIFT) : '0;
-  assign cross_q = (s5_tag.weight.take == 2'b11) ? CROSS_W'(cross_sum_q >>> ENERGY_SHIFT) : '0;
   assign s5_lane1_sample = '{
           difference: PARTIAL_W'(difference),
           cross_i: PARTIAL_W'(cross_i),
