@@ -42,6 +42,7 @@ tsrch_lanes_dead_fft_ARGS := +seed=4 +test=dead_fft +fft_shifts=1
 
 $(eval $(call tsrch_lanes_test,dead_fft_low,5))
 tsrch_lanes_dead_fft_low_ARGS := +seed=5 +test=dead_fft_low +fft_shifts=1 +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1
+
 # Floating-point model of the timing search's combining metrics, outside the test set
 .PHONY: tsrch-combine-study
 tsrch-combine-study:

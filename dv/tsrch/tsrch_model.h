@@ -204,7 +204,7 @@ class Model {
                                       std::llabs(off.sums[kCrossQ].total));
           const int64_t c = (m * ((s & 1) ? kRootHalf : 256)) >> (7 + (s >> 1));
           metric = total + magnitude(std::llabs(off.sums[kDifference].total), c);
-          peaks_.cross = std::max({peaks_.cross, std::llabs(off.sums[kCrossI].total),
+          peaks_.cross = std::max<int64_t>({peaks_.cross, std::llabs(off.sums[kCrossI].total),
                                    std::llabs(off.sums[kCrossQ].total)});
         }
         peaks_.total = std::max(peaks_.total, total);
