@@ -934,6 +934,7 @@ class LaneTest {
     const uint64_t profile_mask = plusarg(context_, "profile_mask", ~0ull);
     const uint64_t point_mask = plusarg(context_, "point_mask", ~0ull);
     const uint64_t rate_mask = plusarg(context_, "rate_mask", ~0ull);
+    const double noise_rms = double(plusarg(context_, "noise_rms", 0));
     auto selected = [&](size_t rate_index, int profile, int point) {
       return ((profile_mask >> profile) & 1) && ((point_mask >> point) & 1) &&
              ((rate_mask >> rate_index) & 1);
@@ -984,6 +985,9 @@ class LaneTest {
               } else if (profile == kShortAttack) {
                 job.plan = attack_plan(block_ms, 16);
               }
+            }
+            if (noise_rms > 0.0) {
+              job.noise_min = job.noise_max = noise_rms;
             }
             if (!job.plan.empty()) {
               span_ms = job.plan.back().ms + 1.0;
