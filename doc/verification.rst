@@ -524,6 +524,9 @@ The others have make targets of their own and are run before a release and after
    * - Combined lane targets, combined search targets, search thresholds by rate, strong Es/N0, gain attack and gain steps at every POWER_LOG2
      - outside CI
      - ``make test-lane-combined``, ``make test-search-combined``, ``make test-search-rates``, ``make FULL=1 run-lane_estimates_strong``, ``make FULL=1 run-lane_gain_attack``, ``make test-lane-gain-blocks`` (results in the README)
+   * - Es/N0 of 8-byte frames at 10 to 16 dB, 128 bursts a point and rate
+     - outside CI
+     - ``make run-lane_estimates_short``: fails with seed 1 (Es/N0 of short frames, and the known issues)
 
 Host actions timed by the channel state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,6 +848,119 @@ A change to the estimator alone cannot remove the floor, because the sides swap 
 It would take a timing loop that holds its sample at high Es/N0 and, after it, moments that learn the loss of each side from the burst.
 Neither has been tried in the RTL.
 
+Es/N0 of short frames
+~~~~~~~~~~~~~~~~~~~~~
+
+An 8-byte payload gives the shortest frame (236 coded symbols), and the Es/N0 moments then average only about 220 to 280 symbols, so the spread of the estimate is widest there.
+``lane_estimates_short`` sends only such frames, 128 bursts at each of 10, 12, 14 and 16 dB and each of 62.5 and 1,000 symbols/s, shaped by the DDC's halfbands.
+It fails when a reading misses the 1.5 dB tolerance, when a frequency misses 2 Hz plus 1 % of the symbol rate, when the mean error plus three standard deviations at a point exceeds 1.5 dB, or when fewer than 95 % of a point's bursts reach the end of their frame.
+It takes about 190 s of processor time with the default simulator, so it stays outside CI.
+You run it with ``make run-lane_estimates_short``, or with ``FULL=1`` in a ``make test``.
+
+The table gives its results with seed 1 on the tracker whose moments weigh a symbol by 2^-s (this tree before the change) and on the tracker with the two-term weights of the design of wr_trk (Es/N0 estimate).
+Every one of the 1,024 bursts reached the end of its frame in both runs, and every frequency was within tolerance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Weights 2^-s: mean, deviation, |mean| + 3 deviations
+     - Two-term weights: mean, deviation, |mean| + 3 deviations
+   * - 62.5 symbols/s, 10 dB
+     - -0.00, 0.49, 1.46 dB (one reading +1.59 dB)
+     - -0.01, 0.45, 1.35 dB (one reading +1.66 dB)
+   * - 62.5 symbols/s, 12 dB
+     - +0.04, 0.45, 1.40 dB
+     - +0.03, 0.41, 1.26 dB
+   * - 62.5 symbols/s, 14 dB
+     - +0.06, 0.45, 1.42 dB
+     - +0.06, 0.41, 1.29 dB
+   * - 62.5 symbols/s, 16 dB
+     - -0.05, 0.42, 1.30 dB
+     - -0.05, 0.38, 1.19 dB
+   * - 1,000 symbols/s, 10 dB
+     - -0.07, 0.50, 1.56 dB (one reading +1.66 dB)
+     - -0.08, 0.47, 1.50 dB (one reading +1.62 dB)
+   * - 1,000 symbols/s, 12 dB
+     - +0.10, 0.44, 1.42 dB
+     - +0.09, 0.41, 1.32 dB
+   * - 1,000 symbols/s, 14 dB
+     - +0.03, 0.44, 1.34 dB
+     - +0.03, 0.40, 1.23 dB
+   * - 1,000 symbols/s, 16 dB
+     - +0.00, 0.42, 1.27 dB
+     - -0.00, 0.39, 1.17 dB
+
+Both runs fail, on two single readings at 10 dB and on the spread at 1,000 symbols/s and 10 dB (see the known issues).
+The two-term weights narrow the deviation by 6 to 10 % at every point, as the design of wr_trk expects, but the two readings outside the tolerance are the same bursts in both runs and still miss it.
+
+Gain dips and the uncoded BER
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lane_gain_short_blocks`` and the twelve ``lane_gain_blocks`` runs check the uncoded BER at 7.8 dB in cells of six bursts of 16 to 64 bytes, about 4,000 to 5,300 frame symbols a cell.
+With seed 1 the -20 dB dip cells at 125 and 31.25 symbols/s miss 1e-3 at every POWER_LOG2.
+The gain test counts each burst's wrong decisions by stretch of the frame against its profile: before the first step, while the gain steps away from its start, while it steps back, in the 32 symbols after the last step, and later.
+The tables give the counts as wrong decisions over frame symbols, from the test's own run (``make FULL=1 run-lane_gain_short_blocks``, seed 1) and from studies that narrow the run to the profile without steps and the dip at 7.8 dB (``+profile_mask=5 +point_mask=2``) with more bursts a cell.
+
+.. list-table:: Dip cells of the test's own run, six bursts a cell
+   :header-rows: 1
+
+   * - Rate
+     - Before
+     - Stepping away
+     - Stepping back
+     - 32 after
+     - Later
+     - BER
+   * - 125 symbols/s
+     - 6/2,773
+     - 0/30
+     - 0/30
+     - 0/192
+     - 1/2,279
+     - 1.3e-3
+   * - 31.25 symbols/s
+     - 5/3,072
+     - 0/8
+     - 0/7
+     - 0/192
+     - 1/681
+     - 1.5e-3
+
+Every wrong decision of the two failing cells falls outside the dip, 11 of the 13 before the first step, and no burst holds more than two.
+The runs at the six POWER_LOG2 values draw the same bursts and noise, because the block length moves only the steps, so they miss with the same counts, as does the run with the exact gain (``+history=0``).
+
+.. list-table:: Studies with 48 and 24 bursts a cell (BER of the cell without steps, then of the dip cell)
+   :header-rows: 1
+
+   * - Study
+     - 125 symbols/s
+     - 62.5 symbols/s
+     - 31.25 symbols/s
+     - Wrong decisions in the dip stretches
+   * - POWER_LOG2 = 10, 48 bursts, tap noise 120 to 1,500 steps RMS
+     - 1.8e-4, 2.4e-4
+     - 4.5e-4, 3.3e-4
+     - 5.4e-4, 3.5e-4
+     - 0 in 819, and 1 in the 4,608 symbols after the last steps
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 250 steps RMS
+     - 3.6e-4, 4.6e-4
+     - 3.7e-4, 3.2e-4
+     - 5.0e-4, 3.2e-4
+     - 6 in 13,272
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 25 steps RMS
+     - 4.1e-4, 6.3e-4
+     - 4.3e-4, 3.8e-4
+     - 5.0e-4, 3.2e-4
+     - 10 in 13,272
+
+So the dip does not raise the BER at the harness's tap levels, and the misses come from the cells' size: six bursts hold too few symbols to tell 1e-3 from the 2e-4 to 5e-4 that every cell measures with more bursts.
+The two 25-step and 250-step studies take the same bursts and noise at two levels.
+At 25 steps, the budget's weakest tracking-tap noise (design of wr_ddc, Dynamic range), the dip takes the tap noise down to 2.5 steps, and the dip cells' mean Es/N0 error falls to -0.48 to -0.75 dB against -0.00 to -0.07 dB at 250 steps, with 10 wrong decisions in the dip stretches against 6.
+The cells without steps read -0.13 to -0.18 dB at 25 steps and -0.08 to -0.14 dB at 250 steps, so the loss belongs to the low level in the dip.
+The tracker rounds each rotated sample down (design of wr_trk, Per sample), which adds -1/2 step to each rail of every sample, -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls, which is the likely cause (see the known issues).
+With the tap noise held at 3 steps throughout, no burst at 7.8 dB found its sync word in 72 (``+profile_mask=1 +point_mask=2 +bursts=24 +noise_rms=3``), because the timing search needs a tap noise of a few tens of steps (design of wr_tsrch, Numeric formats).
+
 Combined channels in the lane harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1011,6 +1127,51 @@ A alone at 3.5 dB also held one inverted stretch at each rate (80 and 71 wrong d
 Its combined readings at 12 dB on each antenna lie 0.28 dB further below the truth than A's at 15 dB, with the same spread, and no reading of either kind missed 1.5 dB in 256 bursts.
 
 On commit 59fdd48 ``lane_combined_esn0_spread`` passed, and ``lane_combined_low`` still failed with 8 of its 10 lost combined bursts late into TRACK and no inverted stretch in a combined frame.
+
+Timing search on the shifts of wr_fft
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tsrch_lanes_dead`` and ``tsrch_lanes_dead_low`` give the dead lane the shift of its noise power against the live lane's, which leaves out what the search hit's floors hold besides noise.
+``tsrch_lanes_dead_fft`` and ``tsrch_lanes_dead_fft_low`` run the same trios (12 to 16 dB and 6 to 12 dB, seeds 4 and 5) on the shifts that the rule of wr_fft gives on each trio's own detecting window.
+The testbench (``dv/tsrch/fft_shift_model.h``) forms that window as follows:
+
+#. The window ends 16 to 64 symbols into the burst, and TIMING starts 8 symbols (512 frames) later, as at 1,000 symbols/s in the block.
+#. Each lane's search tap carries the trio's burst at 4 samples a symbol, with white noise at a quarter of the tracking tap's noise power, which is what the two halfband stages between the taps leave of it.
+#. The samples are quantized as ``wr_acqbuf`` does, from a restart at scale 2 through six hops of settling, with the scale moved at each hop's end by its level rule, and the window is the seventh (128 points).
+#. Each lane's window is equalized to its finer scale, transformed in floating point and cut to 16-bit bins at a block exponent.
+#. The peak of P over the reset search range, its neighbours, S', C', the levels L and the shifts follow the design of wr_fft (Combined windows) in integers.
+
+Every event must still match the two-lane model, and the checks are those of the trios: the weighted pair on the live lane alone's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB.
+Each trio also checks the interface specification's bound, a dead lane's floor after its shift within one half and twice the live lane's floor, and the test reports the same ratio for the lanes' noise alone.
+Each test takes 2 to 5 s of processor time and runs in CI.
+
+.. list-table:: Seed 4 (12 to 16 dB) and seed 5 (6 to 12 dB), on the coherent metric of wr_tsrch
+   :header-rows: 1
+
+   * - Figure
+     - ``tsrch_lanes_dead_fft``
+     - ``tsrch_lanes_dead_fft_low``
+   * - Weighted pair on the live lane alone's boundary
+     - 100 of 100
+     - 150 of 150
+   * - Dead lane's shift (bursts started)
+     - 2 in 1, 3 in 35, 4 in 67, 5 in 7
+     - 3 in 8, 4 in 125, 5 in 27
+   * - Dead lane's floor after its shift, against the live lane's
+     - 0.52 to 1.92
+     - 0.53 to 1.81
+   * - Dead lane's noise after its shift, against the live lane's
+     - 0.62 to 4.99, above 2 in 36 of 110
+     - 0.62 to 2.49, above 2 in 8 of 160
+
+On the coherent metric ``tsrch_lanes_dead_low`` fails in one trio of 130, whose weighted pair reported a boundary two samples from the generator's where the live lane alone was within one (see the known issues).
+On the energy sum that the timing search used before the coherent metric, both new tests passed as well (104 of 104 and 162 of 164 on the live lane alone's boundary, the other two within a sample of the generator's).
+The live lane's floor holds the part of its carrier that leaks outside the three peak bins, 1.5 to 3 times its noise at 12 to 16 dB when the carrier lies off a bin centre, so the dead lane's shift comes out one step lower than its noise gives and its noise weighs up to 5 times the live lane's in the timing search.
+The interface specification allows this leakage, and the timing search still found the live lane's boundary, but the margin is smaller than the factor of 2 suggests (see the known issues).
+
+The bins come from a floating-point transform, not the butterflies of wr_fft, so a floor that lies within the transform's rounding of a power of two can take a shift one step from the unit's, and the search tap has no halfband response at the burst's edge.
+Only a harness that passes one tap stream through ``wr_acqbuf``, ``wr_fft`` and ``wr_tsrch`` would run the timing search on the bins of the unit itself.
+The top-level cases with a dead B do run that chain, but they judge the records, not the boundary of the timing search.
 
 Combiner cases of the tracker harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1188,8 +1349,8 @@ Requirements and findings
    * - Kept combined hits answered by a window that weights other lanes (lane 1 absent or all zeros after a hit with both lanes, and the reverse), and lane shifts from floors without the peak bins, against the NumPy model of the combined search
      - ``fft_kept_lanes``, ``fft_combined``, ``fft_combined_dead``
      -
-   * - A dead lane with 13 dB more gain in the timing search, weighted by shifts from noise floors without the burst: its noise after the shift within a factor of 2 of the live lane's in every burst, the weighted pair on the live lane's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB
-     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``
+   * - A dead lane with 13 dB more gain in the timing search, weighted by shifts from noise floors without the burst: its noise after the shift within a factor of 2 of the live lane's in every burst, the weighted pair on the live lane's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB. The same with the shifts that the rule of wr_fft gives on each trio's quantized detecting window, with the floors' bound of the interface specification.
+     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``, ``tsrch_lanes_dead_fft``, ``tsrch_lanes_dead_fft_low``
      -
    * - The tracker's combiner (C1 to C3): both lanes at full scale equal to a model of the combiner, a change of the reference lane, a relative phase through antiphase with no inverted stretch, lane 1 absent and returning, and a dead lane 1 with 13 dB more gain. The combined tracking targets are measured in the tracking-lane harness.
      - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``, ``trk_combine_saturation``, ``trk_combine_gain_symbol``
