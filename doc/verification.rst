@@ -1138,8 +1138,8 @@ The testbench (``dv/tsrch/fft_shift_model.h``) forms that window as follows:
 #. The window ends 16 to 64 symbols into the burst, and TIMING starts 8 symbols (512 frames) later, as at 1,000 symbols/s in the block.
 #. Each lane's search tap carries the trio's burst at 4 samples a symbol, with white noise at a quarter of the tracking tap's noise power, which is what the two halfband stages between the taps leave of it.
 #. The samples are quantized as ``wr_acqbuf`` does, from a restart at scale 2 through six hops of settling, with the scale moved at each hop's end by its level rule, and the window is the seventh (128 points).
-#. Each lane's window is equalized to its finer scale, transformed in floating point and cut to 16-bit bins at a block exponent.
-#. The peak of P over the reset search range, its neighbours, S', C', the levels L and the shifts follow the design of wr_fft (Combined windows) in integers.
+#. Each lane's window is loaded and transformed by the butterflies of the design of wr_fft (Load and equalization, Butterflies and block floating point), with its stage shifts, roundings and folded twiddles, to the unit's bins and block exponent.
+#. The weights G, the peak of P over the reset search range, its neighbours, S', C', the levels L and the shifts follow the design of wr_fft (Combined windows) in integers.
 
 Every event must still match the two-lane model, and the checks are those of the trios: the weighted pair on the live lane alone's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB.
 Each trio also checks the interface specification's bound, a dead lane's floor after its shift within one half and twice the live lane's floor, and the test reports the same ratio for the lanes' noise alone.
@@ -1169,9 +1169,11 @@ On the energy sum that the timing search used before the coherent metric, both n
 The live lane's floor holds the part of its carrier that leaks outside the three peak bins, 1.5 to 3 times its noise at 12 to 16 dB when the carrier lies off a bin centre, so the dead lane's shift comes out one step lower than its noise gives and its noise weighs up to 5 times the live lane's in the timing search.
 The interface specification allows this leakage, and the timing search still found the live lane's boundary, but the margin is smaller than the factor of 2 suggests (see the known issues).
 
-The bins come from a floating-point transform, not the butterflies of wr_fft, so a floor that lies within the transform's rounding of a power of two can take a shift one step from the unit's, and the search tap has no halfband response at the burst's edge.
-Only a harness that passes one tap stream through ``wr_acqbuf``, ``wr_fft`` and ``wr_tsrch`` would run the timing search on the bins of the unit itself.
-The top-level cases with a dead B do run that chain, but they judge the records, not the boundary of the timing search.
+``make tsrch-fft-shift-check`` runs ``fft_combined``, ``fft_combined_dead``, ``fft_combined_absent`` and ``fft_kept_lanes`` and passes the windows they write through the same model.
+On 76 windows the model gave the unit's bins and block exponents bit for bit and its ``lane_weighted`` and ``lane_shift`` in every window, three of them carrying the lane fields of the channel's kept hit.
+The model's part that the unit does not check is the window itself.
+Its search tap has no halfband response at the burst's edge, its noise is white, and each search starts from a restart at scale 2, so the timing search has not run on windows that the DDC and ``wr_acqbuf`` formed.
+The top-level cases with a dead B run that whole chain, but they judge the records, not the boundary of the timing search.
 
 Combiner cases of the tracker harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -16,7 +16,7 @@ constexpr int kScaleReset = 2;
 constexpr int kScaleMax = 7;
 constexpr int kQuantLimit = 7;
 constexpr int kLoadShift = 10;
-constexpr int kBinLimit = 1 << 15;
+constexpr int64_t kPowerLimit = (int64_t(1) << 32) - 1;
 constexpr int kShiftLimit = 31;
 
 inline int leading_one(uint64_t value) {
@@ -94,35 +94,105 @@ struct Result {
   int floor_count = 0;
 };
 
-// Bins of one lane at a block exponent that keeps every rail inside 16 bits. The transform
-// itself is in floating point, so a bin can differ from the unit's by its rounding.
+// Twiddle table entry j (0 to 256): round(32,768 cos) and round(32,768 sin) of 2 pi j / 2,048,
+// rounded half up and limited to 32,767
+inline std::array<int64_t, 2> twiddle_entry(int j) {
+  const double angle = 2.0 * M_PI * j / 2048.0;
+  const auto entry = [](double value) {
+    return std::min<int64_t>(32767, int64_t(std::floor(32768.0 * value + 0.5)));
+  };
+  return {entry(std::cos(angle)), entry(std::sin(angle))};
+}
+
+// W = exp(-j 2 pi k / 2,048) for k = 0 to 1,023, folded from the table's eighth of the circle.
+// The fold carries the limit of 32,767 to -32,767 as well.
+inline std::complex<int64_t> twiddle(int k) {
+  int64_t c = 0;
+  int64_t s = 0;
+  if (k <= 256) {
+    const auto t = twiddle_entry(k);
+    c = t[0];
+    s = t[1];
+  } else if (k <= 512) {
+    const auto t = twiddle_entry(512 - k);
+    c = t[1];
+    s = t[0];
+  } else if (k <= 768) {
+    const auto t = twiddle_entry(k - 512);
+    c = -t[1];
+    s = t[0];
+  } else {
+    const auto t = twiddle_entry(1024 - k);
+    c = -t[0];
+    s = t[1];
+  }
+  return {c, -s};
+}
+
+inline int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (int64_t(1) << shift) - 1) >> shift);
+}
+
+// Shift right by sh, rounding half to even
+inline int64_t round_even(int64_t value, int shift) {
+  if (shift == 0) {
+    return value;
+  }
+  int64_t quotient = floor_shift(value, shift);
+  const int64_t rest = value - (quotient << shift);
+  const int64_t half = int64_t(1) << (shift - 1);
+  if (rest > half || (rest == half && (quotient & 1))) {
+    ++quotient;
+  }
+  return quotient;
+}
+
+// Bins of one lane and its block exponent, by the butterflies of wr_fft: decimation in
+// frequency, a stage shift of 0 to 2 from the largest |re| + |im| before each stage, sums
+// rounded half to even and rotated differences rounded half up, bins in natural order
 inline std::vector<std::complex<int64_t>> lane_bins(const LaneWindow& window, int& exponent) {
   const size_t points = window.samples.size();
+  const int stages = leading_one(points);
   const int low = std::min(window.scale_first, window.scale_second);
-  std::vector<std::complex<double>> spectrum(points);
-  for (size_t k = 0; k < points; ++k) {
-    std::complex<double> sum = 0.0;
-    for (size_t n = 0; n < points; ++n) {
-      const int scale = n < points / 2 ? window.scale_first : window.scale_second;
-      const std::complex<double> value(window.samples[n].real(), window.samples[n].imag());
-      const double angle = -2.0 * M_PI * double((k * n) % points) / double(points);
-      sum += value * std::ldexp(1.0, scale - low) * std::polar(1.0, angle);
+  std::vector<std::complex<int64_t>> data(points);
+  for (size_t n = 0; n < points; ++n) {
+    const int scale = n < points / 2 ? window.scale_first : window.scale_second;
+    const int shift = kLoadShift + scale - low;
+    data[n] = {int64_t(window.samples[n].real()) << shift, int64_t(window.samples[n].imag()) << shift};
+  }
+  exponent = low;
+  for (int stage = 0; stage < stages; ++stage) {
+    int64_t level = 0;
+    for (const auto& value : data) {
+      level = std::max<int64_t>(level, std::llabs(value.real()) + std::llabs(value.imag()));
     }
-    spectrum[k] = sum;
+    const int shift = level < (1 << 14) ? 0 : (level < (1 << 15) ? 1 : 2);
+    exponent += shift;
+    const size_t half = points >> (stage + 1);
+    const int64_t round = int64_t(1) << (14 + shift);
+    for (size_t a = 0; a < points; ++a) {
+      if ((a / half) & 1) {
+        continue;
+      }
+      const size_t b = a + half;
+      const std::complex<int64_t> x = data[a];
+      const std::complex<int64_t> y = data[b];
+      const int64_t e = int64_t(a % half) << stage;
+      const std::complex<int64_t> w = twiddle(int(e << (11 - stages)));
+      const int64_t dr = x.real() - y.real();
+      const int64_t di = x.imag() - y.imag();
+      data[a] = {round_even(x.real() + y.real(), shift), round_even(x.imag() + y.imag(), shift)};
+      data[b] = {floor_shift(dr * w.real() - di * w.imag() + round, 15 + shift),
+                 floor_shift(dr * w.imag() + di * w.real() + round, 15 + shift)};
+    }
   }
-  double largest = 0.0;
-  for (const auto& bin : spectrum) {
-    largest = std::max({largest, std::fabs(bin.real()), std::fabs(bin.imag())});
-  }
-  int stages = 0;
-  while (std::ldexp(largest, kLoadShift - stages) >= kBinLimit - 1) {
-    ++stages;
-  }
-  exponent = low + stages;
   std::vector<std::complex<int64_t>> bins(points);
   for (size_t k = 0; k < points; ++k) {
-    bins[k] = {std::llround(std::ldexp(spectrum[k].real(), kLoadShift - stages)),
-               std::llround(std::ldexp(spectrum[k].imag(), kLoadShift - stages))};
+    size_t reversed = 0;
+    for (int bit = 0; bit < stages; ++bit) {
+      reversed |= ((k >> bit) & 1) << (stages - 1 - bit);
+    }
+    bins[k] = data[reversed];
   }
   return bins;
 }
@@ -140,9 +210,22 @@ inline int lane_level(int exponent, int64_t floor_total, int floor_count) {
   return 2 * exponent + m - below;
 }
 
-// Shifts of a combined window with both lanes present, for a search range in units of
-// 4,000 / 2,048 Hz
-inline Result window_shifts(const std::array<LaneWindow, 2>& windows, int search_range) {
+// Weight of a lane's power in P: G, the top 24 bits of floor(C x 2^56 / D), and its shift,
+// so that |X|^2 x G / 2^shift stands for 4,096 |X|^2 / (S / C)
+inline void floor_weight(int64_t total, int count, int64_t& weight, int& shift) {
+  const int m = leading_one(uint64_t(total));
+  const uint64_t divisor = m <= 31 ? uint64_t(total) << (31 - m) : uint64_t(total) >> (m - 31);
+  const unsigned __int128 quotient = (unsigned __int128)(uint64_t(count)) << 56;
+  const uint64_t q = uint64_t(quotient / divisor);
+  const int cut = leading_one(q) + 1 - 24;
+  weight = int64_t(q >> cut);
+  shift = 13 + m - cut;
+}
+
+// Shifts of a window, for a search range in units of 4,000 / 2,048 Hz. Lane 1 takes part only
+// when it is active (a combined job with lane 1 present).
+inline Result window_shifts(const std::array<LaneWindow, 2>& windows, int search_range,
+                            bool lane1_active = true) {
   Result result;
   const size_t points = windows[0].samples.size();
   const int log2_points = leading_one(points);
@@ -168,23 +251,32 @@ inline Result window_shifts(const std::array<LaneWindow, 2>& windows, int search
         out.total += p;
       }
     }
-    if (out.total > 0) {
+    if (out.total > 0 && (lane == 0 || lane1_active)) {
       result.weighted |= 1 << lane;
     }
   }
 
   // Peak of the weighted power P, the lowest bin on a tie
-  double best = -1.0;
+  std::array<int64_t, 2> weight{};
+  std::array<int, 2> weight_shift{};
+  for (int lane = 0; lane < 2; ++lane) {
+    if (result.weighted & (1 << lane)) {
+      floor_weight(result.lanes[size_t(lane)].total, count, weight[size_t(lane)],
+                   weight_shift[size_t(lane)]);
+    }
+  }
+  int64_t best = -1;
   for (size_t k = 0; k < points; ++k) {
     if (!in_range[k]) {
       continue;
     }
-    double p = 0.0;
+    int64_t p = 0;
     for (int lane = 0; lane < 2; ++lane) {
       if (result.weighted & (1 << lane)) {
-        p += double(power[size_t(lane)][k]) * count / double(result.lanes[size_t(lane)].total);
+        p += (power[size_t(lane)][k] * weight[size_t(lane)]) >> weight_shift[size_t(lane)];
       }
     }
+    p = std::min(p, kPowerLimit);
     if (p > best) {
       best = p;
       result.peak = int(k);

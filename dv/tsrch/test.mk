@@ -47,3 +47,12 @@ tsrch_lanes_dead_fft_low_ARGS := +seed=5 +test=dead_fft_low +fft_shifts=1 +live_
 .PHONY: tsrch-combine-study
 tsrch-combine-study:
 	python3 dv/tsrch/combine_study.py --trials 4000 --seed 1
+
+# The shift model of the dead-lane trios against wr_fft's own bins, block exponents and shifts,
+# on the windows that the combined transform tests write, outside the test set
+TSRCH_SHIFT_RUNS := fft_combined fft_combined_dead fft_combined_absent fft_kept_lanes
+.PHONY: tsrch-fft-shift-check
+tsrch-fft-shift-check: $(addprefix run-,$(TSRCH_SHIFT_RUNS))
+	@mkdir -p build/tsrch
+	$(CXX) -O2 -std=c++17 -Wall -o build/tsrch/fft_shift_check dv/tsrch/fft_shift_check.cpp
+	build/tsrch/fft_shift_check $(addprefix $(RUN_ROOT)/,$(TSRCH_SHIFT_RUNS))
