@@ -894,7 +894,7 @@ Every one of the 1,024 bursts reached the end of its frame in both runs, and eve
 Both runs fail, on two single readings at 10 dB and on the spread at 1,000 symbols/s and 10 dB (see the known issues).
 The two-term weights narrow the deviation by 6 to 10 % at every point, as the design of wr_trk expects, but the two readings outside the tolerance are the same bursts in both runs and still miss it.
 An estimate of the noise variance from N equally weighted symbols spreads by about 4.34 sqrt(2 / N) dB, 0.37 to 0.41 dB for the 220 to 280 symbols of these frames, so the tracker is close to that bound, and a reading 1.5 dB off is then a deviation of 3.6 or more.
-At that spread about one burst in a few thousand misses the tolerance, so a run of 1,024 bursts can fail on any estimator, and the specification would need a wider tolerance or a stated fraction of records for the shortest frames.
+At a spread of 0.40 to 0.47 dB a Gaussian error misses 1.5 dB in about one burst in 1,000 to 5,000, so a run of 1,024 bursts can fail on any estimator, and the specification would need a wider tolerance or a stated fraction of records for the shortest frames.
 
 Gain dips and the uncoded BER
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
