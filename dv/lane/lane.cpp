@@ -5,9 +5,11 @@
 #include <chrono>
 #include <deque>
 #include <memory>
+#include <numeric>
 #include <string>
 #include <vector>
 
+#include "../tsrch/fft_shift_model.h"
 #include "Vtb_lane.h"
 #include "lane_bench.h"
 #include "lane_env.h"
@@ -24,6 +26,8 @@ constexpr int kTolerance = 4;
 constexpr int kNoSyncSymbols = 128;
 constexpr int kAntennaCombined = 2;
 constexpr double kSearchTapRate = 4000.0;
+constexpr int kSearchRange = 0x300;  // the reset SEARCH_RANGE, +/-1.5 kHz
+constexpr int kWindowIndex = 6;      // the detecting window follows six of settling
 
 // Theory and targets
 constexpr double kBerEsn0Db = 7.8;
@@ -278,6 +282,13 @@ class LaneTest {
       run_combined_esn0_spread();
     } else {
       bench_.error("unknown mode %s", mode.c_str());
+    }
+    for (int lane = 0; lane < 2; ++lane) {
+      const auto& seen = shifts_seen_[size_t(lane)];
+      if (std::accumulate(seen.begin(), seen.end(), 0) > 0) {
+        bench_.progress("lane %d shifts of the search hits, 0 to 7 and above: %d %d %d %d %d %d %d %d",
+                        lane, seen[0], seen[1], seen[2], seen[3], seen[4], seen[5], seen[6], seen[7]);
+      }
     }
     const double seconds =
         std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
@@ -1796,6 +1807,34 @@ class LaneTest {
     }
   }
 
+  // A lane's detecting window at the search tap: the burst's carrier at the search's word plus
+  // the residual, and the tracking tap's white noise at the search tap's rate
+  fftshift::LaneWindow search_window(const Channel& ch, const Link& link,
+                                     const std::vector<uint8_t>& bits) {
+    const double rate = symbol_rate(ch.job.rate);
+    const double per_symbol = kSearchTapRate / rate;
+    const double rms = link.noise_rms * std::sqrt(kSearchTapRate / (kSamplesPerSymbol * rate));
+    const double amplitude = link.gain * std::sqrt(std::pow(10.0, link.esn0_db / 10.0) * 2.0 *
+                                                   link.noise_rms * link.noise_rms / kSamplesPerSymbol);
+    const double hz = double(int32_t(ch.nco)) * 64000.0 / 4294967296.0 +
+                      link.freq_cycles * kSamplesPerSymbol * rate;
+    Random noise(random_.next());
+    return fftshift::search_window(int(window_points(ch.job.rate)), kWindowIndex,
+                                   [&](int sample, int last) {
+      const double t = ch.job.window_end - double(last - sample) / per_symbol;
+      double xi = rms * noise.gauss();
+      double xq = rms * noise.gauss();
+      const int symbol = int(std::floor(t));
+      if (symbol >= 0 && symbol < int(bits.size())) {
+        const double value = bits[size_t(symbol)] ? -amplitude : amplitude;
+        const double theta = 2.0 * M_PI * (link.phase + hz * t / rate);
+        xi += value * std::cos(theta);
+        xq += value * std::sin(theta);
+      }
+      return std::complex<int>(fftshift::clamp16(xi), fftshift::clamp16(xq));
+    });
+  }
+
   // Antenna B: the same burst, carrier and clock at its own phase, noise, level and fading
   void start_b(Channel& ch, const Job& job, const Link& link) {
     Link b = link;
@@ -1824,20 +1863,17 @@ class LaneTest {
     }
     ch.generator_b.start(b, burst_bits(kSyncWord, coded_b), ch.burst_sample, random_.next());
 
-    // Give each lane its floor's power of two against the lower one, as the search hit does:
-    // noise in every bin and the preamble's carrier spread over the bins in range
-    const double points = window_points(job.rate);
-    const double bins = 2.0 * double(768 >> (11 - leading_one(uint64_t(points)))) + 1.0;
-    auto floor_of = [&](double noise_rms, double esn0_db, double gain) {
-      const double noise = 2.0 * noise_rms * noise_rms;
-      const double carrier = gain * gain * std::pow(10.0, esn0_db / 10.0) * noise / kSamplesPerSymbol;
-      return noise * kSearchTapRate / (kSamplesPerSymbol * symbol_rate(job.rate)) +
-             carrier * points / bins;
-    };
-    const int level_a = leading_one(uint64_t(floor_of(link.noise_rms, job.esn0_db, 1.0)));
-    const int level_b = leading_one(uint64_t(floor_of(b.noise_rms, b.esn0_db, b.gain)));
-    ch.lane_shift[0] = std::min(31, level_a - std::min(level_a, level_b));
-    ch.lane_shift[1] = std::min(31, level_b - std::min(level_a, level_b));
+    // Give the lanes the shifts of their detecting window by the rule of wr_fft, with each
+    // lane's search tap through the search buffer's quantizer and the unit's transform
+    const std::array<fftshift::LaneWindow, 2> windows = {
+        search_window(ch, link, burst_bits(kSyncWord, ch.coded)),
+        search_window(ch, b, burst_bits(kSyncWord, coded_b))};
+    const fftshift::Result hit = fftshift::window_shifts(windows, kSearchRange);
+    ch.lane_shift[0] = hit.shift[0];
+    ch.lane_shift[1] = hit.shift[1];
+    for (int lane = 0; lane < 2; ++lane) {
+      ++shifts_seen_[size_t(lane)][size_t(std::min(hit.shift[size_t(lane)], 7))];
+    }
     ch.b_gain_offset = int(std::lround(2.0 * job.b_level_db));
 
     // Truth at the end of the frame
@@ -2111,6 +2147,7 @@ class LaneTest {
   bool history_ = false;
   int block_frames_ = 64;
   int combine_span_ = 0;
+  std::array<std::array<int, 8>, 2> shifts_seen_{};
   Channel channels_[kChannels];
   std::deque<Job> pending_;
   uint32_t frame_ = 0;

@@ -78,6 +78,35 @@ struct LaneWindow {
   int scale_second = kScaleReset;
 };
 
+// A lane's detecting window from a restart at scale 2: window `index` (0 for the first) of
+// `points` samples, with the search tap's 16-bit samples from tap(sample), sample 1 being the
+// restart's own
+template <class Tap>
+LaneWindow search_window(int points, int index, Tap tap) {
+  const int hop = points / 2;
+  const int last = kSettleSamples + points + index * hop;
+  const int first_of_window = last - points + 1;
+  Quantizer quantizer(hop);
+  LaneWindow window;
+  for (int sample = 1; sample <= last; ++sample) {
+    if (sample == first_of_window) {
+      window.scale_first = quantizer.scale();
+    } else if (sample == first_of_window + hop) {
+      window.scale_second = quantizer.scale();
+    }
+    const std::complex<int> x = tap(sample, last);
+    const std::complex<int> q = quantizer.take(x.real(), x.imag());
+    if (sample >= first_of_window) {
+      window.samples.push_back(q);
+    }
+  }
+  return window;
+}
+
+inline int clamp16(double value) {
+  return int(std::min(32767L, std::max(-32768L, std::lround(value))));
+}
+
 struct LaneResult {
   int exponent = 0;
   int64_t total = 0;        // S, the power over the bins in range

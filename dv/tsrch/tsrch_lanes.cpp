@@ -476,15 +476,10 @@ class LanesTest {
   // its power, and the carrier at the same amplitude.
   fftshift::LaneWindow search_window(const Link& link, const std::vector<uint8_t>& bits,
                                      double window_end, Random& noise) {
-    constexpr int kHop = kSearchPoints / 2;
-    const int last = fftshift::kSettleSamples + kSearchPoints + kWindowIndex * kHop;
-    const int first_of_window = last - kSearchPoints + 1;
     const double rms = link.noise_rms / 2.0;
     const double amplitude = std::sqrt(std::pow(10.0, link.esn0_db / 10.0) * 2.0 *
                                        link.noise_rms * link.noise_rms / lane::kSamplesPerSymbol);
-    fftshift::Quantizer quantizer(kHop);
-    fftshift::LaneWindow window;
-    for (int sample = 1; sample <= last; ++sample) {
+    return fftshift::search_window(kSearchPoints, kWindowIndex, [&](int sample, int last) {
       const double t = window_end - double(last - sample) / kSearchPerSymbol;
       double xi = rms * noise.gauss();
       double xq = rms * noise.gauss();
@@ -496,20 +491,8 @@ class LanesTest {
         xi += value * std::cos(theta);
         xq += value * std::sin(theta);
       }
-      if (sample == first_of_window) {
-        window.scale_first = quantizer.scale();
-      } else if (sample == first_of_window + kHop) {
-        window.scale_second = quantizer.scale();
-      }
-      const auto clamp = [](double v) {
-        return int(std::min(32767L, std::max(-32768L, std::lround(v))));
-      };
-      const std::complex<int> q = quantizer.take(clamp(xi), clamp(xq));
-      if (sample >= first_of_window) {
-        window.samples.push_back(q);
-      }
-    }
-    return window;
+      return std::complex<int>(fftshift::clamp16(xi), fftshift::clamp16(xq));
+    });
   }
 
   // Lane shifts of the trio's detecting window by the rule of wr_fft, checked against the
