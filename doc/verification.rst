@@ -969,7 +969,8 @@ Combined channels in the lane harnesses
 The search-lane and tracking-lane harnesses drive antenna B on lane 1 of the tap bus for a channel whose ANTENNA setting is combined, with ``lane1_valid`` set in its slots while B is present.
 Both antennas carry the same burst, carrier and symbol clock, each at its own random phase and with its own noise.
 The search harness observes ``combined`` and ``lane1_present`` of every window request and ``lane_weighted`` and ``lane_shift`` of every result.
-In the tracking harness the token carries ``lane_weighted`` = 11 and each lane's ``lane_shift``, which the testbench works out from the floors that the search would see in the detecting window.
+In the tracking harness the token carries ``lane_weighted`` = 11 and each lane's ``lane_shift``, which the testbench forms by the rule of wr_fft on the burst's detecting window, quantized as ``wr_acqbuf`` does and transformed as ``wr_fft`` does (the model of Timing search on the shifts of wr_fft, at the burst's rate and carrier).
+Before this tree it took the shifts from floors that held the preamble's carrier spread over the bins in range, the rule that ``wr_fft`` followed before it left the peak bins out.
 The search's NCO word there comes from a carrier anywhere within +/-1.5 kHz, a quarter of them at the edges, with a residual carrier of 0.25 bin RMS and a clock within +/-20 ppm as for one antenna.
 COMBINE_SPAN is 0, its reset value, and ``+span=N`` changes it.
 
