@@ -868,16 +868,16 @@ Every one of the 1,024 bursts reached the end of its frame in both runs, and eve
      - Two-term weights: mean, deviation, |mean| + 3 deviations
    * - 62.5 symbols/s, 10 dB
      - -0.00, 0.49, 1.46 dB (one reading +1.59 dB)
-     - -0.01, 0.45, 1.35 dB (one reading +1.66 dB)
+     - -0.01, 0.45, 1.37 dB (one reading +1.66 dB)
    * - 62.5 symbols/s, 12 dB
      - +0.04, 0.45, 1.40 dB
      - +0.03, 0.41, 1.26 dB
    * - 62.5 symbols/s, 14 dB
      - +0.06, 0.45, 1.42 dB
-     - +0.06, 0.41, 1.29 dB
+     - +0.06, 0.41, 1.30 dB
    * - 62.5 symbols/s, 16 dB
      - -0.05, 0.42, 1.30 dB
-     - -0.05, 0.38, 1.19 dB
+     - -0.05, 0.38, 1.18 dB
    * - 1,000 symbols/s, 10 dB
      - -0.07, 0.50, 1.56 dB (one reading +1.66 dB)
      - -0.08, 0.47, 1.50 dB (one reading +1.62 dB)
@@ -886,10 +886,10 @@ Every one of the 1,024 bursts reached the end of its frame in both runs, and eve
      - +0.09, 0.41, 1.32 dB
    * - 1,000 symbols/s, 14 dB
      - +0.03, 0.44, 1.34 dB
-     - +0.03, 0.40, 1.23 dB
+     - +0.03, 0.40, 1.24 dB
    * - 1,000 symbols/s, 16 dB
      - +0.00, 0.42, 1.27 dB
-     - -0.00, 0.39, 1.17 dB
+     - -0.00, 0.39, 1.18 dB
 
 Both runs fail, on two single readings at 10 dB and on the spread at 1,000 symbols/s and 10 dB (see the known issues).
 The two-term weights narrow the deviation by 6 to 10 % at every point, as the design of wr_trk expects, but the two readings outside the tolerance are the same bursts in both runs and still miss it.
