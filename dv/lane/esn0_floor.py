@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Es/N0 floor of bursts through the DDC's halfbands.
 
-Run from the repository root:  python3 dv/lane/esn0_floor.py [--bursts N] [--seed S]
+Run from the repository root:  python3 dv/lane/esn0_floor.py [--bursts N] [--seed S] [--short]
 """
 
 import argparse
@@ -23,6 +23,10 @@ TRACK_START = 80
 LOOPS = (("integrating slip loop", True, None, 0.0), ("leak 2^-4", True, 4, 0.0),
          ("leak 2^-3", True, 3, 0.0), ("leak 2^-4, dead band 4", True, 4, DEAD_BAND),
          ("window at the transitions", False, None, 0.0))
+SYNC_SYMBOLS = 32
+SHORT_PAYLOAD = 8
+SHORT_POINTS = (10.0, 12.0, 14.0, 16.0)
+MOMENT_COUNT_MAX = 1023
 NOISE_RMS = 600.0
 SYMBOLS = 600
 RATES = {1: "62.5 symbols/s", 5: "1,000 symbols/s"}
@@ -62,10 +66,12 @@ def step_response(rate):
 class Burst:
     """Tap samples of one burst, as the lane's generator makes them."""
 
-    def __init__(self, rate, esn0_db, rng, halfbands=True, preamble=False):
+    def __init__(self, rate, esn0_db, rng, halfbands=True, preamble=False, bits=None):
         self.ppm = rng.uniform(-20.0, 20.0)
         self.phase = rng.uniform(0.0, 1.0)
-        bits = rng.integers(0, 2, SYMBOLS)
+        if bits is None:
+            bits = rng.integers(0, 2, SYMBOLS)
+        symbols = len(bits)
         if preamble:
             # Carrier, then alternating symbols, as the burst format starts
             bits[:PREAMBLE_CARRIER] = 0
@@ -75,7 +81,7 @@ class Burst:
         amplitude = math.sqrt(10.0 ** (esn0_db / 10.0) * 2.0 * NOISE_RMS ** 2 / SAMPLES_PER_SYMBOL)
 
         # Place every sample in its symbol
-        count = int(SYMBOLS * SAMPLES_PER_SYMBOL / (1.0 + self.ppm * 1e-6)) - 2
+        count = int(symbols * SAMPLES_PER_SYMBOL / (1.0 + self.ppm * 1e-6)) - 2
         n = np.arange(count)
         symbol = np.floor((n + self.phase) * (1.0 + self.ppm * 1e-6) / SAMPLES_PER_SYMBOL).astype(int)
         own = levels[symbol + 1]
@@ -218,13 +224,143 @@ def fixed_point_error_db(esn0_db, rng, trials=20000):
     return np.array(errors)
 
 
+def short_frame_bits(rng, payload=SHORT_PAYLOAD):
+    """Preamble, sync word and the coded frame of a payload, as the lane's bursts carry them."""
+    coded = 2 * (16 + 8 * payload + 32 + 6)
+    alternating = (np.arange(PREAMBLE_ALTERNATING) % 2 == 0).astype(int)
+    return np.concatenate((np.zeros(PREAMBLE_CARRIER, dtype=int), alternating,
+                           rng.integers(0, 2, SYNC_SYMBOLS + coded)))
+
+
+def track_from_timing(burst, symbols, timing_start, track_start, offset):
+    """Symbol values and decisions from the start of TIMING to the end of the burst.
+
+    In TIMING the window sits offset samples from the boundary and does not slip. At the start
+    of TRACK it moves onto the boundary and the leaking slip loop with its dead band takes over.
+    The amplitude average runs throughout, as in the tracker.
+    """
+    x = burst.samples
+    position = int(math.ceil(burst.start(timing_start))) + offset
+    accumulator = 0.0
+    amplitude = None
+    previous = None
+    values, decisions = [], []
+    for symbol in range(timing_start, symbols - 1):
+        if symbol == track_start:
+            position = int(math.ceil(burst.start(symbol)))
+            accumulator = 0.0
+        length = SAMPLES_PER_SYMBOL
+        if symbol > track_start:
+            if accumulator >= SLIP_THRESHOLD:
+                length, accumulator = SAMPLES_PER_SYMBOL + 1, 0.0
+            elif accumulator <= -SLIP_THRESHOLD:
+                length, accumulator = SAMPLES_PER_SYMBOL - 1, 0.0
+        end = position + length
+        if end + 2 > len(x):
+            break
+        prompt = x[position:end].sum()
+        if amplitude is None:
+            amplitude = abs(prompt)
+        decision = int(prompt < 0)
+
+        # Step the slip loop at a change of decision
+        if symbol > track_start and previous is not None and decision != previous:
+            boundary = x[position - 2:position + 2].sum() * 256.0 / amplitude
+            error = -boundary if previous else boundary
+            error = math.copysign(max(abs(error) - DEAD_BAND, 0.0), error)
+            error -= math.floor(accumulator / 16.0)
+            accumulator += error
+
+        values.append(abs(prompt) * 256.0 / amplitude)
+        decisions.append(decision)
+        amplitude += (abs(prompt) - amplitude) / 16.0
+        previous = decision
+        position = end
+    return np.array(values), np.array(decisions)
+
+
+def power_of_two_weight(count):
+    """Weight of a new symbol as 2^-floor(log2(count + 1)), at least 1/1,024."""
+    return 2.0 ** -min((count + 1).bit_length() - 1, 10)
+
+
+def two_term_weight(count):
+    """Weight of a new symbol as about 1 / (count + 1), from the two bits below the leading one."""
+    n = min(count + 1, MOMENT_COUNT_MAX + 1)
+    exponent = n.bit_length() - 1
+    return 2.0 ** -exponent * (1.0, 0.75, 0.625, 0.5625)[((n << 2) >> exponent) & 3]
+
+
+def short_frame_error_db(values, decisions, first, weight, learned, esn0_db):
+    """Error of the estimate at the end of the frame, with the moments from symbol first on."""
+    lead, trail = transitions(decisions)
+    losses = [EDGE_LOSS, EDGE_LOSS]
+    mean = square = None
+    count = 0
+    for n in range(first, len(values) - 1):
+        sides = (lead[n], trail[n])
+        if learned:
+            value = values[n] + losses[0] * sides[0] + losses[1] * sides[1]
+            residual = values[n] - 256.0 + sum(loss * (side - 0.5) for loss, side in zip(losses, sides))
+            for k in range(2):
+                losses[k] += (-residual if sides[k] else residual) * 2.0 ** -LEARN_SHIFT
+        else:
+            value = values[n] + EDGE_LOSS * (sides[0] + sides[1])
+        if mean is None:
+            mean, square, count = value, value * value, 1
+            continue
+        step = weight(count)
+        mean += (value - mean) * step
+        square += (value * value - square) * step
+        count = min(count + 1, MOMENT_COUNT_MAX)
+    scale = 67.0 / 64.0 if learned else 33.0 / 32.0
+    return 10.0 * math.log10(mean * mean * scale / (2.0 * (square - mean * mean))) - esn0_db
+
+
+def short_frames(bursts, rng):
+    """Es/N0 error of 8-byte frames with the tracker's start, weights and transition losses."""
+    estimators = (("2^-e weights, learned losses", power_of_two_weight, True),
+                  ("2^-e weights, fixed losses", power_of_two_weight, False),
+                  ("two-term weights, learned losses", two_term_weight, True),
+                  ("two-term weights, fixed losses", two_term_weight, False))
+    print(f"short frames: Es/N0 error of {SHORT_PAYLOAD}-byte frames, {bursts} bursts a point, "
+          f"TIMING from symbol 16 to 64, TRACK 8 to 32 symbols later", flush=True)
+    for rate, name in RATES.items():
+        for esn0_db in SHORT_POINTS:
+            errors = {label: [] for label, _, _ in estimators}
+            lengths = []
+            for _ in range(bursts):
+                bits = short_frame_bits(rng)
+                burst = Burst(rate, esn0_db, rng, bits=bits)
+                timing_start = int(rng.integers(16, 65))
+                track_start = timing_start + 8 * int(rng.integers(1, 5))
+                offset = int(rng.integers(-7, 9))
+                values, decisions = track_from_timing(burst, len(bits), timing_start, track_start, offset)
+                first = track_start - timing_start + MOMENT_HOLDOFF
+                lengths.append(len(values) - 1 - first)
+                for label, weight, learned in estimators:
+                    errors[label].append(short_frame_error_db(values, decisions, first, weight, learned, esn0_db))
+            print(f"  {name} at {esn0_db:.0f} dB, {min(lengths)} to {max(lengths)} symbols in the moments:",
+                  flush=True)
+            for label, _, _ in estimators:
+                error = np.array(errors[label])
+                reach = abs(error.mean()) + 3.0 * error.std()
+                print(f"    {label}: mean {error.mean():+.2f} dB, deviation {error.std():.2f} dB, "
+                      f"|mean| + 3 deviations {reach:.2f} dB, highest {error.max():+.2f} dB, "
+                      f"{int(np.sum(np.abs(error) > 1.5))} outside 1.5 dB", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--bursts", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--short", action="store_true", help="model short frames only")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     failed = False
+    if args.short:
+        short_frames(args.bursts, rng)
+        return 0
 
     # Measure the floor on nearly noiseless bursts
     print(f"floor: relative variance of the moment value at 60 dB, {args.bursts // 2} bursts of {SYMBOLS} symbols",
