@@ -140,6 +140,12 @@ An 8-byte frame leaves about 220 to 280 symbols to the moments, and the spread o
 With these weights the moments of such a frame are worth 99 % of its symbols.
 With a weight of 2^-e alone, as in the earlier design, the newest symbols weighed up to twice as much as the oldest, the moments were worth 85 to 88 % of the symbols, and the spread of the estimate was about 8 % wider.
 
+``python3 dv/lane/esn0_floor.py --short --bursts 1000`` models 8-byte frames at 10 to 16 dB through the halfbands, with the tracker's window in TIMING and TRACK, its slip loop, amplitude average, transition losses and moment weights.
+With the 2^-e weights the standard deviation of the error was 0.43 to 0.48 dB, and with the two-term weights 0.40 to 0.43 dB.
+Against fixed losses of 4.5 on each side, the learned losses raised the deviation by at most 0.02 dB and the mean by 0.01 to 0.05 dB, so they are not what makes short frames read high.
+A reading is 1.5 dB high when the variance of the frame's moment values falls to 0.71 of its true value, about three standard deviations of the variance with 220 to 290 symbols.
+Of the 8,000 modelled frames, 5 read more than 1.5 dB off with the 2^-e weights and 3 with the two-term weights.
+
 The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
 Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
 The squared mean is therefore scaled by 1/64 more than the 33/32 for the amplitude average (below), 67/64 in all.
