@@ -199,6 +199,7 @@ The metrics were the energy sum T, the coherent metric of this page with exact a
 
 The coherent metric is as good as one antenna at the sum of the two Es/N0 values, and the approximated magnitudes cost nothing measurable.
 The model gives E + 2 |C| without the difference term as good at equal lanes, but it loses to the energy sum with a dead lane (0.913 at 6 dB), because the cross product of the live burst with the dead lane's noise grows with the burst.
+With a dead lane whose noise is 0.62 to 1.25 times the live lane's, the coherent metric gave exactly the result of the live lane alone in 0.933, 0.986 and 0.998 of the searches at 6, 9 and 12 dB, against 0.622, 0.793 and 0.907 for the energy sum.
 The phase from the hit does as well at equal lanes but gives a dead lane full weight in a random phase.
 It would also need a new field in the hit and the token, and it ages by the 8 ms between the window and the first TIMING slot while the antennas' relative phase can turn.
 The coherent metric needs nothing outside this unit, and it costs the memories of lane 1's sums.
@@ -376,7 +377,39 @@ Each ends with the cases it reached and fails if one was missed.
    * - ``tsrch_lanes_dead``
      - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two lanes' noise floors without the burst, as ``wr_fft`` forms them. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
 
-``lane_combined_low`` (``make run-lane_combined_low``, outside CI) runs the search with the tracker in the loop at 0 and 1.5 dB on each antenna against A alone at 3.5 and 5.0 dB.
+``lane_combined_low`` (``make run-lane_combined_low``, outside CI) runs the search with the tracker in the loop at 0 and 1.5 dB on each antenna against A alone at 3.5 and 5.0 dB, 32 bursts a cell.
+Its target is that the combined channel finishes at least as many frames as A alone, with no inverted stretch.
+The table gives the frames finished with the coherent metric, and in parentheses those lost because the burst reached TRACK less than 4 symbols before the sync word.
+
+.. list-table:: lane_combined_low, frames finished of 32
+   :header-rows: 1
+
+   * - Case
+     - Seed 1
+     - Seed 2
+   * - 62.5 symbols/s, 0 dB on each antenna
+     - 30 (2 late)
+     - 31 (1 late)
+   * - 62.5 symbols/s, A alone at 3.5 dB
+     - 32
+     - 32
+   * - 1,000 symbols/s, 0 dB on each antenna
+     - 30 (1 late)
+     - 31 (0 late)
+   * - 1,000 symbols/s, A alone at 3.5 dB
+     - 32
+     - 32
+   * - 1.5 dB on each antenna, both rates
+     - 32 and 32
+     - 32 and 32
+   * - A alone at 5.0 dB, both rates
+     - 32 and 32
+     - 32 and 32
+
+The test fails at 0 dB on each antenna with both seeds.
+Note that A alone at 3.5 dB is 0.5 dB above the sum of the two antennas (3.0 dB), so even ideal combining does not reach it.
+The float model puts the coherent metric level with A alone at 3.0 dB in good searches, but with more late ones (0.007 and 0.004 against 0.004 and 0.003), which is the cost of estimating the lanes' relative phase and amplitude from each offset's own window.
+With seed 2 one combined frame at 62.5 symbols/s and 0 dB held an inverted stretch of 10 wrong decisions, a slip of the tracker's carrier loop.
 
 The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
 

@@ -184,6 +184,41 @@ def run_point(rng, trials, rate, each_db, alone_db, dead=0.0):
     return outcome
 
 
+def against_alone(rng, trials, live_db):
+    """Share of searches equal to the live lane's alone, and share moved off a good boundary"""
+    start = rng.uniform(16.0, 64.0, trials) + RATES[62.5]
+    lengths = 2 * (rng.integers(0, 4, trials) + 1)
+    phase = rng.uniform(0.0, 1.0, trials)
+    noise = np.sqrt(rng.uniform(0.62, 1.25, trials))[:, None]
+    n = np.arange(LAST_SAMPLE + 1)
+    index = np.floor(start[:, None] + n[None, :] / SAMPLES_PER_SYMBOL).astype(np.int64)
+    symbols = burst_symbols(rng, trials, int(index.max()) + 1)
+    change = index[:, 1:SAMPLES_PER_SYMBOL + 1] != index[:, :SAMPLES_PER_SYMBOL]
+    truth = change.argmax(axis=1)
+    still = np.zeros(trials)
+    y0 = moving_sums(lane_samples(rng, symbols, index, live_db, phase, still))
+    y1 = moving_sums(noise * lane_samples(rng, symbols, index, live_db, phase, still, live=False))
+    e0 = block_sums(np.abs(y0) ** 2)
+    e1 = block_sums(np.abs(y1) ** 2)
+    cross = block_sums(y0 * np.conj(y1))
+    alone_first, alone_offset = search(e0, lengths)
+    results = {
+        "energy": search(e0 + e1, lengths),
+        "window_eig_approx": search((e0 + e1, e0 - e1, cross), lengths,
+                                    lambda e, d, c: eigen(e, d, c, approx=True)),
+    }
+
+    def error(offset):
+        return np.abs(((offset - truth + 8) % SAMPLES_PER_SYMBOL) - 8)
+
+    same = {}
+    moved = {}
+    for name, (first, offset) in results.items():
+        same[name] = ((first == alone_first) & (offset == alone_offset)).mean()
+        moved[name] = ((error(alone_offset) <= 1) & (error(offset) > 1)).mean()
+    return same, moved
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=4000)
@@ -218,6 +253,15 @@ def main():
                     good, wrong, late, early = outcome[name]
                     print(f"{live_db:8.1f}  {dead:6.1f}  {rate:6.1f}  {name:16s} {good:6.3f} "
                           f"{wrong:6.3f} {late:6.3f} {early:6.3f}", flush=True)
+
+    # Compare with the live lane alone, as tsrch_lanes_dead_low does, with the dead lane's noise
+    # spread over the range that its test measures
+    print("dead lane against the live lane alone: live Es/N0, metric, same result, moved off the "
+          "boundary", flush=True)
+    for live_db in (6.0, 9.0, 12.0):
+        same, moved = against_alone(rng, args.trials, live_db)
+        for name in ("energy", "window_eig_approx"):
+            print(f"{live_db:8.1f}  {name:18s} {same[name]:6.3f} {moved[name]:6.4f}", flush=True)
     return 0
 
 
