@@ -411,7 +411,7 @@ Note that A alone at 3.5 dB is 0.5 dB above the sum of the two antennas (3.0 dB)
 The float model puts the coherent metric level with A alone at 3.0 dB in good searches, but with more late ones (0.007 and 0.004 against 0.004 and 0.003), which is the cost of estimating the lanes' relative phase and amplitude from each offset's own window.
 With seed 2 one combined frame at 62.5 symbols/s and 0 dB held an inverted stretch of 10 wrong decisions, a slip of the tracker's carrier loop.
 
-The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
+The checker counts a block sum formed with both lanes (``c_block_both_lanes``), a metric formed from a nonzero cross total (``c_metric_cross``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
 
 The coherent metric was chosen with the float model above.
 Its dead-lane figures in the table are for a dead lane with twice the live lane's noise after the shift, the bound that the interface specification gives.

@@ -20,6 +20,8 @@ bind wr_tsrch wr_tsrch_checker u_tsrch_checker (
     .s5_channel     (s5_tag.channel),
     .s5_completes   (s5_place.completes),
     .s5_take        (s5_tag.weight.take),
+    .metric_cross   (s6_valid && s6_completes && s6_lane1_used &&
+                     (s6_lane1_sums.total_i != '0 || s6_lane1_sums.total_q != '0)),
     .s6_valid       (s6_valid),
     .s6_channel     (s6_channel_id),
     .s7_valid       (s7_valid),

@@ -22,6 +22,7 @@ module wr_tsrch_checker
     input logic   [   CHANNEL_W-1:0] s5_channel,
     input logic                      s5_completes,
     input logic   [       LANES-1:0] s5_take,
+    input logic                      metric_cross,
     input logic                      s6_valid,
     input logic   [   CHANNEL_W-1:0] s6_channel,
     input logic                      s7_valid,
@@ -92,6 +93,9 @@ module wr_tsrch_checker
   // Cover points
   c_block_both_lanes :
   cover property (@(posedge clk) disable iff (!rst_n) s5_valid && s5_completes && (s5_take == 2'b11));
+
+  c_metric_cross :
+  cover property (@(posedge clk) disable iff (!rst_n) metric_cross);
 
   c_lane1_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
