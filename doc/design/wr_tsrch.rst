@@ -108,7 +108,7 @@ With s = ``lane_shift[0]`` + ``lane_shift[1]``, the offset's metric is
   M = T + mag(|T_D|, c)
 
 so c is 2 |C| 2^(-s/2), with 181/256 standing for 2^(-1/2).
-When one lane has no part of the burst, T_D is close to T at the burst's boundary and the metric is close to twice the live lane's energy, so the dead lane adds about the noise it adds to T alone.
+When one lane has no part of the burst, T_D is close to T at the burst's boundary and the metric is close to twice the live lane's energy, so the dead lane adds less noise to the metric than it adds to T.
 When both lanes carry the burst, the metric is the energy of their sum with the relative phase and amplitude that best fit the window, as if the two had been combined before the squaring.
 A window with lane 1 absent throughout has T_D = T and no cross total, so M = 2T and the test sees the contrast of lane 0 alone.
 
@@ -147,9 +147,8 @@ The table gives the fraction of bursts that were in TRACK at least 4 symbols bef
 Choice of the combining metric
 ------------------------------
 
-The first combined design added the two lanes' shifted energies, T alone.
-At 0 dB on each antenna each lane then loses much more to the squaring than one antenna does at 3 dB, and in ``lane_combined_low`` most of the lost bursts reached TRACK less than 4 symbols before the sync word.
-Two fixes were compared in a floating-point model of the search (``make tsrch-combine-study``, ``dv/tsrch/combine_study.py``), which runs the blocks, totals and contrast test of this page on rectangular BPSK bursts with a random timing phase, carrier phase, relative phase between the antennas, residual carrier of 0.25 bin RMS and block length, starting TIMING 16 to 64 symbols into the carrier preamble as the lane tests do.
+With the energy sum T alone as the metric, each lane at 0 dB loses much more to the squaring than one antenna does at 3 dB, and in ``lane_combined_low`` most of the lost bursts reached TRACK less than 4 symbols before the sync word.
+Two ways of combining the lanes coherently were compared in a floating-point model of the search (``make tsrch-combine-study``, ``dv/tsrch/combine_study.py``), which runs the blocks, totals and contrast test of this page on rectangular BPSK bursts with a random timing phase, carrier phase, relative phase between the antennas, residual carrier of 0.25 bin RMS and block length, starting TIMING 16 to 64 symbols into the carrier preamble as the lane tests do.
 A search counts as good when it passes at or before burst symbol 92 with the offset within one sample of the generator's.
 It counts as late when it passes after symbol 92 or not at all.
 The metrics were the energy sum T, the coherent metric of this page with exact and with approximated magnitudes, and the energy of the sum of the two lanes with their relative phase taken from a 32-symbol carrier window, which stands for a phase carried from the search hit's peak bins.
@@ -197,7 +196,7 @@ The metrics were the energy sum T, the coherent metric of this page with exact a
      - 0.990 (0.000)
      - 0.992 (0.000)
 
-The coherent metric is as good as one antenna at the sum of the two Es/N0 values, and the approximated magnitudes cost nothing measurable.
+The coherent metric finds a good boundary as often as one antenna at the sum of the two Es/N0 values, though it passes late somewhat more often, and the approximated magnitudes cost nothing measurable.
 The model gives E + 2 |C| without the difference term as good at equal lanes, but it loses to the energy sum with a dead lane (0.913 at 6 dB), because the cross product of the live burst with the dead lane's noise grows with the burst.
 With a dead lane whose noise is 0.62 to 1.25 times the live lane's, the coherent metric gave exactly the result of the live lane alone in 0.933, 0.986 and 0.998 of the searches at 6, 9 and 12 dB, against 0.622, 0.793 and 0.907 for the energy sum.
 The phase from the hit does as well at equal lanes but gives a dead lane full weight in a random phase.
