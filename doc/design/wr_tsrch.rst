@@ -337,6 +337,7 @@ Lane 1's words sit in memories of their own, which are enabled only for a tap of
 Any other channel never touches them, and lane 1's pipeline registers hold still while such channels pass.
 Kept apart, the lane 1 offset words fill exactly one 512 x 32 macro, and both channel memories stay below the flop limit of 4,096 bits.
 The coherent metric more than triples the unit's memory bits (from about 190 to 640 kbit), which is the price of keeping the cross sums exact over windows of up to 32 symbols.
+By the area table of the RAM wrapper, lane 1's block sums take twelve 1,024 x 32 dual-port macros and its sums words six 512 x 32 macros, about 4.1 mm^2 together.
 
 The memories are never cleared.
 A search starts from its first sample, and every word it reads was written by the same search, except the history of the first 16 samples, the block sums of block 0 and the totals before their first block, which the pipeline replaces by zeros.
