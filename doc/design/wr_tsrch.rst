@@ -108,7 +108,7 @@ With s = ``lane_shift[0]`` + ``lane_shift[1]``, the offset's metric is
   M = T + mag(|T_D|, c)
 
 so c is 2 |C| 2^(-s/2), with 181/256 standing for 2^(-1/2).
-When one lane has no part of the burst, T_D is close to T at the burst's boundary and the metric is close to twice the live lane's energy, so the dead lane adds about the noise it adds to T alone.
+When one lane has no part of the burst, T_D is close to T at the burst's boundary and the metric is close to twice the live lane's energy, so the dead lane adds less noise to the metric than it adds to T.
 When both lanes carry the burst, the metric is the energy of their sum with the relative phase and amplitude that best fit the window, as if the two had been combined before the squaring.
 A window with lane 1 absent throughout has T_D = T and no cross total, so M = 2T and the test sees the contrast of lane 0 alone.
 
@@ -147,9 +147,8 @@ The table gives the fraction of bursts that were in TRACK at least 4 symbols bef
 Choice of the combining metric
 ------------------------------
 
-The first combined design added the two lanes' shifted energies, T alone.
-At 0 dB on each antenna each lane then loses much more to the squaring than one antenna does at 3 dB, and in ``lane_combined_low`` most of the lost bursts reached TRACK less than 4 symbols before the sync word.
-Two fixes were compared in a floating-point model of the search (``make tsrch-combine-study``, ``dv/tsrch/combine_study.py``), which runs the blocks, totals and contrast test of this page on rectangular BPSK bursts with a random timing phase, carrier phase, relative phase between the antennas, residual carrier of 0.25 bin RMS and block length, starting TIMING 16 to 64 symbols into the carrier preamble as the lane tests do.
+With the energy sum T alone as the metric, each lane at 0 dB loses much more to the squaring than one antenna does at 3 dB, and in ``lane_combined_low`` most of the lost bursts reached TRACK less than 4 symbols before the sync word.
+Two ways of combining the lanes coherently were compared in a floating-point model of the search (``make tsrch-combine-study``, ``dv/tsrch/combine_study.py``), which runs the blocks, totals and contrast test of this page on rectangular BPSK bursts with a random timing phase, carrier phase, relative phase between the antennas, residual carrier of 0.25 bin RMS and block length, starting TIMING 16 to 64 symbols into the carrier preamble as the lane tests do.
 A search counts as good when it passes at or before burst symbol 92 with the offset within one sample of the generator's.
 It counts as late when it passes after symbol 92 or not at all.
 The metrics were the energy sum T, the coherent metric of this page with exact and with approximated magnitudes, and the energy of the sum of the two lanes with their relative phase taken from a 32-symbol carrier window, which stands for a phase carried from the search hit's peak bins.
@@ -197,8 +196,9 @@ The metrics were the energy sum T, the coherent metric of this page with exact a
      - 0.990 (0.000)
      - 0.992 (0.000)
 
-The coherent metric is as good as one antenna at the sum of the two Es/N0 values, and the approximated magnitudes cost nothing measurable.
+The coherent metric finds a good boundary as often as one antenna at the sum of the two Es/N0 values, though it passes late somewhat more often, and the approximated magnitudes cost nothing measurable.
 The model gives E + 2 |C| without the difference term as good at equal lanes, but it loses to the energy sum with a dead lane (0.913 at 6 dB), because the cross product of the live burst with the dead lane's noise grows with the burst.
+With a dead lane whose noise is 0.62 to 1.25 times the live lane's, the coherent metric gave exactly the result of the live lane alone in 0.933, 0.986 and 0.998 of the searches at 6, 9 and 12 dB, against 0.622, 0.793 and 0.907 for the energy sum.
 The phase from the hit does as well at equal lanes but gives a dead lane full weight in a random phase.
 It would also need a new field in the hit and the token, and it ages by the 8 ms between the window and the first TIMING slot while the antennas' relative phase can turn.
 The coherent metric needs nothing outside this unit, and it costs the memories of lane 1's sums.
@@ -337,6 +337,7 @@ Lane 1's words sit in memories of their own, which are enabled only for a tap of
 Any other channel never touches them, and lane 1's pipeline registers hold still while such channels pass.
 Kept apart, the lane 1 offset words fill exactly one 512 x 32 macro, and both channel memories stay below the flop limit of 4,096 bits.
 The coherent metric more than triples the unit's memory bits (from about 190 to 640 kbit), which is the price of keeping the cross sums exact over windows of up to 32 symbols.
+By the area table of the RAM wrapper, lane 1's block sums take twelve 1,024 x 32 dual-port macros and its sums words six 512 x 32 macros, about 4.1 mm^2 together.
 
 The memories are never cleared.
 A search starts from its first sample, and every word it reads was written by the same search, except the history of the first 16 samples, the block sums of block 0 and the totals before their first block, which the pipeline replaces by zeros.
@@ -376,9 +377,41 @@ Each ends with the cases it reached and fails if one was missed.
    * - ``tsrch_lanes_dead``
      - A dead lane with 13 dB more gain than the live one (Es/N0 12 to 16 dB), weighted by the shifts from the two lanes' noise floors without the burst, as ``wr_fft`` forms them. Three channels take the same samples: the live lane alone, both lanes weighted, and both lanes with shifts of 0. The weighted pair must report the boundary that the live lane alone reports, and the live lane must be within one sample of the generator's.
 
-``lane_combined_low`` (``make run-lane_combined_low``, outside CI) runs the search with the tracker in the loop at 0 and 1.5 dB on each antenna against A alone at 3.5 and 5.0 dB.
+``lane_combined_low`` (``make run-lane_combined_low``, outside CI) runs the search with the tracker in the loop at 0 and 1.5 dB on each antenna against A alone at 3.5 and 5.0 dB, 32 bursts a cell.
+Its target is that the combined channel finishes at least as many frames as A alone, with no inverted stretch.
+The table gives the frames finished with the coherent metric, and in parentheses those lost because the burst reached TRACK less than 4 symbols before the sync word.
 
-The checker counts a block sum formed with both lanes (``c_block_both_lanes``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
+.. list-table:: lane_combined_low, frames finished of 32
+   :header-rows: 1
+
+   * - Case
+     - Seed 1
+     - Seed 2
+   * - 62.5 symbols/s, 0 dB on each antenna
+     - 30 (2 late)
+     - 31 (1 late)
+   * - 62.5 symbols/s, A alone at 3.5 dB
+     - 32
+     - 32
+   * - 1,000 symbols/s, 0 dB on each antenna
+     - 30 (1 late)
+     - 31 (0 late)
+   * - 1,000 symbols/s, A alone at 3.5 dB
+     - 32
+     - 32
+   * - 1.5 dB on each antenna, both rates
+     - 32 and 32
+     - 32 and 32
+   * - A alone at 5.0 dB, both rates
+     - 32 and 32
+     - 32 and 32
+
+The test fails at 0 dB on each antenna with both seeds.
+Note that A alone at 3.5 dB is 0.5 dB above the sum of the two antennas (3.0 dB), so even ideal combining does not reach it.
+The float model puts the coherent metric level with A alone at 3.0 dB in good searches, but with more late ones (0.007 and 0.004 against 0.004 and 0.003), which is the cost of estimating the lanes' relative phase and amplitude from each offset's own window.
+With seed 2 one combined frame at 62.5 symbols/s and 0 dB held an inverted stretch of 10 wrong decisions, a slip of the tracker's carrier loop.
+
+The checker counts a block sum formed with both lanes (``c_block_both_lanes``), a metric formed from a nonzero cross total (``c_metric_cross``) and a tap of a combined channel that weights lane 1 with ``lane1_valid`` clear (``c_lane1_dropped``), and asserts that only a combined channel uses lane 1 (``a_lane1_combined``).
 
 The coherent metric was chosen with the float model above.
 Its dead-lane figures in the table are for a dead lane with twice the live lane's noise after the shift, the bound that the interface specification gives.
