@@ -54,7 +54,6 @@ class Quantizer {
   }
 
   int scale() const { return scale_; }
-  bool settled() const { return count_ >= kSettleSamples; }
 
  private:
   // Round half up after the shift, limited to +/-7
