@@ -1067,6 +1067,31 @@ The lane tests ran on commit 7888faf and the search tests on commit 805195e, who
 On commit f24a200, before the tracker's slip loop, transition losses, weight scaling and magnitude average changed, both failed: ``lane_combined_low`` with 25 and 29 of 32 at 0 dB each and one inverted stretch of 101 symbols at 62.5 symbols/s, and ``lane_combined_esn0_spread`` with a mean of -0.43 dB against -0.15 dB.
 The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
+The seven lane tests ran again on this tree, with the timing search's coherent metric, the tracker's two-term moment weights and the lane shifts formed by the rule of wr_fft, seed 1 unless given, under the default simulator with the processor time in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make target
+     - Result on this tree
+   * - ``make run-lane_combined_ber``
+     - PASS: 4.4e-4 over 50,128 symbols at 62.5 symbols/s and 4.8e-4 over 50,000 at 1,000 symbols/s, no burst lost (84 s)
+   * - ``make run-lane_combined_dead``
+     - PASS: 1.5e-4 and 1.5e-4 with B at A's level, 2.0e-4 and 4.9e-5 with B 13 dB above, 9.8e-5 and 9.8e-5 with ``lane1_valid`` clear (104 s)
+   * - ``make run-lane_combined_fading``
+     - PASS: 32 of 32 decoded, uncoded BER 2.4e-3 at 62.5 and 9.8e-4 at 1,000 symbols/s (21 s)
+   * - ``make run-lane_combined_antiphase``
+     - PASS: 48 of 48 decoded, no wrong decision (30 s)
+   * - ``make run-lane_combined_esn0``
+     - PASS: 144 of 144 decoded, every Es/N0 within 1.5 dB of the sum (worst -1.02 dB), every B share within 32 (worst 11 in 128) (85 s)
+   * - ``make run-lane_combined_low``
+     - FAIL (known issue): at 0 dB each 31 and 32 of 32 against 32 and 32, one burst without a sync word at 62.5 symbols/s and one frame at 1,000 symbols/s with an inverted stretch of 132 wrong decisions. With seed 2, 31 and 32 of 32 and no inverted stretch. At 1.5 dB each 32 of 32 in every cell with both seeds (141 and 143 s)
+   * - ``make run-lane_combined_esn0_spread``
+     - PASS: mean -0.131 dB against -0.002 dB, standard deviation 0.272 against 0.266 dB, none of 256 outside 1.5 dB of either kind (280 s)
+
+The lane shifts that the rule of wr_fft gave these bursts were 0 in most of them and 1 or 2 in the rest (for example 245, 11 and 0 of 256 on lane 0 in ``lane_combined_esn0_spread``), and mostly 4 or 5, in some bursts 2 or 3, for a B with noise alone 13 dB above A in ``lane_combined_dead``, where A's carrier raises A's floor.
+
 Combined Es/N0 by pair, from ``make run-lane_combined_esn0`` with 8 bursts a cell:
 
 .. list-table::
