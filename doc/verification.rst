@@ -960,7 +960,8 @@ So the dip does not raise the BER at the harness's tap levels, and the misses co
 The two 25-step and 250-step studies take the same bursts and noise at two levels.
 At 25 steps, the budget's weakest tracking-tap noise (design of wr_ddc, Dynamic range), the dip takes the tap noise down to 2.5 steps, and the dip cells' mean Es/N0 error falls to -0.48 to -0.75 dB against -0.00 to -0.07 dB at 250 steps, with 10 wrong decisions in the dip stretches against 6.
 The cells without steps read -0.13 to -0.18 dB at 25 steps and -0.08 to -0.14 dB at 250 steps, so the loss belongs to the low level in the dip.
-The tracker rounds each rotated sample down (design of wr_trk, Per sample), which adds -1/2 step to each rail of every sample, -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls, which is the likely cause (see the known issues).
+The tracker rounds each rotated sample down (design of wr_trk, Per sample), which adds -1/2 step to each rail of every sample and -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls.
+A copy of the tracker's model outside the project, fed bursts at 7.8 dB and a steady tap noise, read -2.46 dB low at 2.5 steps with an uncoded BER of 2.4e-3, and -0.37 dB with 5.0e-4 when its rotated samples were rounded to nearest, so the rounding is the cause (figures for other levels in the known issues).
 With the tap noise held at 3 steps throughout, no burst at 7.8 dB found its sync word in 72 (``+profile_mask=1 +point_mask=2 +bursts=24 +noise_rms=3``), because the timing search needs a tap noise of a few tens of steps (design of wr_tsrch, Numeric formats).
 
 Combined channels in the lane harnesses
