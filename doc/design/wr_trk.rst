@@ -146,6 +146,28 @@ Against fixed losses of 4.5 on each side, the learned losses raised the deviatio
 A reading is 1.5 dB high when the variance of the frame's moment values falls to 0.71 of its true value, about three standard deviations of the variance with 220 to 290 symbols.
 Of the 8,000 modelled frames, 5 read more than 1.5 dB off with the 2^-e weights and 3 with the two-term weights.
 
+On the tracker, 8-byte frames through the halfbands gave the figures below, with ``lane_estimates_ddc`` changed to fixed 8-byte payloads at 10, 12, 14, 15 and 16 dB in a copy of the test outside the project (seed 1, 64 bursts a point and rate, the same bursts for both designs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Moment weights
+     - Standard deviation
+     - \|mean\| + 3 deviations
+     - Worst error
+   * - 2^-e
+     - 0.42 to 0.50 dB
+     - 1.30 to 1.54 dB, above 1.5 dB at three of the ten points
+     - +1.48 dB
+   * - Two-term
+     - 0.37 to 0.47 dB
+     - 1.15 to 1.44 dB
+     - +1.27 dB
+
+Short frames spread further at low Es/N0.
+The same copy at 3 to 7.8 dB read 0.25 to 0.31 dB high at 3 dB with a deviation of 0.52 to 0.55 dB, and 3 of 63 bursts at 62.5 symbols/s read more than 1.5 dB high (worst +1.76 dB).
+At 5 and 6 dB the mean was within 0.07 dB but \|mean\| + 3 deviations reached 1.52 to 1.59 dB at three of the four points.
+
 The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
 Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
 The squared mean is therefore scaled by 1/64 more than the 33/32 for the amplitude average (below), 67/64 in all.
@@ -172,30 +194,30 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - 62.5 symbols/s: mean, standard deviation, worst
      - 1,000 symbols/s: mean, standard deviation, worst
    * - 3 dB
-     - +0.22, 0.37, +1.13 dB
-     - +0.16, 0.29, +0.68 dB
+     - +0.23, 0.35, +1.07 dB
+     - +0.17, 0.30, +0.74 dB
    * - 7.8 dB
-     - -0.05, 0.34, -0.83 dB
-     - -0.15, 0.32, -0.82 dB
+     - -0.07, 0.32, +0.85 dB
+     - -0.15, 0.28, -0.77 dB
    * - 12 dB
-     - -0.03, 0.35, -0.82 dB
-     - -0.08, 0.30, -0.96 dB
+     - -0.05, 0.31, -0.81 dB
+     - -0.09, 0.27, -0.70 dB
    * - 15 dB
-     - +0.01, 0.22, -0.48 dB
-     - +0.05, 0.31, +0.94 dB
+     - +0.02, 0.21, -0.48 dB
+     - +0.03, 0.28, +0.86 dB
    * - 20 dB
-     - -0.03, 0.29, +0.67 dB
-     - -0.04, 0.24, -0.63 dB
+     - -0.02, 0.28, +0.63 dB
+     - -0.04, 0.26, -0.68 dB
 
 The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
 Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
-At 20 dB their mean error is -0.08 to -0.01 dB and the worst 0.93 dB over 384 bursts.
-The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.44 dB (62.5 symbols/s, seed 2).
+At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
+The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
 
 ``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
 With seed 1 (16 bursts a point and rate) and seeds 2 and 3 with 32 bursts (for example ``make run-lane_estimates_strong lane_estimates_strong_TIMEOUT=2400 lane_estimates_strong_ARGS="+seed=2 +mode=strong +ddc=1 +bursts=32 +max_cycles=3000000000"``), every one of the 1,440 bursts read within 1.5 dB of the true value or of full scale, whichever is lower.
-At 20 to 24 dB the mean error was -0.19 to +0.03 dB, the standard deviation 0.12 to 0.37 dB and the worst reading 1.03 dB low (62.5 symbols/s, 24 dB, seed 1).
+At 20 to 24 dB the mean error was -0.22 to +0.03 dB, the standard deviation 0.13 to 0.36 dB and the worst reading 0.88 dB low (62.5 symbols/s, 24 dB, seed 1).
 From 26 dB on every reading was 0xFFFF.
 The earlier design read 0.97 to 1.20 dB low at 24 dB in this test and had 16 of the 1,440 bursts outside.
 
@@ -269,7 +291,7 @@ The 31.25 symbols/s column adds ``+slow=1 +max_cycles=1500000000`` to the test's
 Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (worst -2.94 and -5.28 dB).
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
 The table was measured before the slip loop's leak and the learned transition losses.
-With them, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.57 and -0.64 dB at 62.5 symbols/s and +0.49, +0.28, +0.45 and -0.33 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 7.4e-4 (``make run-lane_gain_steps``).
+With them and the two-term moment weights, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.41 and -0.81 dB at 62.5 symbols/s and +0.43, +0.33, -0.24 and -0.42 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays at or below 7.4e-4 (``make run-lane_gain_steps``).
 
 Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
 They run with ``FULL=1`` and are outside CI.
@@ -404,6 +426,34 @@ Channel settings
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
 
+Near 3 dB the carrier loop at the recommended gains slips by half a cycle now and then, and the decisions stay inverted until it slips back.
+The figures below come from ``lane_combined_low`` with A alone at 3.0 dB beside the combined bursts at 0 dB on each antenna, seeds 2 to 4, in a copy of the test outside the project.
+The narrowed loop takes ``loop_kp`` + 1 and ``loop_ki`` + 2 from the bench once the sync word has been found, which halves the loop's bandwidth in FRAME and keeps its damping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop in FRAME
+     - Combined frames with an inverted stretch of 8 or more
+     - Frames of A alone at 3.0 dB with one
+     - Uncoded BER, combined
+     - Uncoded BER, A alone at 3.0 dB
+   * - Recommended gains
+     - 3 of 168
+     - 5 of 190
+     - 3.0e-2 to 5.1e-2
+     - 2.8e-2 to 6.2e-2
+   * - Narrowed
+     - 0 of 168
+     - 1 of 190
+     - 2.8e-2 to 3.0e-2
+     - 2.6e-2 to 4.3e-2
+
+The combined frames slip no more often than a single antenna at the same Es/N0.
+Their stretches began 40 to 1,090 symbols into the frame, long after the weights had settled, and the frame of seed 2 that failed the test saw no change of reference, so neither the combiner's error on the weighted sum nor its early weights cause them.
+The slips come from the loop's bandwidth of about 0.065 of the symbol rate, which the preamble's pull-in needs but the frame does not.
+The interface specification gives ``LOOP_KP`` and ``LOOP_KI`` for the whole burst, so the tracker keeps them in FRAME, and a narrower loop in FRAME needs a change to the specification first.
+
 Measured results
 ----------------
 
@@ -423,16 +473,16 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 2.8e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
-     - 1.23 dB
-     - 0.94 dB
+     - 1.10 dB
+     - 0.90 dB
    * - ``lane_estimates``
      - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
      - 0.31 Hz
      - 4.8 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
-     - 1.13 dB
-     - 0.96 dB
+     - 1.07 dB
+     - 0.86 dB
    * - ``lane_estimates_strong``
      - Readings more than 1.5 dB from the true value or full scale, whichever is lower, at 20 to 40 dB, 16 bursts per point
      - 0 of 144
@@ -594,12 +644,15 @@ Lane 1's state and the combiner's state take 20 of the macros, and the combiner'
 The layout and the equivalence check have not been run on this RTL.
 The slip loop's leak and dead band, the learned transition losses and the 67/64 scale came later, and synthesis has not been run on them.
 They add 30 bits a channel to the moments memory and to its seven pipeline stages (about 1,170 register bits) and some ten adders, which is estimated at about 4,000 cells, 2 % of the tracker.
+The two-term moment weights add a second shifter and adder to the step of each moment and carry a 2-bit weight code through stages 10 and 11, with no change to the memory, and synthesis has not been run on them either.
 
 Verification
 ------------
 
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
+The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still step the moments by 2^-e alone, so ``trk_unit``, ``trk_long`` and the combiner's seven tests fail on the Es/N0 of the symbols until they follow the two-term weights (known issues).
+With the two models changed to the step table under Es/N0 estimate in a copy outside the project, all nine passed with seed 1 (``trk_long`` with its own arguments).
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
