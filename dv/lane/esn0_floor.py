@@ -317,7 +317,7 @@ def short_frame_error_db(values, decisions, first, weight, learned, esn0_db):
     return 10.0 * math.log10(mean * mean * scale / (2.0 * (square - mean * mean))) - esn0_db
 
 
-def short_frames(bursts, rng):
+def short_frames(bursts, rng, points=SHORT_POINTS):
     """Es/N0 error of 8-byte frames with the tracker's start, weights and transition losses."""
     estimators = (("2^-e weights, learned losses", power_of_two_weight, True),
                   ("2^-e weights, fixed losses", power_of_two_weight, False),
@@ -326,7 +326,7 @@ def short_frames(bursts, rng):
     print(f"short frames: Es/N0 error of {SHORT_PAYLOAD}-byte frames, {bursts} bursts a point, "
           f"TIMING from symbol 16 to 64, TRACK 8 to 32 symbols later", flush=True)
     for rate, name in RATES.items():
-        for esn0_db in SHORT_POINTS:
+        for esn0_db in points:
             errors = {label: [] for label, _, _ in estimators}
             lengths = []
             for _ in range(bursts):
@@ -355,11 +355,13 @@ def main():
     parser.add_argument("--bursts", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--short", action="store_true", help="model short frames only")
+    parser.add_argument("--points", type=float, nargs="+", default=list(SHORT_POINTS),
+                        help="Es/N0 points of the short frames, dB")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     failed = False
     if args.short:
-        short_frames(args.bursts, rng)
+        short_frames(args.bursts, rng, args.points)
         return 0
 
     # Measure the floor on nearly noiseless bursts
