@@ -527,6 +527,9 @@ The others have make targets of their own and are run before a release and after
    * - Es/N0 of 8-byte frames at 10 to 16 dB, 128 bursts a point and rate
      - outside CI
      - ``make run-lane_estimates_short``: fails with seed 1 (Es/N0 of short frames, and the known issues)
+   * - The testbench's model of the lane shifts against the bins, block exponents and shifts of ``wr_fft`` on the windows of its combined tests
+     - outside CI
+     - ``make tsrch-fft-shift-check``: 76 windows, every one equal (Timing search on the shifts of wr_fft)
 
 Host actions timed by the channel state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
