@@ -524,6 +524,12 @@ The others have make targets of their own and are run before a release and after
    * - Combined lane targets, combined search targets, search thresholds by rate, strong Es/N0, gain attack and gain steps at every POWER_LOG2
      - outside CI
      - ``make test-lane-combined``, ``make test-search-combined``, ``make test-search-rates``, ``make FULL=1 run-lane_estimates_strong``, ``make FULL=1 run-lane_gain_attack``, ``make test-lane-gain-blocks`` (results in the README)
+   * - Es/N0 of 8-byte frames at 10 to 16 dB, 128 bursts a point and rate
+     - outside CI
+     - ``make run-lane_estimates_short``: fails with seed 1 (Es/N0 of short frames, and the known issues)
+   * - The testbench's model of the lane shifts against the bins, block exponents and shifts of ``wr_fft`` on the windows of its combined tests
+     - outside CI
+     - ``make tsrch-fft-shift-check``: 76 windows, every one equal (Timing search on the shifts of wr_fft)
 
 Host actions timed by the channel state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,13 +851,130 @@ A change to the estimator alone cannot remove the floor, because the sides swap 
 It would take a timing loop that holds its sample at high Es/N0 and, after it, moments that learn the loss of each side from the burst.
 Neither has been tried in the RTL.
 
+Es/N0 of short frames
+~~~~~~~~~~~~~~~~~~~~~
+
+An 8-byte payload gives the shortest frame (236 coded symbols), and the Es/N0 moments then average only about 220 to 280 symbols, so the spread of the estimate is widest there.
+``lane_estimates_short`` sends only such frames, 128 bursts at each of 10, 12, 14 and 16 dB and each of 62.5 and 1,000 symbols/s, shaped by the DDC's halfbands.
+It fails when a reading misses the 1.5 dB tolerance, when a frequency misses 2 Hz plus 1 % of the symbol rate, when the mean error plus three standard deviations at a point exceeds 1.5 dB, or when fewer than 95 % of a point's bursts reach the end of their frame.
+It takes about 190 s of processor time with the default simulator, so it stays outside CI.
+You run it with ``make run-lane_estimates_short``, or with ``FULL=1`` in a ``make test``.
+
+The table gives its results with seed 1 on the tracker whose moments weigh a symbol by 2^-s (this tree before the change) and on the tracker with the two-term weights of the design of wr_trk (Es/N0 estimate).
+Every one of the 1,024 bursts reached the end of its frame in both runs, and every frequency was within tolerance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Weights 2^-s: mean, deviation, |mean| + 3 deviations
+     - Two-term weights: mean, deviation, |mean| + 3 deviations
+   * - 62.5 symbols/s, 10 dB
+     - -0.00, 0.49, 1.46 dB (one reading +1.59 dB)
+     - -0.01, 0.45, 1.37 dB (one reading +1.66 dB)
+   * - 62.5 symbols/s, 12 dB
+     - +0.04, 0.45, 1.40 dB
+     - +0.03, 0.41, 1.26 dB
+   * - 62.5 symbols/s, 14 dB
+     - +0.06, 0.45, 1.42 dB
+     - +0.06, 0.41, 1.30 dB
+   * - 62.5 symbols/s, 16 dB
+     - -0.05, 0.42, 1.30 dB
+     - -0.05, 0.38, 1.18 dB
+   * - 1,000 symbols/s, 10 dB
+     - -0.07, 0.50, 1.56 dB (one reading +1.66 dB)
+     - -0.08, 0.47, 1.50 dB (one reading +1.62 dB)
+   * - 1,000 symbols/s, 12 dB
+     - +0.10, 0.44, 1.42 dB
+     - +0.09, 0.41, 1.32 dB
+   * - 1,000 symbols/s, 14 dB
+     - +0.03, 0.44, 1.34 dB
+     - +0.03, 0.40, 1.24 dB
+   * - 1,000 symbols/s, 16 dB
+     - +0.00, 0.42, 1.27 dB
+     - -0.00, 0.39, 1.18 dB
+
+Both runs fail, on two single readings at 10 dB and on the spread at 1,000 symbols/s and 10 dB (see the known issues).
+The two-term weights narrow the deviation by 6 to 10 % at every point, as the design of wr_trk expects, but the two readings outside the tolerance are the same bursts in both runs and still miss it.
+An estimate of the noise variance from N equally weighted symbols spreads by about 4.34 sqrt(2 / N) dB, 0.37 to 0.41 dB for the 220 to 280 symbols of these frames, so the tracker is close to that bound, and a reading 1.5 dB off is then a deviation of 3.6 or more.
+At a spread of 0.40 to 0.47 dB a Gaussian error misses 1.5 dB in about one burst in 1,000 to 5,000, so a run of 1,024 bursts can fail on any estimator, and the specification would need a wider tolerance or a stated fraction of records for the shortest frames.
+
+Gain dips and the uncoded BER
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lane_gain_short_blocks`` and the twelve ``lane_gain_blocks`` runs check the uncoded BER at 7.8 dB in cells of six bursts of 16 to 64 bytes, about 4,000 to 5,300 frame symbols a cell.
+With seed 1 the -20 dB dip cells at 125 and 31.25 symbols/s miss 1e-3 at every POWER_LOG2.
+The gain test counts each burst's wrong decisions by stretch of the frame against its profile: before the first step, while the gain steps away from its start, while it steps back, in the 32 symbols after the last step, and later.
+The tables give the counts as wrong decisions over frame symbols, from the test's own run (``make FULL=1 run-lane_gain_short_blocks``, seed 1) and from studies that narrow the run to the profile without steps and the dip at 7.8 dB (``+profile_mask=5 +point_mask=2``) with more bursts a cell.
+
+.. list-table:: Dip cells of the test's own run, six bursts a cell
+   :header-rows: 1
+
+   * - Rate
+     - Before
+     - Stepping away
+     - Stepping back
+     - 32 after
+     - Later
+     - BER
+   * - 125 symbols/s
+     - 6/2,773
+     - 0/30
+     - 0/30
+     - 0/192
+     - 1/2,279
+     - 1.3e-3
+   * - 31.25 symbols/s
+     - 5/3,072
+     - 0/8
+     - 0/7
+     - 0/192
+     - 1/681
+     - 1.5e-3
+
+Every wrong decision of the two failing cells falls outside the dip, 11 of the 13 before the first step, and no burst holds more than two.
+The runs at the six POWER_LOG2 values draw the same bursts and noise, because the block length moves only the steps, so they miss with the same counts, as does the run with the exact gain (``+history=0``).
+
+.. list-table:: Studies with 48 and 24 bursts a cell (BER of the cell without steps, then of the dip cell)
+   :header-rows: 1
+
+   * - Study
+     - 125 symbols/s
+     - 62.5 symbols/s
+     - 31.25 symbols/s
+     - Wrong decisions in the dip stretches
+   * - POWER_LOG2 = 10, 48 bursts, tap noise 120 to 1,500 steps RMS
+     - 1.8e-4, 2.4e-4
+     - 4.5e-4, 3.3e-4
+     - 5.4e-4, 3.5e-4
+     - 0 in 819, and 1 in the 4,608 symbols after the last steps
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 250 steps RMS
+     - 3.6e-4, 4.6e-4
+     - 3.7e-4, 3.2e-4
+     - 5.0e-4, 3.2e-4
+     - 6 in 13,272
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 25 steps RMS
+     - 4.1e-4, 6.3e-4
+     - 4.3e-4, 3.8e-4
+     - 5.0e-4, 3.2e-4
+     - 10 in 13,272
+
+So the dip does not raise the BER at the harness's tap levels, and the misses come from the cells' size: six bursts hold too few symbols to tell 1e-3 from the 2e-4 to 5e-4 that every cell measures with more bursts.
+The two 25-step and 250-step studies take the same bursts and noise at two levels.
+At 25 steps, the budget's weakest tracking-tap noise (design of wr_ddc, Dynamic range), the dip takes the tap noise down to 2.5 steps, and the dip cells' mean Es/N0 error falls to -0.48 to -0.75 dB against -0.00 to -0.07 dB at 250 steps, with 10 wrong decisions in the dip stretches against 6.
+The cells without steps read -0.13 to -0.18 dB at 25 steps and -0.08 to -0.14 dB at 250 steps, so the loss belongs to the low level in the dip.
+The tracker rounds each rotated sample down (design of wr_trk, Per sample), which adds -1/2 step to each rail of every sample and -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls.
+A copy of the tracker's model outside the project, fed bursts at 7.8 dB and a steady tap noise, read -2.46 dB low at 2.5 steps with an uncoded BER of 2.4e-3, and -0.37 dB with 5.0e-4 when its rotated samples were rounded to nearest, so the rounding is the cause (figures for other levels in the known issues).
+With the tap noise held at 3 steps throughout, no burst at 7.8 dB found its sync word in 72 (``+profile_mask=1 +point_mask=2 +bursts=24 +noise_rms=3``), because the timing search needs a tap noise of a few tens of steps (design of wr_tsrch, Numeric formats).
+
 Combined channels in the lane harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The search-lane and tracking-lane harnesses drive antenna B on lane 1 of the tap bus for a channel whose ANTENNA setting is combined, with ``lane1_valid`` set in its slots while B is present.
 Both antennas carry the same burst, carrier and symbol clock, each at its own random phase and with its own noise.
 The search harness observes ``combined`` and ``lane1_present`` of every window request and ``lane_weighted`` and ``lane_shift`` of every result.
-In the tracking harness the token carries ``lane_weighted`` = 11 and each lane's ``lane_shift``, which the testbench works out from the floors that the search would see in the detecting window.
+In the tracking harness the token carries ``lane_weighted`` = 11 and each lane's ``lane_shift``, which the testbench forms by the rule of wr_fft on the burst's detecting window, quantized as ``wr_acqbuf`` does and transformed as ``wr_fft`` does (the model of Timing search on the shifts of wr_fft, at the burst's rate and carrier).
+Before this tree it took the shifts from floors that held the preamble's carrier spread over the bins in range, the rule that ``wr_fft`` followed before it left the peak bins out.
 The search's NCO word there comes from a carrier anywhere within +/-1.5 kHz, a quarter of them at the edges, with a residual carrier of 0.25 bin RMS and a clock within +/-20 ppm as for one antenna.
 COMBINE_SPAN is 0, its reset value, and ``+span=N`` changes it.
 
@@ -948,6 +1071,31 @@ The lane tests ran on commit 7888faf and the search tests on commit 805195e, who
 On commit f24a200, before the tracker's slip loop, transition losses, weight scaling and magnitude average changed, both failed: ``lane_combined_low`` with 25 and 29 of 32 at 0 dB each and one inverted stretch of 101 symbols at 62.5 symbols/s, and ``lane_combined_esn0_spread`` with a mean of -0.43 dB against -0.15 dB.
 The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
+The seven lane tests ran again on this tree, with the timing search's coherent metric, the tracker's two-term moment weights and the lane shifts formed by the rule of wr_fft, seed 1 unless given, under the default simulator with the processor time in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make target
+     - Result on this tree
+   * - ``make run-lane_combined_ber``
+     - PASS: 4.4e-4 over 50,128 symbols at 62.5 symbols/s and 4.8e-4 over 50,000 at 1,000 symbols/s, no burst lost (84 s)
+   * - ``make run-lane_combined_dead``
+     - PASS: 1.5e-4 and 1.5e-4 with B at A's level, 2.0e-4 and 4.9e-5 with B 13 dB above, 9.8e-5 and 9.8e-5 with ``lane1_valid`` clear (104 s)
+   * - ``make run-lane_combined_fading``
+     - PASS: 32 of 32 decoded, uncoded BER 2.4e-3 at 62.5 and 9.8e-4 at 1,000 symbols/s (21 s)
+   * - ``make run-lane_combined_antiphase``
+     - PASS: 48 of 48 decoded, no wrong decision (30 s)
+   * - ``make run-lane_combined_esn0``
+     - PASS: 144 of 144 decoded, every Es/N0 within 1.5 dB of the sum (worst -1.02 dB), every B share within 32 (worst 11 in 128) (85 s)
+   * - ``make run-lane_combined_low``
+     - FAIL (known issue): at 0 dB each 31 and 32 of 32 against 32 and 32, one burst without a sync word at 62.5 symbols/s and one frame at 1,000 symbols/s with an inverted stretch of 132 wrong decisions. With seed 2, 31 and 32 of 32 and no inverted stretch. At 1.5 dB each 32 of 32 in every cell with both seeds (141 and 143 s)
+   * - ``make run-lane_combined_esn0_spread``
+     - PASS: mean -0.131 dB against -0.002 dB, standard deviation 0.272 against 0.266 dB, none of 256 outside 1.5 dB of either kind (280 s)
+
+The lane shifts that the rule of wr_fft gave these bursts were 0 in most of them and 1 or 2 in the rest (for example 245, 11 and 0 of 256 on lane 0 in ``lane_combined_esn0_spread``), and mostly 4 or 5, in some bursts 2 or 3, for a B with noise alone 13 dB above A in ``lane_combined_dead``, where A's carrier raises A's floor.
+
 Combined Es/N0 by pair, from ``make run-lane_combined_esn0`` with 8 bursts a cell:
 
 .. list-table::
@@ -1011,6 +1159,53 @@ A alone at 3.5 dB also held one inverted stretch at each rate (80 and 71 wrong d
 Its combined readings at 12 dB on each antenna lie 0.28 dB further below the truth than A's at 15 dB, with the same spread, and no reading of either kind missed 1.5 dB in 256 bursts.
 
 On commit 59fdd48 ``lane_combined_esn0_spread`` passed, and ``lane_combined_low`` still failed with 8 of its 10 lost combined bursts late into TRACK and no inverted stretch in a combined frame.
+
+Timing search on the shifts of wr_fft
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tsrch_lanes_dead`` and ``tsrch_lanes_dead_low`` give the dead lane the shift of its noise power against the live lane's, which leaves out what the search hit's floors hold besides noise.
+``tsrch_lanes_dead_fft`` and ``tsrch_lanes_dead_fft_low`` run the same trios (12 to 16 dB and 6 to 12 dB, seeds 4 and 5) on the shifts that the rule of wr_fft gives on each trio's own detecting window.
+The testbench (``dv/tsrch/fft_shift_model.h``) forms that window as follows:
+
+#. The window ends 16 to 64 symbols into the burst, and TIMING starts 8 symbols (512 frames) later, as at 1,000 symbols/s in the block.
+#. Each lane's search tap carries the trio's burst at 4 samples a symbol, with white noise at a quarter of the tracking tap's noise power, which is what the two halfband stages between the taps leave of it.
+#. The samples are quantized as ``wr_acqbuf`` does, from a restart at scale 2 through six hops of settling, with the scale moved at each hop's end by its level rule, and the window is the seventh (128 points).
+#. Each lane's window is loaded and transformed by the butterflies of the design of wr_fft (Load and equalization, Butterflies and block floating point), with its stage shifts, roundings and folded twiddles, to the unit's bins and block exponent.
+#. The weights G, the peak of P over the reset search range, its neighbours, S', C', the levels L and the shifts follow the design of wr_fft (Combined windows) in integers.
+
+Every event must still match the two-lane model, and the checks are those of the trios: the weighted pair on the live lane alone's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB.
+Each trio also checks the interface specification's bound, a dead lane's floor after its shift within one half and twice the live lane's floor, and the test reports the same ratio for the lanes' noise alone.
+Each test takes 2 to 5 s of processor time and runs in CI.
+
+.. list-table:: Seed 4 (12 to 16 dB) and seed 5 (6 to 12 dB), on the coherent metric of wr_tsrch
+   :header-rows: 1
+
+   * - Figure
+     - ``tsrch_lanes_dead_fft``
+     - ``tsrch_lanes_dead_fft_low``
+   * - Weighted pair on the live lane alone's boundary
+     - 100 of 100
+     - 150 of 150
+   * - Dead lane's shift (bursts started)
+     - 2 in 1, 3 in 35, 4 in 67, 5 in 7
+     - 3 in 8, 4 in 125, 5 in 27
+   * - Dead lane's floor after its shift, against the live lane's
+     - 0.52 to 1.92
+     - 0.53 to 1.81
+   * - Dead lane's noise after its shift, against the live lane's
+     - 0.62 to 4.99, above 2 in 36 of 110
+     - 0.62 to 2.49, above 2 in 8 of 160
+
+On the coherent metric ``tsrch_lanes_dead_low`` fails in one trio of 130, whose weighted pair reported a boundary two samples from the generator's where the live lane alone was within one (see the known issues).
+On the energy sum that the timing search used before the coherent metric, both new tests passed as well (104 of 104 and 162 of 164 on the live lane alone's boundary, the other two within a sample of the generator's).
+The live lane's floor holds the part of its carrier that leaks outside the three peak bins, 1.5 to 3 times its noise at 12 to 16 dB when the carrier lies off a bin centre, so the dead lane's shift comes out one step lower than its noise gives and its noise weighs up to 5 times the live lane's in the timing search.
+The interface specification allows this leakage, and the timing search still found the live lane's boundary, but the margin is smaller than the factor of 2 suggests (see the known issues).
+
+``make tsrch-fft-shift-check`` runs ``fft_combined``, ``fft_combined_dead``, ``fft_combined_absent`` and ``fft_kept_lanes`` and passes the windows they write through the same model.
+On 76 windows the model gave the unit's bins and block exponents bit for bit and its ``lane_weighted`` and ``lane_shift`` in every window, three of them carrying the lane fields of the channel's kept hit.
+The model's part that the unit does not check is the window itself.
+Its search tap has no halfband response at the burst's edge, its noise is white, and each search starts from a restart at scale 2, so the timing search has not run on windows that the DDC and ``wr_acqbuf`` formed.
+The top-level cases with a dead B run that whole chain, but they judge the records, not the boundary of the timing search.
 
 Combiner cases of the tracker harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1188,8 +1383,8 @@ Requirements and findings
    * - Kept combined hits answered by a window that weights other lanes (lane 1 absent or all zeros after a hit with both lanes, and the reverse), and lane shifts from floors without the peak bins, against the NumPy model of the combined search
      - ``fft_kept_lanes``, ``fft_combined``, ``fft_combined_dead``
      -
-   * - A dead lane with 13 dB more gain in the timing search, weighted by shifts from noise floors without the burst: its noise after the shift within a factor of 2 of the live lane's in every burst, the weighted pair on the live lane's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB
-     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``
+   * - A dead lane with 13 dB more gain in the timing search, weighted by shifts from noise floors without the burst: its noise after the shift within a factor of 2 of the live lane's in every burst, the weighted pair on the live lane's boundary at 12 to 16 dB, and within a sample of the generator's wherever the live lane alone is at 6 to 12 dB. The same with the shifts that the rule of wr_fft gives on each trio's quantized detecting window, with the floors' bound of the interface specification.
+     - ``tsrch_lanes_dead``, ``tsrch_lanes_dead_low``, ``tsrch_lanes_dead_fft``, ``tsrch_lanes_dead_fft_low``
      -
    * - The tracker's combiner (C1 to C3): both lanes at full scale equal to a model of the combiner, a change of the reference lane, a relative phase through antiphase with no inverted stretch, lane 1 absent and returning, and a dead lane 1 with 13 dB more gain. The combined tracking targets are measured in the tracking-lane harness.
      - ``trk_combine``, ``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead``, ``trk_combine_saturation``, ``trk_combine_gain_symbol``
