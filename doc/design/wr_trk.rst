@@ -167,6 +167,7 @@ On the tracker, 8-byte frames through the halfbands gave the figures below, with
 Short frames spread further at low Es/N0.
 The same copy at 3 to 7.8 dB read 0.25 to 0.31 dB high at 3 dB with a deviation of 0.52 to 0.55 dB, and 3 of 63 bursts at 62.5 symbols/s read more than 1.5 dB high (worst +1.76 dB).
 At 5 and 6 dB the mean was within 0.07 dB but \|mean\| + 3 deviations reached 1.52 to 1.59 dB at three of the four points.
+At 3 and 5 dB the model puts the share of the learned losses higher, about a tenth of the deviation, because every step of the losses then carries a large residual (known issue ``esn0_short_low``).
 
 The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
 Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
