@@ -136,7 +136,7 @@ Every shift is arithmetic (rounded toward minus infinity), and each term carries
 
 n is at least 2, so e is at least 1.
 The weight is exact where n is a power of two and within a quarter of 1 / n elsewhere.
-An 8-byte frame leaves about 220 to 280 symbols to the moments, and the spread of their variance, about sqrt(2 / N) for N equally weighted symbols, sets the spread of the estimate.
+An 8-byte frame leaves about 220 to 290 symbols to the moments, and the spread of their variance, about sqrt(2 / N) for N equally weighted symbols, sets the spread of the estimate.
 With these weights the moments of such a frame are worth 99 % of its symbols.
 With a weight of 2^-e alone, as in the earlier design, the newest symbols weighed up to twice as much as the oldest, the moments were worth 85 to 88 % of the symbols, and the spread of the estimate was about 8 % wider.
 
@@ -210,7 +210,7 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - -0.02, 0.28, +0.63 dB
      - -0.04, 0.26, -0.68 dB
 
-The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
+The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
 Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
