@@ -146,23 +146,33 @@ Against fixed losses of 4.5 on each side, the learned losses raised the deviatio
 A reading is 1.5 dB high when the variance of the frame's moment values falls to 0.71 of its true value, about three standard deviations of the variance with 220 to 290 symbols.
 Of the 8,000 modelled frames, 5 read more than 1.5 dB off with the 2^-e weights and 3 with the two-term weights.
 
-On the tracker, 8-byte frames through the halfbands gave the figures below, with ``lane_estimates_ddc`` changed to fixed 8-byte payloads at 10, 12, 14, 15 and 16 dB in a copy of the test outside the project (seed 1, 64 bursts a point and rate, the same bursts for both designs).
+On the tracker, 8-byte frames through the halfbands gave the figures below, with ``lane_estimates_ddc`` changed to fixed 8-byte payloads at 10, 12, 14, 15 and 16 dB in a copy of the test outside the project (64 bursts a point and rate, the same bursts for both designs).
 
 .. list-table::
    :header-rows: 1
 
-   * - Moment weights
+   * - Moment weights, seed
      - Standard deviation
      - \|mean\| + 3 deviations
-     - Worst error
-   * - 2^-e
+     - Bursts outside 1.5 dB, worst error
+   * - 2^-e, 1
      - 0.42 to 0.50 dB
      - 1.30 to 1.54 dB, above 1.5 dB at three of the ten points
-     - +1.48 dB
-   * - Two-term
+     - 0 of 640, +1.48 dB
+   * - 2^-e, 2
+     - 0.42 to 0.54 dB
+     - 1.30 to 1.65 dB, above 1.5 dB at two points
+     - 0 of 640, +1.46 and -1.50 dB
+   * - Two-term, 1
      - 0.37 to 0.47 dB
      - 1.15 to 1.44 dB
-     - +1.27 dB
+     - 0 of 640, +1.27 dB
+   * - Two-term, 2
+     - 0.36 to 0.50 dB
+     - 1.16 to 1.55 dB, above 1.5 dB at one point
+     - 1 of 640, +1.55 dB (62.5 symbols/s, 14 dB)
+
+The two-term weights narrow the spread by about a tenth, but with 220 to 290 symbols the estimate cannot keep every 8-byte burst within 1.5 dB, and about one burst in a thousand or two at 10 to 16 dB still reads further off (known issue ``esn0_short_frames``).
 
 Short frames spread further at low Es/N0.
 The same copy at 3 to 7.8 dB read 0.25 to 0.31 dB high at 3 dB with a deviation of 0.52 to 0.55 dB, and 3 of 63 bursts at 62.5 symbols/s read more than 1.5 dB high (worst +1.76 dB).
