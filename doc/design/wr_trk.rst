@@ -136,7 +136,7 @@ Every shift is arithmetic (rounded toward minus infinity), and each term carries
 
 n is at least 2, so e is at least 1.
 The weight is exact where n is a power of two and within a quarter of 1 / n elsewhere.
-An 8-byte frame leaves about 220 to 280 symbols to the moments, and the spread of their variance, about sqrt(2 / N) for N equally weighted symbols, sets the spread of the estimate.
+An 8-byte frame leaves about 220 to 290 symbols to the moments, and the spread of their variance, about sqrt(2 / N) for N equally weighted symbols, sets the spread of the estimate.
 With these weights the moments of such a frame are worth 99 % of its symbols.
 With a weight of 2^-e alone, as in the earlier design, the newest symbols weighed up to twice as much as the oldest, the moments were worth 85 to 88 % of the symbols, and the spread of the estimate was about 8 % wider.
 
@@ -146,27 +146,38 @@ Against fixed losses of 4.5 on each side, the learned losses raised the deviatio
 A reading is 1.5 dB high when the variance of the frame's moment values falls to 0.71 of its true value, about three standard deviations of the variance with 220 to 290 symbols.
 Of the 8,000 modelled frames, 5 read more than 1.5 dB off with the 2^-e weights and 3 with the two-term weights.
 
-On the tracker, 8-byte frames through the halfbands gave the figures below, with ``lane_estimates_ddc`` changed to fixed 8-byte payloads at 10, 12, 14, 15 and 16 dB in a copy of the test outside the project (seed 1, 64 bursts a point and rate, the same bursts for both designs).
+On the tracker, 8-byte frames through the halfbands gave the figures below, with ``lane_estimates_ddc`` changed to fixed 8-byte payloads at 10, 12, 14, 15 and 16 dB in a copy of the test outside the project (64 bursts a point and rate, the same bursts for both designs).
 
 .. list-table::
    :header-rows: 1
 
-   * - Moment weights
+   * - Moment weights, seed
      - Standard deviation
      - \|mean\| + 3 deviations
-     - Worst error
-   * - 2^-e
+     - Bursts outside 1.5 dB, worst error
+   * - 2^-e, 1
      - 0.42 to 0.50 dB
      - 1.30 to 1.54 dB, above 1.5 dB at three of the ten points
-     - +1.48 dB
-   * - Two-term
+     - 0 of 640, +1.48 dB
+   * - 2^-e, 2
+     - 0.42 to 0.54 dB
+     - 1.30 to 1.65 dB, above 1.5 dB at two points
+     - 0 of 640, +1.46 and -1.50 dB
+   * - Two-term, 1
      - 0.37 to 0.47 dB
      - 1.15 to 1.44 dB
-     - +1.27 dB
+     - 0 of 640, +1.27 dB
+   * - Two-term, 2
+     - 0.36 to 0.50 dB
+     - 1.16 to 1.55 dB, above 1.5 dB at one point
+     - 1 of 640, +1.55 dB (62.5 symbols/s, 14 dB)
+
+The two-term weights narrow the spread by about a tenth, but with 220 to 290 symbols the estimate cannot keep every 8-byte burst within 1.5 dB, and about one burst in a thousand or two at 10 to 16 dB still reads further off (known issue ``esn0_short_frames``).
 
 Short frames spread further at low Es/N0.
 The same copy at 3 to 7.8 dB read 0.25 to 0.31 dB high at 3 dB with a deviation of 0.52 to 0.55 dB, and 3 of 63 bursts at 62.5 symbols/s read more than 1.5 dB high (worst +1.76 dB).
 At 5 and 6 dB the mean was within 0.07 dB but \|mean\| + 3 deviations reached 1.52 to 1.59 dB at three of the four points.
+At 3 and 5 dB the model puts the share of the learned losses higher, about a tenth of the deviation, because every step of the losses then carries a large residual (known issue ``esn0_short_low``).
 
 The losses are learned from noisy symbols, and each step moves them by 2^-6 of the residual.
 Their own noise then adds about 1/64 of the variance of \|Re P_n\| to that of v, whatever the Es/N0, which would pull the estimate down by 0.07 dB.
@@ -209,7 +220,7 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - -0.02, 0.28, +0.63 dB
      - -0.04, 0.26, -0.68 dB
 
-The spread comes from the number of symbols in the average, 220 to 280 for an 8-byte payload and about 1,100 for 64 bytes.
+The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
 Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
