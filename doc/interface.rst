@@ -183,10 +183,8 @@ The two antennas can therefore have different gains and noise levels, and a dead
 An antenna whose window is all zeros, or that is absent, adds nothing.
 Set THRESHOLD for a combined channel from the combined rows of the threshold table.
 
-The timing search weights each antenna by a power of two taken from its noise floor in the search hit, measured without the hit's peak, so that the burst does not count as noise.
-The weight is within a factor of 2 of the inverse of that floor, so a dead antenna's noise after weighting is at most about twice the live antenna's, whatever its gain, apart from the part of a burst's carrier that leaks outside the peak bins.
-At each candidate boundary the search takes the energy of the best combination of the two weighted antennas over its window, using their cross product, in which the modulation and the carrier offset cancel.
-A combined channel therefore finds the symbol boundary about as well as one antenna at the sum of the two antennas' Es/N0, and an antenna without the burst gets little weight.
+The timing search weights each antenna's energy by a power of two taken from its noise floor in the search hit, measured without the hit's peak, so that the burst does not count as noise.
+The weight is within a factor of 2 of the inverse of that floor, so a dead antenna adds at most about twice the live antenna's noise power to the timing search, whatever its gain, apart from the part of a burst's carrier that leaks outside the peak bins.
 The tracker estimates each antenna's complex gain and noise variance, exponentially averaged over 2^(COMBINE_SPAN + 4) symbols (the gain's magnitude over four times as many once the sync word has been found), and combines the antennas with weights proportional to each antenna's gain over its noise variance.
 The carrier loop, the timing loop, the lock detector, the Es/N0 estimate and the soft symbols all work on the combined signal.
 A reference antenna keeps the combined signal's phase continuous when the antennas' relative phase turns, including through antiphase.

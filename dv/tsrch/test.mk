@@ -43,11 +43,6 @@ tsrch_lanes_dead_fft_ARGS := +seed=4 +test=dead_fft +fft_shifts=1
 $(eval $(call tsrch_lanes_test,dead_fft_low,5))
 tsrch_lanes_dead_fft_low_ARGS := +seed=5 +test=dead_fft_low +fft_shifts=1 +live_low_db=6 +live_high_db=12 +rounds=12000 +judge_truth=1
 
-# Floating-point model of the timing search's combining metrics, outside the test set
-.PHONY: tsrch-combine-study
-tsrch-combine-study:
-	python3 dv/tsrch/combine_study.py --trials 4000 --seed 1
-
 # The shift model of the dead-lane trios against wr_fft's own bins, block exponents and shifts,
 # on the windows that the combined transform tests write, outside the test set
 TSRCH_SHIFT_RUNS := fft_combined fft_combined_dead fft_combined_absent fft_kept_lanes

@@ -177,18 +177,16 @@ class LanesTest {
     if (mode_ == Mode::kFull) {
       bench_.progress("%llu bursts alternate only after 8 full-scale blocks", ull(late_));
     }
-    bench_.progress("largest energy %lld, block sum %lld, total %lld, cross total %lld, metric "
-                    "%lld, sum of metrics %lld", (long long)peaks.energy, (long long)peaks.partial,
-                    (long long)peaks.total, (long long)peaks.cross, (long long)peaks.metric,
+    bench_.progress("largest energy %lld, block sum %lld, total %lld, sum of totals %lld",
+                    (long long)peaks.energy, (long long)peaks.partial, (long long)peaks.total,
                     (long long)peaks.sum);
     bool covered = checked_ > 50;
     switch (mode_) {
       case Mode::kFull:
-        // Two full-scale lanes with 8-block totals reach each format's full scale exactly
+        // Two full-scale lanes with 8-block totals reach 2^26, 2^28, 2^31 and 2^35 exactly
         covered = covered && peaks.energy == (int64_t(1) << 26) &&
                   peaks.partial == (int64_t(1) << 28) && peaks.total == (int64_t(1) << 31) &&
-                  peaks.cross == (int64_t(1) << 30) && peaks.metric == (int64_t(1) << 32) &&
-                  peaks.sum == (int64_t(1) << 36) && done_ > 20 && no_timing_ > 20 && late_ > 20;
+                  peaks.sum == (int64_t(1) << 35) && done_ > 20 && no_timing_ > 20 && late_ > 20;
         break;
       case Mode::kShift:
         bench_.progress("shifts seen: %llu of 32 values", ull(count_bits(shifts_seen_)));

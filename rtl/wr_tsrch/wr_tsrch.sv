@@ -30,10 +30,7 @@ module wr_tsrch
   localparam int unsigned ENERGY_W = LANE_ENERGY_W + 1;
   localparam int unsigned PARTIAL_W = ENERGY_W + 2;
   localparam int unsigned TOTAL_W = PARTIAL_W + 3;
-  localparam int unsigned METRIC_W = TOTAL_W + 1;
-  localparam int unsigned SUM_W = METRIC_W + 4;
-  localparam int unsigned DIFFERENCE_W = LANE_ENERGY_W + 1;
-  localparam int unsigned CROSS_W = SQUARE_W + 1 - ENERGY_SHIFT;
+  localparam int unsigned SUM_W = TOTAL_W + 4;
   localparam int unsigned TEST_W = SUM_W + 5;
   localparam int unsigned OFFSET_ADDR_W = CHANNEL_W + OFFSET_W;
   localparam int unsigned BLOCK_ADDR_W = CHANNEL_W + OFFSET_W + SLOT_W;
@@ -43,7 +40,7 @@ module wr_tsrch
   typedef struct packed {
     logic signed [MOVING_W-1:0] moving_i;
     logic signed [MOVING_W-1:0] moving_q;
-    logic [METRIC_W-1:0]        best;
+    logic [TOTAL_W-1:0]         best;
     logic [OFFSET_W-1:0]        best_offset;
     logic [SUM_W-1:0]           energy_sum;
   } channel_ctx_t;
@@ -67,26 +64,10 @@ module wr_tsrch
     logic signed [TAP_W-1:0] history_q;
   } lane1_offset_ctx_t;
 
-  // Difference and cross product sums of a combined channel, per offset
-  typedef struct packed {
-    logic signed [PARTIAL_W-1:0] difference;
-    logic signed [PARTIAL_W-1:0] cross_i;
-    logic signed [PARTIAL_W-1:0] cross_q;
-  } lane1_block_t;
-
-  typedef struct packed {
-    lane1_block_t                partial;
-    logic signed [TOTAL_W-1:0]   total_difference;
-    logic signed [TOTAL_W-1:0]   total_i;
-    logic signed [TOTAL_W-1:0]   total_q;
-  } lane1_sums_t;
-
   localparam int unsigned CHANNEL_CTX_W = $bits(channel_ctx_t);
   localparam int unsigned OFFSET_CTX_W = $bits(offset_ctx_t);
   localparam int unsigned LANE1_CHANNEL_CTX_W = $bits(lane1_channel_ctx_t);
   localparam int unsigned LANE1_OFFSET_CTX_W = $bits(lane1_offset_ctx_t);
-  localparam int unsigned LANE1_BLOCK_W = $bits(lane1_block_t);
-  localparam int unsigned LANE1_SUMS_W = $bits(lane1_sums_t);
 
   // Queued event
   typedef struct packed {
@@ -102,7 +83,6 @@ module wr_tsrch
     logic                               lane1_used;
     logic [LANES-1:0]                   take;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] shift;
-    logic [LANE_SHIFT_W:0]              cross_shift;
   } weight_t;
 
   // Pipeline tag, carried from the tap to the write stage
@@ -141,7 +121,6 @@ module wr_tsrch
   logic                                         tap_fresh;
   logic                                         tap_accept;
   logic                                         tap_combined;
-  logic                                         tap_lane1_accept;
   logic               [            COUNT_W-1:0] tap_count;
   logic               [            COUNT_W-1:0] tap_relative;
   logic               [             SLOT_W-1:0] tap_oldest_slot;
@@ -195,20 +174,11 @@ module wr_tsrch
   lane1_sample_t                                s2_lane1;
   lane1_channel_ctx_t                           s2_lane1_channel;
   lane1_offset_ctx_t                            s2_lane1_offset;
-  lane1_sums_t                                  s2_lane1_sums;
-  lane1_block_t                                 s2_lane1_oldest;
   lane1_channel_ctx_t                           s3_lane1_channel;
   lane1_offset_ctx_t                            s3_lane1_offset;
-  lane1_sums_t                                  s3_lane1_sums;
-  lane1_block_t                                 s3_lane1_oldest;
   logic signed        [              TAP_W-1:0] s3_lane1_reduced_i;
   logic signed        [              TAP_W-1:0] s3_lane1_reduced_q;
-  lane1_sums_t                                  s4_lane1_sums;
-  lane1_block_t                                 s4_lane1_oldest;
-  lane1_sums_t                                  s5_lane1_sums_read;
-  lane1_block_t                                 s5_lane1_oldest;
 
-  // Write-back of the offset words and block sums
   logic                                         s6_valid;
   logic               [          CHANNEL_W-1:0] s6_channel_id;
   logic               [            EPOCH_W-1:0] s6_epoch;
@@ -220,49 +190,6 @@ module wr_tsrch
   logic                                         s6_completes;
   logic                                         s6_testable;
   logic               [             SLOT_W-1:0] s6_slot;
-  logic                                         s6_lane1_used;
-  logic               [         LANE_SHIFT_W:0] s6_cross_shift;
-  lane1_sums_t                                  s6_lane1_sums;
-
-  // Metric stages, carrying the channel word to its write-back
-  logic                                         s7_valid;
-  logic               [          CHANNEL_W-1:0] s7_channel_id;
-  logic               [            EPOCH_W-1:0] s7_epoch;
-  logic               [            FRAME_W-1:0] s7_frame;
-  logic               [            COUNT_W-1:0] s7_count;
-  channel_ctx_t                                 s7_channel;
-  logic               [           OFFSET_W-1:0] s7_offset_index;
-  logic                                         s7_completes;
-  logic                                         s7_testable;
-
-  logic                                         s8_valid;
-  logic               [          CHANNEL_W-1:0] s8_channel_id;
-  logic               [            EPOCH_W-1:0] s8_epoch;
-  logic               [            FRAME_W-1:0] s8_frame;
-  logic               [            COUNT_W-1:0] s8_count;
-  channel_ctx_t                                 s8_channel;
-  logic               [           OFFSET_W-1:0] s8_offset_index;
-  logic                                         s8_completes;
-  logic                                         s8_testable;
-
-  logic                                         s9_valid;
-  logic               [          CHANNEL_W-1:0] s9_channel_id;
-  logic               [            EPOCH_W-1:0] s9_epoch;
-  logic               [            FRAME_W-1:0] s9_frame;
-  logic               [            COUNT_W-1:0] s9_count;
-  channel_ctx_t                                 s9_channel;
-  logic               [           OFFSET_W-1:0] s9_offset_index;
-  logic                                         s9_completes;
-  logic                                         s9_testable;
-  logic               [           METRIC_W-1:0] s9_metric;
-
-  logic                                         s10_valid;
-  logic               [          CHANNEL_W-1:0] s10_channel_id;
-  logic               [            EPOCH_W-1:0] s10_epoch;
-  logic               [            FRAME_W-1:0] s10_frame;
-  logic               [            COUNT_W-1:0] s10_count;
-  channel_ctx_t                                 s10_channel;
-  logic                                         s10_testable;
 
   // RAM reads
   channel_ctx_t                                 channel_read;
@@ -270,8 +197,6 @@ module wr_tsrch
   logic               [          PARTIAL_W-1:0] ring_read;
   lane1_channel_ctx_t                           lane1_channel_read;
   lane1_offset_ctx_t                            lane1_offset_read;
-  lane1_sums_t                                  lane1_sums_read;
-  lane1_block_t                                 lane1_ring_read;
 
   // Moving sum
   logic signed        [              TAP_W-1:0] s2_old_i;
@@ -283,21 +208,24 @@ module wr_tsrch
   logic signed        [           MOVING_W-1:0] s2_lane1_moving_i;
   logic signed        [           MOVING_W-1:0] s2_lane1_moving_q;
 
-  // Energy, difference and cross product of the sample
+  // Energy
+  logic signed        [           SQUARE_W-1:0] square_i;
+  logic signed        [           SQUARE_W-1:0] square_q;
+  logic signed        [           SQUARE_W-1:0] lane1_square_i;
+  logic signed        [           SQUARE_W-1:0] lane1_square_q;
+  logic               [             SQUARE_W:0] power;
+  logic               [             SQUARE_W:0] lane1_power;
+  logic               [      LANE_ENERGY_W-1:0] lane0_energy;
+  logic               [      LANE_ENERGY_W-1:0] lane1_energy;
+  logic               [      LANE_ENERGY_W-1:0] lane0_weighted;
+  logic               [      LANE_ENERGY_W-1:0] lane1_weighted;
   logic               [           ENERGY_W-1:0] energy;
-  logic signed        [       DIFFERENCE_W-1:0] difference;
-  logic signed        [            CROSS_W-1:0] cross_i;
-  logic signed        [            CROSS_W-1:0] cross_q;
   logic               [          PARTIAL_W-1:0] s5_partial;
   logic               [            TOTAL_W-1:0] s5_total;
-  lane1_block_t                                 s5_lane1_sample;
-  lane1_sums_t                                  s5_lane1_sums;
+  logic               [            TOTAL_W-1:0] s5_best;
+  logic               [           OFFSET_W-1:0] s5_best_offset;
+  logic               [              SUM_W-1:0] s5_energy_sum;
   logic                                         s5_testable;
-
-  // Running best and sum
-  logic               [           METRIC_W-1:0] s9_best;
-  logic               [           OFFSET_W-1:0] s9_best_offset;
-  logic               [              SUM_W-1:0] s9_energy_sum;
 
   // Test and write-back
   logic               [             TEST_W-1:0] test_best;
@@ -327,8 +255,6 @@ module wr_tsrch
   logic               [          PARTIAL_W-1:0] ring_unused;
   logic               [LANE1_CHANNEL_CTX_W-1:0] lane1_channel_unused;
   logic               [ LANE1_OFFSET_CTX_W-1:0] lane1_offset_unused;
-  logic               [       LANE1_SUMS_W-1:0] lane1_sums_unused;
-  logic               [      LANE1_BLOCK_W-1:0] lane1_ring_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   // Decode the tap
@@ -358,8 +284,6 @@ module wr_tsrch
   assign tap_weight.take[0] = !tap_combined || taps.token.lane_weighted[0];
   assign tap_weight.take[1] = tap_weight.lane1_used && taps.lane1_valid;
   assign tap_weight.shift = tap_combined ? taps.token.lane_shift : '0;
-  assign tap_weight.cross_shift = {1'b0, tap_weight.shift[0]} + {1'b0, tap_weight.shift[1]};
-  assign tap_lane1_accept = tap_accept && tap_weight.lane1_used;
 
   // Take an absent lane 1 sample as zero, so no stale tap enters its moving sum
   assign tap_lane1.sample_i = taps.lane1_valid ? taps.lane1_track_i : '0;
@@ -372,7 +296,7 @@ module wr_tsrch
       fresh     <= '0;
     end else begin
       if (search_done) begin
-        searching[s10_channel_id] <= 1'b0;
+        searching[s6_channel_id] <= 1'b0;
       end
       if (taps.valid && taps.token.first) begin
         searching[taps.token.channel] <= tap_first_timing;
@@ -388,8 +312,8 @@ module wr_tsrch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_count <= '{default: '0};
-    end else if (s10_valid) begin
-      sample_count[s10_channel_id] <= s10_count;
+    end else if (s6_valid) begin
+      sample_count[s6_channel_id] <= s6_count;
     end
   end
 
@@ -415,7 +339,7 @@ module wr_tsrch
       s1_tag.sample_q  <= taps.track_q;
       s1_tag.weight    <= tap_weight;
     end
-    if (tap_lane1_accept) begin
+    if (tap_accept && tap_weight.lane1_used) begin
       s1_lane1 <= tap_lane1;
     end
   end
@@ -431,10 +355,10 @@ module wr_tsrch
       .a_wdata('0),
       .a_wmask('0),
       .a_rdata(channel_read),
-      .b_en   (s10_valid),
+      .b_en   (s6_valid),
       .b_we   (1'b1),
-      .b_addr (s10_channel_id),
-      .b_wdata(s10_channel),
+      .b_addr (s6_channel_id),
+      .b_wdata(s6_channel),
       .b_wmask('1),
       .b_rdata(channel_unused)
   );
@@ -483,7 +407,7 @@ module wr_tsrch
       .DEPTH(NUM_CHANNELS)
   ) u_lane1_channel_ram (
       .clk    (clk),
-      .a_en   (tap_lane1_accept),
+      .a_en   (tap_accept && tap_weight.lane1_used),
       .a_we   (1'b0),
       .a_addr (taps.token.channel),
       .a_wdata('0),
@@ -502,7 +426,7 @@ module wr_tsrch
       .DEPTH(NUM_CHANNELS * TAP_SAMPLES_PER_SYMBOL)
   ) u_lane1_offset_ram (
       .clk    (clk),
-      .a_en   (tap_lane1_accept),
+      .a_en   (tap_accept && tap_weight.lane1_used),
       .a_we   (1'b0),
       .a_addr (offset_read_addr),
       .a_wdata('0),
@@ -514,45 +438,6 @@ module wr_tsrch
       .b_wdata(s3_lane1_offset),
       .b_wmask('1),
       .b_rdata(lane1_offset_unused)
-  );
-
-  // Lane 1 sums and block sums are read with the others and written back with lane 0's offset word
-  wr_ram_2p #(
-      .WIDTH(LANE1_SUMS_W),
-      .DEPTH(NUM_CHANNELS * TAP_SAMPLES_PER_SYMBOL)
-  ) u_lane1_sums_ram (
-      .clk    (clk),
-      .a_en   (tap_lane1_accept),
-      .a_we   (1'b0),
-      .a_addr (offset_read_addr),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(lane1_sums_read),
-      .b_en   (s6_valid && s6_lane1_used),
-      .b_we   (1'b1),
-      .b_addr (offset_write_addr),
-      .b_wdata(s6_lane1_sums),
-      .b_wmask('1),
-      .b_rdata(lane1_sums_unused)
-  );
-
-  wr_ram_2p #(
-      .WIDTH(LANE1_BLOCK_W),
-      .DEPTH(NUM_CHANNELS * TAP_SAMPLES_PER_SYMBOL * (1 << SLOT_W))
-  ) u_lane1_ring_ram (
-      .clk    (clk),
-      .a_en   (tap_lane1_accept),
-      .a_we   (1'b0),
-      .a_addr (ring_read_addr),
-      .a_wdata('0),
-      .a_wmask('0),
-      .a_rdata(lane1_ring_read),
-      .b_en   (s6_valid && s6_lane1_used && s6_completes),
-      .b_we   (1'b1),
-      .b_addr (ring_write_addr),
-      .b_wdata(s6_lane1_sums.partial),
-      .b_wmask('1),
-      .b_rdata(lane1_ring_unused)
   );
 
   // Stage 2: register the context as it leaves the RAMs, zero for a fresh search
@@ -576,8 +461,6 @@ module wr_tsrch
       s2_lane1         <= s1_lane1;
       s2_lane1_channel <= s1_fresh ? '0 : lane1_channel_read;
       s2_lane1_offset  <= lane1_offset_read;
-      s2_lane1_sums    <= lane1_sums_read;
-      s2_lane1_oldest  <= (s1_place.block >= BLOCK_W'(s1_blocks_in_sum)) ? lane1_ring_read : '0;
     end
   end
 
@@ -621,30 +504,48 @@ module wr_tsrch
       s3_lane1_offset.history_q <= s2_lane1.sample_q;
       s3_lane1_reduced_i        <= s2_lane1_moving_i[MOVING_W-1:4];
       s3_lane1_reduced_q        <= s2_lane1_moving_q[MOVING_W-1:4];
-      s3_lane1_sums             <= s2_lane1_sums;
-      s3_lane1_oldest           <= s2_lane1_oldest;
     end
   end
 
-  // Stages 4 to 6: square and cross the reduced sums, then weigh them
-  wr_tsrch_energy #(
-      .ENERGY_SHIFT (ENERGY_SHIFT),
-      .LANE_ENERGY_W(LANE_ENERGY_W),
-      .ENERGY_W     (ENERGY_W),
-      .DIFFERENCE_W (DIFFERENCE_W),
-      .CROSS_W      (CROSS_W)
-  ) u_energy (
-      .clk       (clk),
-      .lane0_i   (s3_reduced_i),
-      .lane0_q   (s3_reduced_q),
-      .lane1_i   (s3_lane1_reduced_i),
-      .lane1_q   (s3_lane1_reduced_q),
-      .take      (s5_tag.weight.take),
-      .shift     (s5_tag.weight.shift),
-      .energy    (energy),
-      .difference(difference),
-      .cross_i   (cross_i),
-      .cross_q   (cross_q)
+  // Stages 4 and 5: square the reduced sums
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_square_i (
+      .clk    (clk),
+      .a      (s3_reduced_i),
+      .b      (s3_reduced_i),
+      .product(square_i)
+  );
+
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_square_q (
+      .clk    (clk),
+      .a      (s3_reduced_q),
+      .b      (s3_reduced_q),
+      .product(square_q)
+  );
+
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_lane1_square_i (
+      .clk    (clk),
+      .a      (s3_lane1_reduced_i),
+      .b      (s3_lane1_reduced_i),
+      .product(lane1_square_i)
+  );
+
+  wr_mult #(
+      .A_W(TAP_W),
+      .B_W(TAP_W)
+  ) u_lane1_square_q (
+      .clk    (clk),
+      .a      (s3_lane1_reduced_q),
+      .b      (s3_lane1_reduced_q),
+      .product(lane1_square_q)
   );
 
   always_ff @(posedge clk) begin
@@ -674,201 +575,98 @@ module wr_tsrch
       s5_total_read   <= s4_total;
       s5_oldest       <= s4_oldest;
     end
-    if (s3_valid && s3_tag.weight.lane1_used) begin
-      s4_lane1_sums   <= s3_lane1_sums;
-      s4_lane1_oldest <= s3_lane1_oldest;
-    end
-    if (s4_valid && s4_tag.weight.lane1_used) begin
-      s5_lane1_sums_read <= s4_lane1_sums;
-      s5_lane1_oldest    <= s4_lane1_oldest;
-    end
   end
 
-  // Stage 6: add the energy, difference and cross product to the offset and slide the totals
-  assign s5_lane1_sample = '{
-          difference: PARTIAL_W'(difference),
-          cross_i: PARTIAL_W'(cross_i),
-          cross_q: PARTIAL_W'(cross_q)
-      };
+  // Stage 6: add the energy to its offset, slide the block sum, keep the running best
+  assign power = {1'b0, square_i} + {1'b0, square_q};
+  assign lane1_power = {1'b0, lane1_square_i} + {1'b0, lane1_square_q};
+  assign lane0_energy = LANE_ENERGY_W'(power >> ENERGY_SHIFT);
+  assign lane1_energy = LANE_ENERGY_W'(lane1_power >> ENERGY_SHIFT);
 
+  // Scale each lane by its floor relative to the lower one
+  assign lane0_weighted = s5_tag.weight.take[0] ? lane0_energy >> s5_tag.weight.shift[0] : '0;
+  assign lane1_weighted = s5_tag.weight.take[1] ? lane1_energy >> s5_tag.weight.shift[1] : '0;
+  assign energy = ENERGY_W'(lane0_weighted) + ENERGY_W'(lane1_weighted);
   assign s5_testable = s5_place.completes && (s5_tag.count[OFFSET_W-1:0] == '1) &&
       (s5_place.block >= BLOCK_W'(MIN_BLOCKS - 1));
 
   always_comb begin
-    s5_partial    = s5_partial_read;
-    s5_total      = s5_total_read;
-    s5_lane1_sums = s5_lane1_sums_read;
+    s5_partial     = s5_partial_read;
+    s5_total       = s5_total_read;
+    s5_best        = s5_channel.best;
+    s5_best_offset = s5_channel.best_offset;
+    s5_energy_sum  = s5_channel.energy_sum;
     if (s5_place.settled) begin
-      if (s5_place.position < POSITION_W'(TAP_SAMPLES_PER_SYMBOL)) begin
-        s5_partial            = PARTIAL_W'(energy);
-        s5_lane1_sums.partial = s5_lane1_sample;
-      end else begin
-        s5_partial                       = s5_partial_read + PARTIAL_W'(energy);
-        s5_lane1_sums.partial.difference = s5_lane1_sums_read.partial.difference +
-            s5_lane1_sample.difference;
-        s5_lane1_sums.partial.cross_i    = s5_lane1_sums_read.partial.cross_i +
-            s5_lane1_sample.cross_i;
-        s5_lane1_sums.partial.cross_q    = s5_lane1_sums_read.partial.cross_q +
-            s5_lane1_sample.cross_q;
-      end
+      s5_partial = (s5_place.position < POSITION_W'(TAP_SAMPLES_PER_SYMBOL)) ?
+          PARTIAL_W'(energy) : s5_partial_read + PARTIAL_W'(energy);
     end
     if (s5_place.completes) begin
       s5_total = ((s5_place.block == '0) ? '0 : s5_total_read) + TOTAL_W'(s5_partial) -
           TOTAL_W'(s5_oldest);
-      s5_lane1_sums.total_difference = ((s5_place.block == '0) ? '0 :
-          s5_lane1_sums_read.total_difference) + TOTAL_W'(s5_lane1_sums.partial.difference) -
-          TOTAL_W'(s5_lane1_oldest.difference);
-      s5_lane1_sums.total_i = ((s5_place.block == '0) ? '0 : s5_lane1_sums_read.total_i) +
-          TOTAL_W'(s5_lane1_sums.partial.cross_i) - TOTAL_W'(s5_lane1_oldest.cross_i);
-      s5_lane1_sums.total_q = ((s5_place.block == '0) ? '0 : s5_lane1_sums_read.total_q) +
-          TOTAL_W'(s5_lane1_sums.partial.cross_q) - TOTAL_W'(s5_lane1_oldest.cross_q);
+      if (s5_tag.count[OFFSET_W-1:0] == '0) begin
+        s5_best        = s5_total;
+        s5_best_offset = '0;
+        s5_energy_sum  = SUM_W'(s5_total);
+      end else begin
+        if (s5_total > s5_channel.best) begin
+          s5_best        = s5_total;
+          s5_best_offset = s5_tag.count[OFFSET_W-1:0];
+        end
+        s5_energy_sum = s5_channel.energy_sum + SUM_W'(s5_total);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s6_valid  <= 1'b0;
-      s7_valid  <= 1'b0;
-      s8_valid  <= 1'b0;
-      s9_valid  <= 1'b0;
-      s10_valid <= 1'b0;
+      s6_valid <= 1'b0;
     end else begin
-      s6_valid  <= s5_valid;
-      s7_valid  <= s6_valid;
-      s8_valid  <= s7_valid;
-      s9_valid  <= s8_valid;
-      s10_valid <= s9_valid;
+      s6_valid <= s5_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s5_valid) begin
-      s6_channel_id       <= s5_tag.channel;
-      s6_epoch            <= s5_tag.epoch;
-      s6_frame            <= s5_tag.frame;
-      s6_count            <= s5_tag.count + 1'b1;
-      s6_offset_index     <= s5_tag.count[OFFSET_W-1:0];
-      s6_channel          <= s5_channel;
-      s6_offset.history_i <= s5_tag.sample_i;
-      s6_offset.history_q <= s5_tag.sample_q;
-      s6_offset.partial   <= s5_partial;
-      s6_offset.total     <= s5_total;
-      s6_completes        <= s5_place.completes;
-      s6_testable         <= s5_testable;
-      s6_slot             <= s5_place.block[SLOT_W-1:0];
-      s6_lane1_used       <= s5_tag.weight.lane1_used;
-      s6_cross_shift      <= s5_tag.weight.cross_shift;
-    end
-    if (s5_valid && s5_tag.weight.lane1_used) begin
-      s6_lane1_sums <= s5_lane1_sums;
+      s6_channel_id          <= s5_tag.channel;
+      s6_epoch               <= s5_tag.epoch;
+      s6_frame               <= s5_tag.frame;
+      s6_count               <= s5_tag.count + 1'b1;
+      s6_offset_index        <= s5_tag.count[OFFSET_W-1:0];
+      s6_channel             <= s5_channel;
+      s6_channel.best        <= s5_best;
+      s6_channel.best_offset <= s5_best_offset;
+      s6_channel.energy_sum  <= s5_energy_sum;
+      s6_offset.history_i    <= s5_tag.sample_i;
+      s6_offset.history_q    <= s5_tag.sample_q;
+      s6_offset.partial      <= s5_partial;
+      s6_offset.total        <= s5_total;
+      s6_completes           <= s5_place.completes;
+      s6_testable            <= s5_testable;
+      s6_slot                <= s5_place.block[SLOT_W-1:0];
     end
   end
 
-  assign offset_write_addr = {s6_channel_id, s6_offset_index};
-  assign ring_write_addr = {s6_channel_id, s6_offset_index, s6_slot};
-
-  // Stages 7 to 9: form the offset's metric, while the channel word follows
-  wr_tsrch_metric #(
-      .TOTAL_W (TOTAL_W),
-      .METRIC_W(METRIC_W)
-  ) u_metric (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .valid           (s6_valid && s6_completes),
-      .coherent        (s6_lane1_used),
-      .total           (s6_offset.total),
-      .total_difference(s6_lane1_sums.total_difference),
-      .cross_i         (s6_lane1_sums.total_i),
-      .cross_q         (s6_lane1_sums.total_q),
-      .cross_shift     (s6_cross_shift),
-      .metric          (s9_metric)
-  );
-
-  always_ff @(posedge clk) begin
-    if (s6_valid) begin
-      s7_channel_id   <= s6_channel_id;
-      s7_epoch        <= s6_epoch;
-      s7_frame        <= s6_frame;
-      s7_count        <= s6_count;
-      s7_channel      <= s6_channel;
-      s7_offset_index <= s6_offset_index;
-      s7_completes    <= s6_completes;
-      s7_testable     <= s6_testable;
-    end
-    if (s7_valid) begin
-      s8_channel_id   <= s7_channel_id;
-      s8_epoch        <= s7_epoch;
-      s8_frame        <= s7_frame;
-      s8_count        <= s7_count;
-      s8_channel      <= s7_channel;
-      s8_offset_index <= s7_offset_index;
-      s8_completes    <= s7_completes;
-      s8_testable     <= s7_testable;
-    end
-    if (s8_valid) begin
-      s9_channel_id   <= s8_channel_id;
-      s9_epoch        <= s8_epoch;
-      s9_frame        <= s8_frame;
-      s9_count        <= s8_count;
-      s9_channel      <= s8_channel;
-      s9_offset_index <= s8_offset_index;
-      s9_completes    <= s8_completes;
-      s9_testable     <= s8_testable;
-    end
-  end
-
-  // Stage 10: keep the running best and sum of the metrics
-  always_comb begin
-    s9_best        = s9_channel.best;
-    s9_best_offset = s9_channel.best_offset;
-    s9_energy_sum  = s9_channel.energy_sum;
-    if (s9_completes) begin
-      if (s9_offset_index == '0) begin
-        s9_best        = s9_metric;
-        s9_best_offset = '0;
-        s9_energy_sum  = SUM_W'(s9_metric);
-      end else begin
-        if (s9_metric > s9_channel.best) begin
-          s9_best        = s9_metric;
-          s9_best_offset = s9_offset_index;
-        end
-        s9_energy_sum = s9_channel.energy_sum + SUM_W'(s9_metric);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s9_valid) begin
-      s10_channel_id          <= s9_channel_id;
-      s10_epoch               <= s9_epoch;
-      s10_frame               <= s9_frame;
-      s10_count               <= s9_count;
-      s10_channel             <= s9_channel;
-      s10_channel.best        <= s9_best;
-      s10_channel.best_offset <= s9_best_offset;
-      s10_channel.energy_sum  <= s9_energy_sum;
-      s10_testable            <= s9_testable;
-    end
-  end
-
-  // Stage 11: test, report and write back the channel word
-  assign test_best = TEST_W'(s10_channel.best) << CONTRAST_SHIFT;
-  assign test_base = TEST_W'(s10_channel.energy_sum);
+  // Stage 7: test, report and write back
+  assign test_best = TEST_W'(s6_channel.best) << CONTRAST_SHIFT;
+  assign test_base = TEST_W'(s6_channel.energy_sum);
 
   // Multiply the sum by 21 with shifts
   assign test_sum = (test_base << 4) + (test_base << 2) + test_base;
 
-  assign timing_pass = s10_valid && s10_testable && (test_best > test_sum);
-  assign no_timing = s10_valid && !timing_pass && (s10_count == COUNT_W'(NO_TIMING_SAMPLES));
+  assign timing_pass = s6_valid && s6_testable && (test_best > test_sum);
+  assign no_timing = s6_valid && !timing_pass && (s6_count == COUNT_W'(NO_TIMING_SAMPLES));
   assign search_done = timing_pass || no_timing;
+
+  assign offset_write_addr = {s6_channel_id, s6_offset_index};
+  assign ring_write_addr = {s6_channel_id, s6_offset_index, s6_slot};
 
   assign event_push = search_done;
   assign event_entry = '{
           timing_pass: timing_pass,
-          channel: s10_channel_id,
-          epoch: s10_epoch,
-          frame: s10_frame,
-          offset: s10_channel.best_offset
+          channel: s6_channel_id,
+          epoch: s6_epoch,
+          frame: s6_frame,
+          offset: s6_channel.best_offset
       };
 
   // Queue events until wr_ctx takes them. A channel has at most one waiting, so none is lost.

@@ -22,17 +22,8 @@ module wr_tsrch_checker
     input logic   [   CHANNEL_W-1:0] s5_channel,
     input logic                      s5_completes,
     input logic   [       LANES-1:0] s5_take,
-    input logic                      metric_cross,
     input logic                      s6_valid,
     input logic   [   CHANNEL_W-1:0] s6_channel,
-    input logic                      s7_valid,
-    input logic   [   CHANNEL_W-1:0] s7_channel,
-    input logic                      s8_valid,
-    input logic   [   CHANNEL_W-1:0] s8_channel,
-    input logic                      s9_valid,
-    input logic   [   CHANNEL_W-1:0] s9_channel,
-    input logic                      s10_valid,
-    input logic   [   CHANNEL_W-1:0] s10_channel,
     input logic                      search_done,
     input logic   [NUM_CHANNELS-1:0] searching,
     input logic                      event_push,
@@ -48,20 +39,18 @@ module wr_tsrch_checker
       tap_accept |-> !(s1_valid && s1_channel == tap_channel) &&
       !(s2_valid && s2_channel == tap_channel) && !(s3_valid && s3_channel == tap_channel) &&
       !(s4_valid && s4_channel == tap_channel) && !(s5_valid && s5_channel == tap_channel) &&
-      !(s6_valid && s6_channel == tap_channel) && !(s7_valid && s7_channel == tap_channel) &&
-      !(s8_valid && s8_channel == tap_channel) && !(s9_valid && s9_channel == tap_channel) &&
-      !(s10_valid && s10_channel == tap_channel))
+      !(s6_valid && s6_channel == tap_channel))
   else $error("%m: channel %0d sample arrived while its update was in flight", tap_channel);
 
-  // Write back a fixed ten cycles after the tap
+  // Write back a fixed six cycles after the tap
   a_update_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ##9 s10_valid)
-  else $error("%m: context write-back not ten cycles after the tap");
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ##5 s6_valid)
+  else $error("%m: context write-back not six cycles after the tap");
 
   // Report once per search
   a_done_searching :
-  assert property (@(posedge clk) disable iff (!rst_n) search_done |-> searching[s10_channel])
-  else $error("%m: event for channel %0d, which is not searching", s10_channel);
+  assert property (@(posedge clk) disable iff (!rst_n) search_done |-> searching[s6_channel])
+  else $error("%m: event for channel %0d, which is not searching", s6_channel);
 
   // Never lose an event
   a_event_queue_room :
@@ -93,9 +82,6 @@ module wr_tsrch_checker
   // Cover points
   c_block_both_lanes :
   cover property (@(posedge clk) disable iff (!rst_n) s5_valid && s5_completes && (s5_take == 2'b11));
-
-  c_metric_cross :
-  cover property (@(posedge clk) disable iff (!rst_n) metric_cross);
 
   c_lane1_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
