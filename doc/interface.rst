@@ -312,6 +312,9 @@ Record header, as four little-endian 64-bit words:
      - 0
      - Valid, always 1.
    * - 0
+     - 1
+     - Aided: the burst was detected by the aided test alone (Frequency memory, Aided search).
+   * - 0
      - 7:4
      - Status, from the table below.
    * - 0
@@ -526,6 +529,124 @@ When requests meet on one channel:
 
 Global settings (gain target, AGC freeze, ring addresses, coalescing, timebase step) take effect on the next cycle and never touch channel state.
 
+Frequency memory
+----------------
+
+Every node sends in slots that you schedule, so you know which node a channel should hear next, and a node's carrier moves by a few hertz between its slots.
+The block keeps the carrier of every node that it has decoded, and you can load it into a channel's aided search, which then finds the node's next burst at a lower Es/N0 than the search over the whole range.
+
+Node memory
+~~~~~~~~~~~
+
+The memory has 256 entries, one for each node ID.
+An entry holds a valid bit, the node's carrier as a signed NCO word in the record's frequency format, and TIME, bits 53:30 of a sync stamp (units of 2^30 ns, about 1.07 s).
+
+Every DECODED record writes the entry of its node with the record's frequency and bits 53:30 of its sync stamp, and sets the entry's valid bit.
+No other record writes the memory, and neither does a decode that an abort discarded.
+A DECODED record that its ring drops, because the ring is full, halted or not applied, still writes the entry.
+Entries are written in the order of the records, so when two channels decode the same node, the later record's values stand.
+Clear NODE_CTRL.UPDATE to stop the block from writing the memory; updates that arrive while it is clear are lost.
+
+An entry is fresh when it is valid and MAX_AGE is 0, or when it is valid and its age is at most MAX_AGE.
+The age is (NOW - TIME) mod 2^24, where NOW is bits 53:30 of the timebase.
+An age of 2^23 or more means that TIME lies in the future, for example after TB_LOAD moved the timebase back, and such an entry is stale whenever MAX_AGE is not 0.
+A MAX_AGE of 0 therefore turns aging off, and an entry older than about 104 days is stale at any MAX_AGE other than 0.
+
+Reset clears every valid bit.
+A write of NODE_CTRL with CLEAR set clears every valid bit at once.
+
+You read an entry by writing its node ID to NODE_INDEX and reading NODE_FREQ, then NODE_TIME.
+The read of NODE_FREQ captures the whole entry at once, and NODE_TIME returns the captured valid bit, fresh bit and TIME, so an update between the two reads cannot mix two entries.
+An invalid entry reads as 0 in NODE_FREQ and in the TIME field.
+
+You write an entry by writing NODE_FREQ and NODE_TIME, which fill holding registers, and then NODE_WRITE with the node ID.
+NODE_WRITE stores the holding registers, valid bit included, into the entry in one cycle, so you can also write an entry invalid.
+A read of NODE_FREQ or NODE_TIME returns the captured entry, never the holding registers.
+
+When accesses meet on one entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A block update and a NODE_WRITE of the same entry arrive in the same cycle.
+     - The update is written first and the host's write second, so the host's values stand.
+   * - A block update arrives between the reads of NODE_FREQ and NODE_TIME.
+     - NODE_TIME returns the entry as it was when NODE_FREQ was read. A new read of NODE_FREQ returns the update.
+   * - A block update arrives between the writes of the holding registers and NODE_WRITE.
+     - The update is written, and NODE_WRITE then overwrites the whole entry with the holding registers.
+   * - A NODE_LOAD or a read of NODE_FREQ arrives in the same cycle as an update of its entry.
+     - The update is written first, and the load or read sees it.
+   * - CLEAR is written while an update or a NODE_WRITE is waiting or in the same cycle.
+     - Every entry written before or in the cycle of the CLEAR write is cleared. A write that follows it stands. An update that reaches the memory within 4 cycles of the CLEAR write can fall on either side.
+   * - A NODE_LOAD or a read of NODE_FREQ after the CLEAR write.
+     - It sees the entry invalid, unless a later write set it again.
+
+Loading a channel
+~~~~~~~~~~~~~~~~~
+
+Each channel has two more shadow words, AID and AID_FREQ, which belong to the channel's settings like every other shadow word.
+They are locked while the channel is pending, adopted at its idle point and carried by its epoch, and you can write them directly.
+
+A write of NODE_LOAD names a node and a channel.
+It copies the node's entry into the channel's shadow words in one step:
+
+* From a fresh entry, AID_FREQ takes the entry's frequency and AID_ENABLE is set.
+* From a valid entry that is stale, AID_FREQ takes the entry's frequency and AID_ENABLE is cleared.
+* From an invalid entry, AID_FREQ is unchanged and AID_ENABLE is cleared.
+
+AID_RANGE and AID_THRESHOLD are not changed.
+NODE_STATUS then says which case applied.
+A NODE_LOAD to a pending channel returns PSLVERR and changes neither the shadow words nor NODE_STATUS.
+Commit the channel as usual to bring the load into use, typically at the start of the node's slot.
+A channel's search therefore depends only on its own active settings, and the memory reaches it only through your load and commit, so a commit, abort or decode on another channel never changes it.
+
+Aided search
+~~~~~~~~~~~~
+
+A channel whose active AID_ENABLE is set runs two tests on every search window, over the same bins and the same noise floor:
+
+* The full test, exactly as without aiding: the peak over SEARCH_RANGE against THRESHOLD.
+* The aided test: the peak over the aided bins against AID_THRESHOLD.
+
+The aided bins are the bins in the search range whose frequency index lies within AID_RANGE >> (11 - log2(N)) of the aided centre, where N is the window's length.
+The centre is round(AID_FREQ x N / 2^28), with AID_FREQ taken as two's complement and a half rounded up.
+AID_RANGE is in the unit of SEARCH_RANGE (4,000 / 2,048 Hz).
+When no aided bin lies in the search range the aided test fails.
+The noise floor is that of the full test, over the whole search range less the full test's peak and its neighbours, so a narrow aided range never rests on a floor of a few bins.
+
+The window is a hit when either test passes.
+When the full test passes, the result is exactly that of a channel without aiding.
+When only the aided test passes, the result reports the aided peak, with its neighbours, interpolation and spread test, and the burst's records carry the Aided flag.
+The rules for a spread peak and a kept hit (Unit interfaces, Detection results) apply to an aided hit as to any other, and a kept hit keeps its Aided flag.
+A combined channel runs both tests on P, with AID_THRESHOLD against the combined floor as THRESHOLD is.
+
+The aided test stays off after a NO_TIMING or NO_SYNC record of a channel whose active AID_ENABLE is set, so that the rest of a weak burst that failed, which is still on the expected carrier, is not detected again.
+It stays off for Q = (236 + 16 x min(LENGTH_LIMIT, 128)) x 2^(11 - r) frames, the longest burst that the channel's LENGTH_LIMIT allows at rate r, counted in the channel's own frames from the ``window_frame`` of the detection, or until the channel next adopts settings, whichever comes first.
+The full test runs as usual meanwhile.
+
+What aiding promises: every burst that the full test finds is still found and decoded, with every field within its tolerance.
+An aided hit can come one window before the full test's first hit, from a window that holds only part of the carrier preamble, so the records of an aided channel need not be identical to those of the same channel without aiding.
+
+Set AID_THRESHOLD by the rate and antenna setting as below, for an AID_RANGE of up to 32 units.
+The aided test is designed for at most 1e-4 false detections a window, so that both tests together stay within 1e-3, and for a detection probability of at least 0.9 at Es/N0 = 1.5 dB with AID_FREQ within 20 Hz of the carrier at 62.5 symbols/s (AID_RANGE 16) and within 40 Hz at 1,000 symbols/s (AID_RANGE 32).
+For weak aided bursts set TOLERANCE to 4: at 2 dB a TOLERANCE of 2 finds the sync word in only about 0.8 to 0.9 of bursts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 48
+
+   * - Rate codes
+     - AID_THRESHOLD, A or B
+     - AID_THRESHOLD, combined
+     - Make target
+   * - 0 to 5
+     - 14.0 (0x0E00)
+     - 9.0 (0x0900)
+     - ``make run-search_aided_detect``, ``make run-search_aided_false``, ``make run-search_aided_both``
+
 Timebase and PPS
 ----------------
 
@@ -540,7 +661,7 @@ The block computes it from the frame stamps that travel with the samples, less t
 Registers
 ---------
 
-All registers are 32 bits wide and respond without wait states, except the channel status block, which takes up to six wait states.
+All registers are 32 bits wide and respond without wait states, except the channel status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE, which take up to six wait states.
 An address not in the map returns PSLVERR, and reads as 0.
 Read-only registers ignore writes without an error.
 W1C bits are cleared by writing 1.
@@ -698,6 +819,46 @@ Global registers:
      - RO
      - 0
      - 0: PAIRED, B has started and is not lost. 1: LOST, B was declared lost and has not started again. Both read 0 while B_ENABLE is clear.
+   * - 0x074
+     - NODE_CTRL
+     - RW
+     - 0x00000001
+     - 0: UPDATE, DECODED records write the node memory. 1: CLEAR, a write of 1 clears every valid bit of the memory. CLEAR reads as 0.
+   * - 0x078
+     - MAX_AGE
+     - RW
+     - 0
+     - 22:0: the largest age of a fresh entry, in units of 2^30 ns. 0 turns aging off.
+   * - 0x07C
+     - NODE_LOAD
+     - WO
+     - 
+     - 7:0: node. 12:8: channel. A write copies the node's entry into the channel's shadow AID and AID_FREQ. PSLVERR if the channel is pending. Up to 6 wait states. Reads as 0.
+   * - 0x080
+     - NODE_STATUS
+     - RO
+     - 0
+     - Outcome of the last NODE_LOAD that changed a shadow word. 0: FRESH, the entry was fresh and AID_ENABLE was set. 1: VALID, the entry was valid.
+   * - 0x084
+     - NODE_INDEX
+     - RW
+     - 0
+     - 7:0: the node that NODE_FREQ reads.
+   * - 0x088
+     - NODE_FREQ
+     - RW
+     - 0
+     - Read: the frequency of entry NODE_INDEX, 0 if it is invalid. The read captures the entry for NODE_TIME and takes up to 6 wait states. Write: the holding frequency.
+   * - 0x08C
+     - NODE_TIME
+     - RW
+     - 0
+     - Read: the entry captured by the last read of NODE_FREQ. 23:0: TIME, 0 if invalid. 30: FRESH at the capture. 31: VALID. Write: the holding TIME (23:0) and valid bit (31).
+   * - 0x090
+     - NODE_WRITE
+     - WO
+     - 
+     - 7:0: node. A write stores the holding registers into the node's entry. Up to 6 wait states. Reads as 0.
 
 Ring registers, at 0x100 + 0x40 x n for ring n:
 
@@ -812,6 +973,16 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
      - RW
      - 0x00004495
      - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off. 18:16: COMBINE_SPAN, the combiner's averaging span of 2^(n+4) symbols.
+   * - 0x10
+     - AID
+     - RW
+     - 0x0E001000
+     - 0: AID_ENABLE. 13:8: AID_RANGE, +/- in units of 4,000 / 2,048 Hz. 31:16: AID_THRESHOLD, peak to floor ratio of the aided test, unsigned 8.8.
+   * - 0x14
+     - AID_FREQ
+     - RW
+     - 0
+     - The expected carrier, a signed NCO word at 64 kS/s as in the record.
 
 The shadow words of a pending channel are locked.
 Channel status, at 0x2000 + 0x20 x c for channel c, read-only.
@@ -839,3 +1010,9 @@ After reset STATE reads 0, and each active word holds the reset value of its sha
    * - 0x10
      - ACTIVE_LOOP
      - The active LOOP word.
+   * - 0x14
+     - ACTIVE_AID
+     - The active AID word.
+   * - 0x18
+     - ACTIVE_AID_FREQ
+     - The active AID_FREQ word.

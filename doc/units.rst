@@ -364,6 +364,39 @@ It then restarts the producer index at 0 and reports the old ring's final produc
 ``restart`` clears a halted ring.
 ``irq_records`` in a ring's status is a one-cycle pulse each time the ring's coalescing condition fires.
 
+Frequency memory
+----------------
+
+``wr_node`` holds the node memory of 256 entries (``node_entry_t``: valid bit, ``frequency`` and ``stamp_time``) in one single-port RAM of 256 words behind ``wr_ram_1p``, with the valid bits in flops of their own that reset clears.
+One arbiter serves the block's updates and the host's accesses, one RAM access a cycle.
+When both wait, the update goes first.
+
+``wr_ctx`` sends one update (``node_update_t``) through ``wr_node_update_if`` for every DECODED record that it sends to ``wr_dma`` with ``discard`` = 0, with the record's node, frequency and bits 53:30 of its sync stamp.
+It offers the update in the cycle of the record's handshake or later, holds ``valid`` until ``ready``, and offers the next update only after that, so updates reach the memory in record order.
+``wr_node`` takes an update within 2 cycles of ``valid``, so the record path is never held up by more than that.
+While ``update_enable`` is clear, ``wr_node`` takes every update and drops it.
+
+``wr_regs`` drives the memory's settings and the host's accesses through ``wr_node_host_if``.
+``now_time`` is bits 53:30 of the timebase, and ``max_age`` is the MAX_AGE register.
+A one-cycle ``clear`` clears every valid bit at the end of that cycle, so an entry written in the same cycle ends invalid.
+An access holds ``request``, ``kind``, ``node`` and ``write_entry`` until a one-cycle ``done``, which comes within 4 cycles of the request.
+A write (``NODE_WRITE``) stores ``write_entry`` whole, its valid bit included.
+A read (``NODE_READ``) answers with ``read_entry`` and ``read_fresh`` in the cycle of ``done``, from the entry as it stands after every update that the arbiter took before or in the cycle of the read.
+An invalid entry is answered with every field 0.
+``read_fresh`` follows the interface specification's rule (Frequency memory, Node memory) with the ``now_time`` and ``max_age`` of the cycle of ``done``.
+``wr_regs`` uses reads for NODE_FREQ and for NODE_LOAD, and keeps the captured entry, the holding registers and NODE_STATUS itself.
+
+Aided search
+------------
+
+The settings (``chan_cfg_t``) carry AID_ENABLE, AID_RANGE, AID_THRESHOLD and AID_FREQ in both banks and in every token.
+``aid_active`` in the token is set when the channel's active AID_ENABLE is set and its aided quiet time is not running (interface specification, Frequency memory, Aided search).
+``wr_ctx`` counts the quiet time, and a first slot after an adoption always has it clear.
+``wr_acqbuf`` copies ``aid_active``, AID_FREQ, AID_RANGE and AID_THRESHOLD of the slot that writes a window's last sample into the window's request, as it does the search range and threshold.
+``wr_fft`` runs the aided test only for a request with ``aid_active`` set, and a result whose hit comes from the aided test alone has ``aided`` set.
+A kept hit keeps its ``aided`` with its other fields.
+``wr_ctx`` carries ``aided`` of the applied hit to every record of the burst, and an ABORTED record has it clear.
+
 Clock gates and reset
 ---------------------
 

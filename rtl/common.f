@@ -14,6 +14,8 @@ common/wr_payload_if.sv
 common/wr_record_if.sv
 common/wr_host_if.sv
 common/wr_ring_if.sv
+common/wr_node_update_if.sv
+common/wr_node_host_if.sv
 
 // Wrappers
 common/wr_sync.sv

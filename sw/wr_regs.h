@@ -32,6 +32,14 @@
 #define WR_B_SLIPS            0x068u
 #define WR_B_LOSS_FRAMES      0x06Cu
 #define WR_B_STATUS           0x070u
+#define WR_NODE_CTRL          0x074u
+#define WR_MAX_AGE            0x078u
+#define WR_NODE_LOAD          0x07Cu
+#define WR_NODE_STATUS        0x080u
+#define WR_NODE_INDEX         0x084u
+#define WR_NODE_FREQ          0x088u
+#define WR_NODE_TIME          0x08Cu
+#define WR_NODE_WRITE         0x090u
 
 #define WR_ID_VALUE           0x57520001u
 
@@ -47,6 +55,20 @@
 /* B_STATUS bits */
 #define WR_B_STATUS_PAIRED        (1u << 0)
 #define WR_B_STATUS_LOST          (1u << 1)
+
+/* Node memory */
+#define WR_NODE_ENTRIES           256u
+#define WR_NODE_CTRL_UPDATE       (1u << 0)
+#define WR_NODE_CTRL_CLEAR        (1u << 1)
+#define WR_MAX_AGE_MASK           0x7FFFFFu
+#define WR_NODE_LOAD_NODE_SHIFT   0
+#define WR_NODE_LOAD_CHANNEL_SHIFT 8
+#define WR_NODE_STATUS_FRESH      (1u << 0)
+#define WR_NODE_STATUS_VALID      (1u << 1)
+#define WR_NODE_TIME_MASK         0xFFFFFFu
+#define WR_NODE_TIME_FRESH        (1u << 30)
+#define WR_NODE_TIME_VALID        (1u << 31)
+#define WR_NODE_TIME_LSB          30
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define WR_IRQ_RING_RECORDS(n)    (1u << (n))
@@ -94,6 +116,8 @@
 #define WR_CHAN_SEARCH            0x04u
 #define WR_CHAN_SYNC              0x08u
 #define WR_CHAN_LOOP              0x0Cu
+#define WR_CHAN_AID               0x10u
+#define WR_CHAN_AID_FREQ          0x14u
 
 /* Channel status */
 #define WR_CHAN_STATUS(c)         (0x2000u + 0x20u * (c))
@@ -102,6 +126,8 @@
 #define WR_CHAN_ACTIVE_SEARCH     0x08u
 #define WR_CHAN_ACTIVE_SYNC       0x0Cu
 #define WR_CHAN_ACTIVE_LOOP       0x10u
+#define WR_CHAN_ACTIVE_AID        0x14u
+#define WR_CHAN_ACTIVE_AID_FREQ   0x18u
 
 /* CFG fields */
 #define WR_CFG_ENABLE             (1u << 0)
@@ -135,6 +161,16 @@
 #define WR_LOOP_COMBINE_SPAN_SHIFT 16
 #define WR_LOOP_COMBINE_SPAN_MASK (7u << 16)
 
+/* AID fields */
+#define WR_AID_ENABLE             (1u << 0)
+#define WR_AID_RANGE_SHIFT        8
+#define WR_AID_RANGE_MASK         (0x3Fu << 8)
+#define WR_AID_THRESHOLD_SHIFT    16
+#define WR_AID_THRESHOLD_MASK     (0xFFFFu << 16)
+#define WR_AID_THRESHOLD_SINGLE   0x0E00u
+#define WR_AID_THRESHOLD_COMBINED 0x0900u
+#define WR_AID_TOLERANCE          4u
+
 /* STATE fields */
 #define WR_STATE_MASK             0x7u
 #define WR_STATE_PENDING          (1u << 3)
@@ -151,6 +187,9 @@
 #define WR_SEARCH_RESET           0x18000300u
 #define WR_SYNC_RESET             0x1ACFFC1Du
 #define WR_LOOP_RESET             0x00004495u
+#define WR_AID_RESET              0x0E001000u
+#define WR_AID_FREQ_RESET         0u
+#define WR_NODE_CTRL_RESET        0x00000001u
 
 /* Channel states */
 #define WR_STATE_OFF              0u
@@ -167,6 +206,7 @@
 
 /* Record word 0 */
 #define WR_REC_VALID              (1ull << 0)
+#define WR_REC_AIDED              (1ull << 1)
 #define WR_REC_STATUS_SHIFT       4
 #define WR_REC_CHANNEL_SHIFT      8
 #define WR_REC_ANTENNA_SHIFT      13

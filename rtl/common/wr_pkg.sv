@@ -67,6 +67,13 @@ package wr_pkg;
   localparam int unsigned SHARE_W = 8;
   localparam int unsigned LANE_SHIFT_W = 5;
 
+  // Frequency memory
+  localparam int unsigned NODE_ENTRIES = 256;
+  localparam int unsigned NODE_TIME_W = 24;
+  localparam int unsigned NODE_TIME_LSB = 30;
+  localparam int unsigned MAX_AGE_W = 23;
+  localparam int unsigned AID_RANGE_W = 6;
+
   // Fixed application counts, in the channel's own frames
   localparam int unsigned HIT_APPLY_FRAMES = 512;
   localparam int unsigned HEADER_APPLY_FRAMES = 32;
@@ -186,6 +193,10 @@ package wr_pkg;
     logic [3:0]            lock_windows;
     logic [1:0]            antenna;
     logic [2:0]            combine_span;
+    logic                  aid_enable;
+    logic [AID_RANGE_W-1:0] aid_range;
+    logic [15:0]           aid_threshold;
+    logic [NCO_W-1:0]      aid_frequency;
   } chan_cfg_t;
 
   // Shadow settings after reset, which are also a channel's active settings before its first adoption
@@ -203,17 +214,25 @@ package wr_pkg;
       timing_gain: 4'h4,
       lock_windows: 4'h4,
       antenna: ANTENNA_A,
-      combine_span: 3'd0
+      combine_span: 3'd0,
+      aid_enable: 1'b0,
+      aid_range: 6'd16,
+      aid_threshold: 16'h0E00,
+      aid_frequency: '0
   };
 
-  // Register words of a channel's settings, indexed by register: CFG, SEARCH, SYNC, LOOP
-  function automatic logic [3:0][31:0] settings_words(input chan_cfg_t cfg);
+  // Register words of a channel's settings, indexed by register: CFG, SEARCH, SYNC, LOOP, AID, AID_FREQ
+  localparam int unsigned SETTINGS_WORDS = 6;
+
+  function automatic logic [SETTINGS_WORDS-1:0][31:0] settings_words(input chan_cfg_t cfg);
     settings_words[0] = {
       6'd0, cfg.antenna, cfg.length_limit, 5'd0, cfg.tolerance, 2'd0, cfg.timing_block, cfg.rate, cfg.enable
     };
     settings_words[1] = {cfg.threshold, 6'd0, cfg.search_range};
     settings_words[2] = cfg.sync_word;
     settings_words[3] = {13'd0, cfg.combine_span, cfg.lock_windows, cfg.timing_gain, cfg.loop_ki, cfg.loop_kp};
+    settings_words[4] = {cfg.aid_threshold, 2'd0, cfg.aid_range, 7'd0, cfg.aid_enable};
+    settings_words[5] = cfg.aid_frequency;
   endfunction
 
   // Slot token, wr_ctx to wr_ddc and on to the lane
@@ -230,6 +249,7 @@ package wr_pkg;
     logic [CODED_LEN_W-1:0] coded_length;
     logic [LANES-1:0]       lane_weighted;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
+    logic                   aid_active;
   } token_t;
 
   // Detection result, wr_fft to wr_ctx
@@ -245,6 +265,7 @@ package wr_pkg;
     logic [STAMP_W-1:0]   window_stamp;
     logic [LANES-1:0]     lane_weighted;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
+    logic                 aided;
   } detection_t;
 
   // Lane and decoder events
@@ -273,6 +294,10 @@ package wr_pkg;
     logic                   lane1_present;
     logic [2:0]             lane1_scale_first;
     logic [2:0]             lane1_scale_second;
+    logic                   aid_active;
+    logic [NCO_W-1:0]       aid_frequency;
+    logic [AID_RANGE_W-1:0] aid_range;
+    logic [15:0]            aid_threshold;
   } window_req_t;
 
   // Soft symbol, wr_trk to wr_fsync
@@ -315,7 +340,8 @@ package wr_pkg;
     logic [1:0]           antenna;
     logic [CHANNEL_W-1:0] channel;
     record_status_e       status;
-    logic [2:0]           reserved_valid;
+    logic [1:0]           reserved_valid;
+    logic                 aided;
     logic                 valid;
   } record_header_t;
 
@@ -363,5 +389,23 @@ package wr_pkg;
     logic                    applied;
     logic                    switched;
   } ring_status_t;
+
+  // Node memory entry and block update
+  typedef struct packed {
+    logic                   valid;
+    logic [NCO_W-1:0]       frequency;
+    logic [NODE_TIME_W-1:0] stamp_time;
+  } node_entry_t;
+
+  typedef struct packed {
+    logic [NODE_W-1:0]      node;
+    logic [NCO_W-1:0]       frequency;
+    logic [NODE_TIME_W-1:0] stamp_time;
+  } node_update_t;
+
+  typedef enum logic {
+    NODE_READ  = 1'b0,
+    NODE_WRITE = 1'b1
+  } node_access_e;
 
 endpackage
