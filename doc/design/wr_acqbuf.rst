@@ -24,7 +24,7 @@ A channel's next pulse comes at least 1,088 cycles later, so no stage ever holds
    * - Stage
      - Work
    * - Capture
-     - Register the token fields, the stamp and the search sample.
+     - Register the token fields, the aided settings among them, the stamp and the search sample.
    * - Quantize
      - Read the channel's context and quantize I and Q with its current scale.
    * - Update
@@ -84,6 +84,8 @@ Because N/2 is a multiple of 4 and writing starts at byte 0, every window ends o
      - ``token.frame`` and ``taps.stamp`` of the slot that wrote the last sample.
    * - ``epoch``, ``log2_points``, ``search_range``, ``threshold``
      - From the same token.
+   * - ``aid_active``, ``aid_frequency``, ``aid_range``, ``aid_threshold``
+     - ``token.aid_active`` and the token's AID_FREQ, AID_RANGE and AID_THRESHOLD, from the same slot. They are copied whether ``aid_active`` is set or not.
    * - ``combined``
      - Set for a combined channel.
    * - ``lane1_present``
