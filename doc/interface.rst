@@ -633,6 +633,7 @@ An aided hit can come one window before the full test's first hit, from a window
 Set AID_THRESHOLD by the rate and antenna setting as below, for an AID_RANGE of up to 32 units.
 The aided test is designed for at most 1e-4 false detections a window, so that both tests together stay within 1e-3, and for a detection probability of at least 0.9 at Es/N0 = 1.5 dB with AID_FREQ within 20 Hz of the carrier at 62.5 symbols/s (AID_RANGE 16) and within 40 Hz at 1,000 symbols/s (AID_RANGE 32).
 For weak aided bursts set TOLERANCE to 4: at 2 dB a TOLERANCE of 2 finds the sync word in only about 0.8 to 0.9 of bursts.
+A combined channel uses the same value, because while B is absent its P holds antenna A alone and the aided test must still meet 1e-4.
 
 .. list-table::
    :header-rows: 1
@@ -644,7 +645,7 @@ For weak aided bursts set TOLERANCE to 4: at 2 dB a TOLERANCE of 2 finds the syn
      - Make target
    * - 0 to 5
      - 14.0 (0x0E00)
-     - 9.0 (0x0900)
+     - 14.0 (0x0E00)
      - ``make run-search_aided_detect``, ``make run-search_aided_false``, ``make run-search_aided_both``
 
 Timebase and PPS
