@@ -25,7 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*cell_models/wr_sram_2p_model.sv" -match "*'B
 
 // Interfaces
 // The tap bus carries the whole token, and only the frame buffer read in wr_ddc uses its bank.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/wr_tap_if.sv" -match "*'token'[156]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/wr_tap_if.sv" -match "*'token'[212]*"
 // The lock flag travels with each symbol for observation, and frame sync does not need it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/wr_symbol_if.sv" -match "*'symbol'[8]*"
 // The record writer counts payload beats itself, so it never reads the last-beat flag.
