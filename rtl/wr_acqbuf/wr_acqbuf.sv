@@ -71,6 +71,10 @@ module wr_acqbuf
     logic [STAMP_W-1:0]    stamp;
     logic [9:0]            search_range;
     logic [15:0]           threshold;
+    logic                  aid_active;
+    logic [NCO_W-1:0]      aid_frequency;
+    logic [AID_RANGE_W-1:0] aid_range;
+    logic [15:0]           aid_threshold;
   } slot_t;
 
   // Capture the slot
@@ -99,6 +103,10 @@ module wr_acqbuf
       capture.stamp        <= taps.stamp;
       capture.search_range <= taps.token.cfg.search_range;
       capture.threshold    <= taps.token.cfg.threshold;
+      capture.aid_active    <= taps.token.aid_active;
+      capture.aid_frequency <= taps.token.cfg.aid_frequency;
+      capture.aid_range     <= taps.token.cfg.aid_range;
+      capture.aid_threshold <= taps.token.cfg.aid_threshold;
       capture_i            <= taps.search_i;
       capture_q            <= taps.search_q;
     end
@@ -321,6 +329,10 @@ module wr_acqbuf
     new_request.end_stamp    = quant_slot.stamp;
     new_request.search_range = quant_slot.search_range;
     new_request.threshold    = quant_slot.threshold;
+    new_request.aid_active    = quant_slot.aid_active;
+    new_request.aid_frequency = quant_slot.aid_frequency;
+    new_request.aid_range     = quant_slot.aid_range;
+    new_request.aid_threshold = quant_slot.aid_threshold;
     if (quant_slot.combined) begin
       new_request.combined           = 1'b1;
       new_request.lane1_present      = !(lane1_absent || quant_context.lane1_absent_previous);
