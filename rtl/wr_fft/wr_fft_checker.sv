@@ -38,6 +38,14 @@ module wr_fft_checker
     input logic                           own_hit,
     input logic        [       LANES-1:0] own_lane_weighted,
     input logic        [       LANES-1:0] detect_lane_weighted,
+    input logic                           detect_aided,
+    input logic                           summary_aid_active,
+    input logic                           summary_aided_found,
+    input logic                           own_aided,
+    input logic                           own_aid_active,
+    input logic                           full_passed,
+    input logic                           full_tested,
+    input logic                           kept_aided,
     input logic                           butterfly_valid,
     input logic        [             1:0] butterfly_shift,
     input logic signed [            16:0] butterfly_sum_re,
@@ -175,6 +183,21 @@ module wr_fft_checker
           detect_lane_weighted == $past(own_lane_weighted))
   else $error("%m: kept hit of other lanes reported over a newer hit");
 
+  // An aided result is a hit, chosen only when the full test of an aided job failed
+  a_aided_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) detect_valid && detect_aided |-> detect_hit)
+  else $error("%m: aided result without a hit");
+
+  a_aided_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_aided |-> own_aid_active && !full_passed)
+  else $error("%m: aided peak selected outside an aided job or over a full hit");
+
+  a_plain_no_aided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && !summary_aid_active |-> !summary_aided_found)
+  else $error("%m: aided bins found in a job without aiding");
+
   // Block floating point never overflows: every butterfly result fits 16 bits before rounding
   function automatic logic fits(input logic signed [33:0] value, input logic [5:0] shift);
     logic signed [33:0] scaled;
@@ -236,5 +259,19 @@ module wr_fft_checker
 
   c_kept_lanes_differ :
   cover property (@(posedge clk) disable iff (!rst_n) kept_taken && kept_lanes_differ);
+
+  c_aided_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full_tested && full_passed);
+
+  c_aided_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      summary_valid && summary_ready && summary_aid_active && !summary_aided_found);
+
+  c_aided_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      detect_valid && detect_ready && detect_aided);
+
+  c_aided_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_taken && kept_aided);
 
 endmodule

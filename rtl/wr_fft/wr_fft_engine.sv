@@ -243,6 +243,8 @@ module wr_fft_engine
   logic [WEIGHED_DEPTH-1:0] post_valid;
   logic [      POINT_W-1:0] post_bin     [WEIGHED_DEPTH];
   logic                     post_in_range[WEIGHED_DEPTH];
+  logic                     post_aided   [WEIGHED_DEPTH];
+  logic                     bin_aided;
   logic                     post_bank;
   logic [      POWER_W-1:0] lane_power   [        LANES];
 
@@ -257,10 +259,12 @@ module wr_fft_engine
   always_ff @(posedge clk) begin
     post_bin[0]      <= bin;
     post_in_range[0] <= bin_in_range;
+    post_aided[0]    <= bin_aided;
     post_bank        <= parity(bin_address);
     for (int depth = 1; depth < WEIGHED_DEPTH; depth++) begin
       post_bin[depth]      <= post_bin[depth-1];
       post_in_range[depth] <= post_in_range[depth-1];
+      post_aided[depth]    <= post_aided[depth-1];
     end
   end
 
@@ -435,6 +439,39 @@ module wr_fft_engine
   assign new_peak = track_in_range && ((track_bin == '0) || (power > peak));
   assign post_drained   = post_done && (combined ? (post_valid == '0) :
                                                    (post_valid[POST_DEPTH-1:0] == '0));
+
+  // Second peak over the aided bins, from the same power in the same pass
+  logic               aided_found;
+  logic [POINT_W-1:0] aided_peak_bin;
+  logic [POWER_W-1:0] aided_peak;
+  logic [POWER_W-1:0] aided_left;
+  logic [POWER_W-1:0] aided_right;
+
+  wr_fft_aided_peak u_aided_peak (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .setup         (phase == PH_LOAD),
+      .active        (current.aid.aid_active),
+      .frequency     (current.aid.aid_frequency),
+      .range         (current.aid.aid_range),
+      .log2_points   (points_log2),
+      .bin           (bin),
+      .bin_in_range  (bin_in_range),
+      .bin_aided     (bin_aided),
+      .clear         (phase == PH_STAGE),
+      .track         (track_valid),
+      .track_bin     (track_bin),
+      .track_aided   (combined ? post_aided[WEIGHED_DEPTH-1] : post_aided[POST_DEPTH-1]),
+      .power         (power),
+      .previous_power(previous_power),
+      .fixup         (phase == PH_FIXUP),
+      .first_power   (first_power),
+      .found         (aided_found),
+      .peak_bin      (aided_peak_bin),
+      .peak          (aided_peak),
+      .left          (aided_left),
+      .right         (aided_right)
+  );
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -669,6 +706,13 @@ module wr_fft_engine
     summary.range_count    = range_count;
     summary.lane_weighted  = combined ? lane_weighted : LANES'(1);
     summary.lane_shift     = combined ? lane_shift : '0;
+    summary.aid_active     = current.aid.aid_active;
+    summary.aid_threshold  = current.aid.aid_threshold;
+    summary.aided_found    = aided_found;
+    summary.aided_peak_bin = aided_peak_bin;
+    summary.aided_peak     = aided_peak;
+    summary.aided_left     = aided_left;
+    summary.aided_right    = aided_right;
   end
 
 endmodule

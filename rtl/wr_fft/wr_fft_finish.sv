@@ -32,6 +32,7 @@ module wr_fft_finish
     logic [PEAK_W-1:0]  peak;
     logic [PEAK_W-1:0]  floor_level;
     logic [EXP_W-1:0]   exponent;
+    logic               aided;
   } kept_hit_t;
 
   // Lane fields of a kept hit, in a memory of their own to keep both in flops
@@ -46,7 +47,9 @@ module wr_fft_finish
     FS_MEASURE,
     FS_FRACTION,
     FS_WAIT,
-    FS_OUTPUT
+    FS_OUTPUT,
+    FS_FULL,
+    FS_AIDED
   } finish_state_e;
 
   finish_state_e               state;
@@ -60,6 +63,11 @@ module wr_fft_finish
   logic                        floor_ready;
   logic          [        2:0] roots_ready;
   logic                        measured;
+  logic                        own_aided;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        full_passed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign summary_ready = (state == FS_IDLE);
   assign busy          = (state != FS_IDLE);
@@ -243,6 +251,7 @@ module wr_fft_finish
   assign kept_write.peak                = held.peak;
   assign kept_write.floor_level         = own_floor_level;
   assign kept_write.exponent            = held.exponent;
+  assign kept_write.aided               = own_aided;
   assign kept_lanes_write.lane_weighted = held.lane_weighted;
   assign kept_lanes_write.lane_shift    = held.lane_shift;
 
@@ -340,6 +349,21 @@ module wr_fft_finish
     end
   end
 
+  // Exchange the full test's peak and threshold with the aided ones
+  function automatic fft_summary_t swapped(input fft_summary_t value);
+    swapped                = value;
+    swapped.peak           = value.aided_peak;
+    swapped.left           = value.aided_left;
+    swapped.right          = value.aided_right;
+    swapped.peak_bin       = value.aided_peak_bin;
+    swapped.threshold      = value.aid_threshold;
+    swapped.aided_peak     = value.peak;
+    swapped.aided_left     = value.left;
+    swapped.aided_right    = value.right;
+    swapped.aided_peak_bin = value.peak_bin;
+    swapped.aid_threshold  = value.threshold;
+  endfunction
+
   // Sequencing
   assign roots_start    = (state == FS_FLOOR);
   assign floor_start    = (state == FS_FLOOR);
@@ -355,6 +379,8 @@ module wr_fft_finish
       floor_ready       <= 1'b0;
       roots_ready       <= '0;
       measured          <= 1'b0;
+      own_aided         <= 1'b0;
+      full_passed       <= 1'b0;
       detections.valid  <= 1'b0;
       detections.result <= '0;
     end else begin
@@ -364,14 +390,45 @@ module wr_fft_finish
       case (state)
         FS_IDLE: begin
           if (summary_valid) begin
-            state <= FS_FLOOR;
+            state <= summary.aid_active ? FS_FULL : FS_FLOOR;
             held <= summary;
+            multiply_count <= '0;
+            own_aided <= 1'b0;
+            full_passed <= 1'b0;
             // Leave the peak and its in-range neighbours out of the floor
             floor_sum <= summary.range_sum - SUM_W'(summary.peak) -
                          (summary.left_in_range ? SUM_W'(summary.left) : '0) -
                          (summary.right_in_range ? SUM_W'(summary.right) : '0);
             floor_count <= summary.range_count - 1'b1 - COUNT_W'(summary.left_in_range) -
                            COUNT_W'(summary.right_in_range);
+          end
+        end
+
+        // Test the full range first, and the aided bins only when it fails
+        FS_FULL: begin
+          multiply_count <= multiply_count + 1'b1;
+          if (multiply_count == 2'(MULTIPLY_CYCLES - 1)) begin
+            full_passed <= hit;
+            if (hit || !held.aided_found) begin
+              state <= FS_FLOOR;
+            end else begin
+              state          <= FS_AIDED;
+              multiply_count <= '0;
+              held <= swapped(held);
+            end
+          end
+        end
+
+        // Keep the aided peak if it passes, otherwise put the full test's peak back
+        FS_AIDED: begin
+          multiply_count <= multiply_count + 1'b1;
+          if (multiply_count == 2'(MULTIPLY_CYCLES - 1)) begin
+            state <= FS_FLOOR;
+            if (hit) begin
+              own_aided <= 1'b1;
+            end else begin
+              held <= swapped(held);
+            end
           end
         end
 
@@ -409,6 +466,7 @@ module wr_fft_finish
             detections.result.channel <= held.channel;
             detections.result.epoch <= held.epoch;
             detections.result.hit <= measured && !keep_now;
+            detections.result.aided <= measured && !keep_now && own_aided;
             detections.result.nco_word <= own_nco_word;
             detections.result.peak <= held.peak;
             detections.result.floor_level <= own_floor_level;
@@ -419,7 +477,9 @@ module wr_fft_finish
             // instead when it is stronger but still spread
             if (kept_here) begin
               detections.result.hit <= !pass_now;
+              detections.result.aided <= !pass_now && own_aided;
               if (!(measured && own_stronger)) begin
+                detections.result.aided         <= kept_read.aided;
                 detections.result.nco_word      <= kept_read.nco_word;
                 detections.result.peak          <= kept_read.peak;
                 detections.result.floor_level   <= kept_read.floor_level;

@@ -51,11 +51,20 @@ package wr_fft_pkg;
     logic [SCALE_W-1:0] lane1_scale_second;
   } fft_combine_t;
 
+  // Aided search fields, kept in a memory of their own
+  typedef struct packed {
+    logic                   aid_active;
+    logic [NCO_W-1:0]       aid_frequency;
+    logic [AID_RANGE_W-1:0] aid_range;
+    logic [15:0]            aid_threshold;
+  } fft_aid_t;
+
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
     logic [FRAME_W-1:0]   end_frame;
     fft_payload_t         payload;
     fft_combine_t         combine;
+    fft_aid_t             aid;
   } fft_job_t;
 
   // Post-pass result, engine to finish
@@ -77,6 +86,13 @@ package wr_fft_pkg;
     logic [COUNT_W-1:0]                 range_count;
     logic [LANES-1:0]                   lane_weighted;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
+    logic                               aid_active;
+    logic [15:0]                        aid_threshold;
+    logic                               aided_found;
+    logic [POINT_W-1:0]                 aided_peak_bin;
+    logic [POWER_W-1:0]                 aided_peak;
+    logic [POWER_W-1:0]                 aided_left;
+    logic [POWER_W-1:0]                 aided_right;
   } fft_summary_t;
 
 endpackage

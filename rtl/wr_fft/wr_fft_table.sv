@@ -82,6 +82,8 @@ module wr_fft_table
   fft_payload_t read_payload;
   fft_combine_t write_combine;
   fft_combine_t read_combine;
+  fft_aid_t     write_aid;
+  fft_aid_t     read_aid;
 
   always_comb begin
     write_payload.epoch              = req.epoch;
@@ -96,6 +98,10 @@ module wr_fft_table
     write_combine.lane1_present      = req.lane1_present;
     write_combine.lane1_scale_first  = req.lane1_scale_first;
     write_combine.lane1_scale_second = req.lane1_scale_second;
+    write_aid.aid_active             = req.aid_active;
+    write_aid.aid_frequency          = req.aid_frequency;
+    write_aid.aid_range              = req.aid_range;
+    write_aid.aid_threshold          = req.aid_threshold;
   end
 
   // Port A only writes
@@ -146,6 +152,29 @@ module wr_fft_table
       .b_rdata(read_combine)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  fft_aid_t unused_aid_a_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wr_ram_2p #(
+      .WIDTH($bits(fft_aid_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_aid (
+      .clk    (clk),
+      .a_en   (accept),
+      .a_we   (1'b1),
+      .a_addr (req.channel),
+      .a_wdata(write_aid),
+      .a_wmask('1),
+      .a_rdata(unused_aid_a_rdata),
+      .b_en   (start),
+      .b_we   (1'b0),
+      .b_addr (selected_channel),
+      .b_wdata('0),
+      .b_wmask('0),
+      .b_rdata(read_aid)
+  );
+
   // Hand the payload over one cycle after the start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,6 +196,7 @@ module wr_fft_table
     job.end_frame = launch_deadline - FRAME_W'(HIT_APPLY_FRAMES);
     job.payload   = read_payload;
     job.combine   = read_combine;
+    job.aid       = read_aid;
   end
 
   // Earliest deadline first, ties to the lower channel, one register per tree level
