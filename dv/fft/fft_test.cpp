@@ -39,6 +39,10 @@ struct Request {
   bool lane1_present = false;
   int lane1_scale_first = 0;
   int lane1_scale_second = 0;
+  bool aid_active = false;
+  uint32_t aid_frequency = 0;
+  int aid_range = 0;
+  int aid_threshold = 0;
   uint64_t posted = 0;
   int frame_gap = 0;  // frames skipped before this window in a recorded run
 };
@@ -55,6 +59,7 @@ struct Result {
   uint64_t window_stamp = 0;
   int lane_weighted = 0;
   int lane_shift[2] = {0, 0};
+  bool aided = false;
   uint64_t cycle = 0;
 };
 
@@ -126,6 +131,10 @@ class Harness {
     dut_->req_lane1_present = 0;
     dut_->req_lane1_scale_first = 0;
     dut_->req_lane1_scale_second = 0;
+    dut_->req_aid_active = 0;
+    dut_->req_aid_frequency = 0;
+    dut_->req_aid_range = 0;
+    dut_->req_aid_threshold = 0;
     dut_->det_ready = 1;
   }
 
@@ -184,6 +193,10 @@ class Harness {
       dut_->req_lane1_present = request.lane1_present;
       dut_->req_lane1_scale_first = request.lane1_scale_first;
       dut_->req_lane1_scale_second = request.lane1_scale_second;
+      dut_->req_aid_active = request.aid_active;
+      dut_->req_aid_frequency = request.aid_frequency;
+      dut_->req_aid_range = request.aid_range;
+      dut_->req_aid_threshold = request.aid_threshold;
     }
     dut_->clear_valid = 0;
     if (!in_reset && !clears_.empty()) {
@@ -245,6 +258,7 @@ class Harness {
     result.lane_weighted = dut_->det_lane_weighted;
     result.lane_shift[0] = dut_->det_lane_shift & 0x1F;
     result.lane_shift[1] = (dut_->det_lane_shift >> 5) & 0x1F;
+    result.aided = dut_->det_aided;
     result.cycle = bench_.cycles() + 1;
     results_.push_back(result);
   }
@@ -1063,10 +1077,27 @@ int test_kept_lanes(Harness& harness) {
   return harness.bench().finish();
 }
 
+// Aiding switch of the schedule tests (+aid=1): every request runs the aided test as well, over
+// 65 bins at 2,048 points around a carrier drawn over the search range
+bool aiding_on(Harness& harness) {
+  const char* match = Verilated::commandArgsPlusMatch("aid=");
+  const bool on = match && *match && std::string(match).substr(5) == "1";
+  if (on) harness.bench().progress("aiding on for every request, AID_RANGE 32, threshold 14.0");
+  return on;
+}
+
+void set_aiding(Request& request, wr::Rng& rng) {
+  request.aid_active = true;
+  request.aid_frequency = static_cast<uint32_t>(rng.range(0, 1536) - 768) << 17;
+  request.aid_range = 32;
+  request.aid_threshold = 0x0E00;
+}
+
 // Scheduling: deadline with every channel at 2,048 points, EDF order, replacement, clear, reset
 int test_sched(Harness& harness) {
   tb::Bench& bench = harness.bench();
   wr::Rng rng(bench.seed() + 41);
+  const bool aiding = aiding_on(harness);
   const double unit = std::ldexp(1.0, 2 + kShiftBase);
 
   auto noise_window = [&](int log2_points) {
@@ -1089,6 +1120,7 @@ int test_sched(Harness& harness) {
     request.end_stamp = 0x1000000000ULL + static_cast<uint64_t>(frame);
     request.search_range = 768;
     request.threshold = 4000;
+    if (aiding) set_aiding(request, rng);
     harness.store(channel, request.end_word, noise_window(log2_points));
     return request;
   };
@@ -1224,6 +1256,7 @@ int test_sched(Harness& harness) {
 int test_sched_combined(Harness& harness) {
   tb::Bench& bench = harness.bench();
   wr::Rng rng(bench.seed() + 43);
+  const bool aiding = aiding_on(harness);
   const double unit = std::ldexp(1.0, 2 + kShiftBase);
   bench.progress("deadline: 32 combined channels, 2,048 points, windows ending together");
   const uint64_t burst_start = harness.cycles();
@@ -1241,6 +1274,7 @@ int test_sched_combined(Harness& harness) {
     request.threshold = 4096;
     request.combined = true;
     request.lane1_present = true;
+    if (aiding) set_aiding(request, rng);
     harness.store(channel, request.end_word, tone_window(rng, 11, 2, 2, 0.0, 0.0, 2.0 * unit), 0);
     harness.store(channel, request.end_word,
                   tone_window(rng, 11, 3, 3, 0.0, 0.0, 4.0 * unit), 1);

@@ -23,6 +23,10 @@ module tb_fft
     input  logic                   req_lane1_present,
     input  logic [            2:0] req_lane1_scale_first,
     input  logic [            2:0] req_lane1_scale_second,
+    input  logic                   req_aid_active,
+    input  logic [      NCO_W-1:0] req_aid_frequency,
+    input  logic [AID_RANGE_W-1:0] req_aid_range,
+    input  logic [           15:0] req_aid_threshold,
     input  logic                   clear_valid,
     input  logic [  CHANNEL_W-1:0] clear_channel,
 
@@ -48,6 +52,7 @@ module tb_fft
     output logic [  STAMP_W-1:0] det_window_stamp,
     output logic [    LANES-1:0] det_lane_weighted,
     output logic [          9:0] det_lane_shift,
+    output logic                 det_aided,
     output logic                 missed_window,
 
     // Observation of the post pass and the clock gate
@@ -83,6 +88,10 @@ module tb_fft
   assign windows.req.lane1_present      = req_lane1_present;
   assign windows.req.lane1_scale_first  = req_lane1_scale_first;
   assign windows.req.lane1_scale_second = req_lane1_scale_second;
+  assign windows.req.aid_active         = req_aid_active;
+  assign windows.req.aid_frequency      = req_aid_frequency;
+  assign windows.req.aid_range          = req_aid_range;
+  assign windows.req.aid_threshold      = req_aid_threshold;
   assign windows.clear_valid            = clear_valid;
   assign windows.clear_channel          = clear_channel;
   assign rd_en                          = windows.rd_en;
@@ -105,6 +114,7 @@ module tb_fft
   assign det_window_stamp               = detections.result.window_stamp;
   assign det_lane_weighted              = detections.result.lane_weighted;
   assign det_lane_shift                 = detections.result.lane_shift;
+  assign det_aided                      = detections.result.aided;
 
   wr_fft u_fft (
       .clk          (clk),

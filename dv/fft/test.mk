@@ -65,3 +65,18 @@ fft_kept_lanes_CPP     := dv/fft/fft_test.cpp
 fft_kept_lanes_ARGS    := +seed=1 +test=kept_lanes
 fft_kept_lanes_POST    := python3 dv/fft/check_combined.py kept_lanes $(RUN_DIR)
 fft_kept_lanes_TIMEOUT := 300
+
+# The schedule tests with the aided test on in every request
+TESTS += fft_sched_aided fft_sched_combined_aided
+
+fft_sched_aided_TOP     := tb_fft
+fft_sched_aided_F       := dv/fft/tb_fft.f
+fft_sched_aided_CPP     := dv/fft/fft_test.cpp
+fft_sched_aided_ARGS    := +seed=1 +test=sched +aid=1
+fft_sched_aided_TIMEOUT := 300
+
+fft_sched_combined_aided_TOP     := tb_fft
+fft_sched_combined_aided_F       := dv/fft/tb_fft.f
+fft_sched_combined_aided_CPP     := dv/fft/fft_test.cpp
+fft_sched_combined_aided_ARGS    := +seed=1 +test=sched_combined +aid=1
+fft_sched_combined_aided_TIMEOUT := 300
