@@ -52,6 +52,7 @@ The finishing unit works on the previous job's result while the engine loads the
 A 2,048-point job occupies the engine for 13,912 cycles, and a combined one with both lanes weighted for 16,121 cycles.
 With all 32 channels' 2,048-point windows ending in the same frame, the last result arrives 445,243 cycles (5.57 ms) after the first window ends, and the longest wait from a request to its result is 444,188 cycles (5.55 ms), against the 640,000 cycles (8 ms) that ``HIT_APPLY_FRAMES`` leaves.
 With every channel combined and both lanes present, the last result arrives 515,931 cycles (6.45 ms) after the first window ends and the longest wait is 514,876 cycles (6.44 ms) (``make run-fft_sched_combined``).
+The aided test adds no engine cycle, so with aiding on in every request only the finish of the last job grows, by 6 cycles, and the longest waits are 444,194 and 514,882 cycles (``make run-fft_sched_aided``, ``make run-fft_sched_combined_aided``).
 
 .. list-table::
    :header-rows: 1
@@ -223,7 +224,7 @@ When it fails and an aided bin exists, the unit swaps the aided peak, its neighb
 If the aided test fails too, the swap is undone in the same cycle, so a window that is not a hit reports the full test's peak.
 
 ``aided`` in a result is set only in a hit, and then exactly when the fields it reports come from an aided selection: the window's own fields with its own ``aided`` flag set, or a kept hit's fields whose stored ``aided`` is set.
-A kept hit stores the ``aided`` flag of its window and keeps it, also when a later window passes it on.
+A kept hit stores the ``aided`` flag of the window it holds, and a newer spread window that takes its place stores its own.
 A hit with a spread aided peak is therefore kept like any other, and the no-hit result sent in its place carries the aided peak's ``nco_word`` and ``peak`` with ``aided`` clear.
 When a kept hit meets the channel's next window, the two selected peaks are compared as described under Kept hits, whichever test chose each.
 
@@ -420,7 +421,7 @@ Assertions
    * - ``a_plain_no_aided``
      - A job without ``aid_active`` finds no aided bin.
 
-The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``), an aided job in which both tests pass (``c_aided_both``), an aided job without aided bins (``c_aided_none``), an aided hit sent (``c_aided_sent``) and a kept aided hit taken by the next window (``c_aided_kept``).
+The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``), an aided job whose full test passes (``c_aided_full``), an aided job without aided bins (``c_aided_none``), an aided hit sent (``c_aided_sent``) and a kept aided hit taken by the next window (``c_aided_kept``).
 
 Measured results
 ----------------
@@ -464,6 +465,14 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - 8 ms
      - 6.44 ms (16,121 cycles a job)
      - ``make run-fft_sched_combined``
+   * - Longest wait from a request to its result, 32 channels at 2,048 points with aiding on (AID_RANGE 32, 14.0) in every request
+     - 8 ms
+     - 5.55 ms (444,194 cycles)
+     - ``make run-fft_sched_aided``
+   * - The same with 32 combined channels, both lanes present
+     - 8 ms
+     - 6.44 ms (514,882 cycles)
+     - ``make run-fft_sched_combined_aided``
    * - Combined windows against NumPy: 34 windows with both lanes at their own levels, scales, ranges and thresholds, full-scale values, a saturated P and kept hits (2 kept, 2 taken)
      - Exact weights and shifts, exact hit, 0.01 bin and the bounds above against the model of the unit's own bins; 0.02 bin and 1 % against NumPy
      - Weights, hits, frequencies and levels match (33 hit decisions, 1 within 2 % of a limit not compared); worst 0.0019 bin against the model and 0.0020 bin against NumPy, peak 2.0 and floor 2.0 in units of 1/4,096 floor, levels 0.41 % against NumPy. Shifts match in 29 of 34 windows (below)
@@ -516,6 +525,9 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      -
      - 0.152 bin; 0.013 to 0.036 bin
      - ``make run-search_detect``, ``make run-search_strong``
+
+No test in ``dv/fft`` or ``dv/search`` checks the aided test's decisions and fields yet, and the search-lane figures of the aided test are still to be measured.
+The two schedule tests with aiding on check only the deadline and the order of the results.
 
 The checks of ``fft_combined`` and ``fft_combined_dead`` still take the lane shifts from each lane's whole floor, as the unit did before it left the peak bins out, and fail on 5 of 34 and 1 of 12 windows, where the unit's shift is one step higher.
 A copy of the check that forms the shifts as this page does matches the unit in every window of both tests, and in two added cases of a kept hit taken by a next window that weights other lanes (one with a newer hit, one with a newer window of noise alone), but those checks are not yet part of the project.
