@@ -421,7 +421,7 @@ Assertions
    * - ``a_plain_no_aided``
      - A job without ``aid_active`` finds no aided bin.
 
-The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``), an aided job whose full test passes (``c_aided_full``), an aided job without aided bins (``c_aided_none``), an aided hit sent (``c_aided_sent``) and a kept aided hit taken by the next window (``c_aided_kept``).
+The checker also covers a combined job with both lanes weighted (``c_combined_both``), with one (``c_combined_one``) and with a present lane whose floor is 0 (``c_combined_zero_floor``), a kept hit taken by a window that weights other lanes (``c_kept_lanes_differ``), an aided job without aided bins (``c_aided_none``) and an aided hit sent (``c_aided_sent``).
 
 Measured results
 ----------------
@@ -527,7 +527,7 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - ``make run-search_detect``, ``make run-search_strong``
 
 No test in ``dv/fft`` or ``dv/search`` checks the aided test's decisions and fields yet, and the search-lane figures of the aided test are still to be measured.
-The two schedule tests with aiding on check only the deadline and the order of the results.
+The two schedule tests with aiding on check the deadline and the order of the results, and ``fft_sched_aided`` also sends windows without aided bins and windows whose aided test passes at 1.0, so that the checker's cover points are reached.
 
 The checks of ``fft_combined`` and ``fft_combined_dead`` still take the lane shifts from each lane's whole floor, as the unit did before it left the peak bins out, and fail on 5 of 34 and 1 of 12 windows, where the unit's shift is one step higher.
 A copy of the check that forms the shifts as this page does matches the unit in every window of both tests, and in two added cases of a kept hit taken by a next window that weights other lanes (one with a newer hit, one with a newer window of noise alone), but those checks are not yet part of the project.

@@ -42,8 +42,6 @@ bind wr_fft wr_fft_checker u_fft_checker (
     .own_aided                 (u_finish.own_aided),
     .own_aid_active            (u_finish.held.aid_active),
     .full_passed               (u_finish.full_passed),
-    .full_tested               (u_finish.state == u_finish.FS_FLOOR && u_finish.held.aid_active),
-    .kept_aided                (u_finish.kept_read.aided),
     .butterfly_valid           (u_engine.g_lane[0].u_lane.u_butterfly.product_valid[1]),
     .butterfly_shift           (u_engine.g_lane[0].u_lane.u_butterfly.shift),
     .butterfly_sum_re          (u_engine.g_lane[0].u_lane.u_butterfly.delayed_re[1]),

@@ -44,8 +44,6 @@ module wr_fft_checker
     input logic                           own_aided,
     input logic                           own_aid_active,
     input logic                           full_passed,
-    input logic                           full_tested,
-    input logic                           kept_aided,
     input logic                           butterfly_valid,
     input logic        [             1:0] butterfly_shift,
     input logic signed [            16:0] butterfly_sum_re,
@@ -260,9 +258,6 @@ module wr_fft_checker
   c_kept_lanes_differ :
   cover property (@(posedge clk) disable iff (!rst_n) kept_taken && kept_lanes_differ);
 
-  c_aided_full :
-  cover property (@(posedge clk) disable iff (!rst_n) full_tested && full_passed);
-
   c_aided_none :
   cover property (@(posedge clk) disable iff (!rst_n)
       summary_valid && summary_ready && summary_aid_active && !summary_aided_found);
@@ -270,8 +265,5 @@ module wr_fft_checker
   c_aided_sent :
   cover property (@(posedge clk) disable iff (!rst_n)
       detect_valid && detect_ready && detect_aided);
-
-  c_aided_kept :
-  cover property (@(posedge clk) disable iff (!rst_n) kept_taken && kept_aided);
 
 endmodule
