@@ -1086,11 +1086,14 @@ bool aiding_on(Harness& harness) {
   return on;
 }
 
-void set_aiding(Request& request, wr::Rng& rng) {
+// Case 0 runs both tests on noise, case 1 has no aided bin, and case 2 passes the aided test at 1.0
+void set_aiding(Request& request, wr::Rng& rng, int aid_case = 0) {
   request.aid_active = true;
   request.aid_frequency = static_cast<uint32_t>(rng.range(0, 1536) - 768) << 17;
   request.aid_range = 32;
   request.aid_threshold = 0x0E00;
+  if (aid_case == 1) request.aid_frequency = 0x7FF00000u;
+  if (aid_case == 2) request.aid_threshold = 0x0100;
 }
 
 // Scheduling: deadline with every channel at 2,048 points, EDF order, replacement, clear, reset
@@ -1099,6 +1102,7 @@ int test_sched(Harness& harness) {
   wr::Rng rng(bench.seed() + 41);
   const bool aiding = aiding_on(harness);
   const double unit = std::ldexp(1.0, 2 + kShiftBase);
+  int aid_cases = -1;
 
   auto noise_window = [&](int log2_points) {
     Window window;
@@ -1120,7 +1124,7 @@ int test_sched(Harness& harness) {
     request.end_stamp = 0x1000000000ULL + static_cast<uint64_t>(frame);
     request.search_range = 768;
     request.threshold = 4000;
-    if (aiding) set_aiding(request, rng);
+    if (aiding) set_aiding(request, rng, aid_cases < 0 ? 0 : aid_cases++ % 3);
     harness.store(channel, request.end_word, noise_window(log2_points));
     return request;
   };
@@ -1168,6 +1172,7 @@ int test_sched(Harness& harness) {
 
   // EDF: keep the engine busy, then queue 16 channels with shuffled deadlines
   bench.progress("edf: 16 queued windows with shuffled deadlines");
+  aid_cases = 0;
   size_t base = harness.results().size();
   harness.post(make_request(31, 11, 5000));
   harness.run(200);
@@ -1249,6 +1254,12 @@ int test_sched(Harness& harness) {
   harness.run(40000);
   bench.expect(harness.results().size() - base, 1, "results after a reset");
   bench.expect(harness.results().back().window_frame, 9600, "window served after reset");
+  if (aiding) {
+    int aided = 0;
+    for (const Result& result : harness.results()) aided += result.aided;
+    bench.progress("aiding: %d of %zu results with an aided hit", aided, harness.results().size());
+    if (aided == 0) bench.error("aiding: no aided hit among the windows with threshold 1.0");
+  }
   return bench.finish();
 }
 
