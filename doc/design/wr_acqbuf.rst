@@ -24,7 +24,7 @@ A channel's next pulse comes at least 1,088 cycles later, so no stage ever holds
    * - Stage
      - Work
    * - Capture
-     - Register the token fields, the stamp and the search sample.
+     - Register the token fields, the aided settings among them, the stamp and the search sample.
    * - Quantize
      - Read the channel's context and quantize I and Q with its current scale.
    * - Update
@@ -84,6 +84,8 @@ Because N/2 is a multiple of 4 and writing starts at byte 0, every window ends o
      - ``token.frame`` and ``taps.stamp`` of the slot that wrote the last sample.
    * - ``epoch``, ``log2_points``, ``search_range``, ``threshold``
      - From the same token.
+   * - ``aid_active``, ``aid_frequency``, ``aid_range``, ``aid_threshold``
+     - ``token.aid_active`` and the token's AID_FREQ, AID_RANGE and AID_THRESHOLD, from the same slot. They are copied whether ``aid_active`` is set or not.
    * - ``combined``
      - Set for a combined channel.
    * - ``lane1_present``
@@ -191,4 +193,5 @@ A restart drops the reads still to come for its channel, as ``wr_fft`` drops the
      - One slot with ``lane1_valid`` clear in each of six combined channels: in the middle of a hop, at a hop's last sample and at the next hop's first, at the last sample of the first hop, in a slot without a sample and in a settling sample. Exactly the windows whose hops hold the slot have ``lane1_present`` clear.
 
 Each takes about 2 s in the simulator and about 20 s with Verilator, build included.
+Both benches hold the aided settings of the token at 0, so no unit test checks their copy into the request.
 
