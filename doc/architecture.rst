@@ -35,6 +35,7 @@ Data path
 ``wr_vit`` decodes headers and frames, checks the CRC and streams the payload into ``wr_dma``.
 ``wr_ctx`` runs every channel's state machine, issues one slot token per channel and frame, and writes every record header.
 ``wr_dma`` stages records per ring and writes them over AXI4, and ``wr_regs`` holds the registers, the shadow bank and the timebase.
+``wr_node`` holds the node memory, which every DECODED record from ``wr_ctx`` updates and which the host reads, writes and loads into a channel's shadow settings through ``wr_regs``.
 
 The interfaces between the units are specified in ``units.rst`` and each unit is described in ``design/``.
 

@@ -2,7 +2,7 @@ wr_regs
 =======
 
 The register block is an APB4 target on ``clk``.
-Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states).
+Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states), and the three node memory accesses (Node memory below).
 The active words are packed from ``status_cfg`` by ``settings_words`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
 CTRL stores POWER_LOG2 as written when it is 10 or more and stores 10 for a smaller value, so the AGC never runs power blocks shorter than 1,024 samples.
@@ -10,8 +10,9 @@ The DDC follows the AGC's gain steps exactly only down to that length (``wr_ddc`
 The other fields of CTRL are stored as written.
 The bound checker's ``a_power_log2_min`` flags a POWER_LOG2 below 10 on ``global_cfg``.
 
-The shadow bank holds four words per channel (CFG, SEARCH, SYNC, LOOP).
-Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET`` and ``WR_LOOP_RESET``.
+The shadow bank holds six words per channel (CFG, SEARCH, SYNC, LOOP, AID, AID_FREQ), and the channel status block answers STATE and the six active words packed by ``settings_words``.
+Their reset values are packed by ``settings_words`` from ``SETTINGS_RESET`` in ``wr_pkg``, the constant that ``wr_ctx`` also reports for a channel that has not adopted since reset, and they equal the register header's ``WR_CFG_RESET``, ``WR_SEARCH_RESET``, ``WR_SYNC_RESET``, ``WR_LOOP_RESET``, ``WR_AID_RESET`` and ``WR_AID_FREQ_RESET``.
+AID keeps bits 0, 13:8 and 31:16 of a write, and AID_FREQ keeps all 32 bits.
 A write to COMMIT increments the epoch and pulses ``commit_valid`` one cycle later, with the mask and abort bit of that write.
 The same write locks the shadow words of every channel in the mask.
 A channel is unlocked by ``unlock_valid`` from ``wr_ctx``, except in the cycle in which ``commit_valid`` names the channel again, so a newer commit always keeps the lock.
@@ -36,6 +37,32 @@ OVERFLOWS_B counts ``overflow_event_b`` and B_SLIPS counts ``b_slip``, both satu
 
 B_STATUS.PAIRED is ``b_paired`` gated by B_ENABLE.
 LOST is a flop set by ``b_lost`` and cleared by the next rising edge of ``b_paired``, and it is held clear while B_ENABLE is clear, so B_STATUS reads 0 after B_ENABLE is set again until B starts.
+
+Node memory
+-----------
+
+The registers from NODE_CTRL to NODE_WRITE sit in ``wr_regs_node``, which drives ``wr_node`` through ``wr_node_host_if``.
+``update_enable`` is NODE_CTRL.UPDATE, ``max_age`` is MAX_AGE and ``now_time`` is bits 53:30 of the timebase flops.
+A write of NODE_CTRL with bit 1 set pulses ``clear`` in the next cycle, so every later access sees the memory cleared.
+
+Three accesses use the memory and wait for it: a read of NODE_FREQ, a write of NODE_LOAD and a write of NODE_WRITE.
+A write with partial strobes and a NODE_LOAD to a locked channel (the channel in bits 12:8) return PSLVERR at once without a wait state and start no access.
+Otherwise ``request`` is raised in the first cycle of the access phase and held until ``done``.
+``kind`` is ``NODE_WRITE`` for NODE_WRITE and ``NODE_READ`` for the other two, and ``node`` is NODE_INDEX for a read of NODE_FREQ and bits 7:0 of PWDATA for the writes.
+The flop ``node_done`` is set by ``done`` and cleared when the access completes, and PREADY is raised in the cycle after ``done``.
+Since ``done`` comes 1 or 2 cycles after the request, these accesses take 2 or 3 wait states.
+
+In the cycle of ``done`` the answer is stored:
+
+* For a read of NODE_FREQ, the captured entry takes ``read_entry`` and the captured fresh bit takes ``read_fresh``. NODE_FREQ and NODE_TIME read the captured entry from then on, and PRDATA of the waiting read is the captured frequency.
+* For NODE_LOAD, the channel's shadow AID_FREQ takes the entry's frequency if the entry is valid, its AID_ENABLE takes ``read_fresh``, and NODE_STATUS takes FRESH = ``read_fresh`` and VALID = the entry's valid bit. AID_RANGE and AID_THRESHOLD keep their values.
+
+The lock is checked in the first cycle of the access.
+Only a COMMIT write can lock a channel, and no other access can run while one waits, so the channel stays unlocked until the shadow words are written.
+A write of NODE_FREQ fills the holding frequency, and a write of NODE_TIME fills the holding TIME from bits 23:0 and the holding valid bit from bit 31.
+``write_entry`` is the holding registers.
+Every register of the window resets to 0 except NODE_CTRL.UPDATE, which resets to 1, so NODE_FREQ and NODE_TIME read 0 until the first capture.
+An access to the window in the first cycle after reset is served like any other, because ``wr_node`` leaves reset ready to grant.
 
 Tests
 -----
