@@ -23,7 +23,7 @@ Ports
      - ``wr_node_update_if.sink``
      - Block updates from ``wr_ctx``, one for each DECODED record.
    * - ``host``
-     - ``wr_node_host_if.node``
+     - ``wr_node_host_if.memory``
      - Settings, clear and host accesses from ``wr_regs``.
 
 Arbiter

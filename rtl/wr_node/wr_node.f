@@ -1,0 +1,2 @@
+// wr_node design files
+wr_node.sv
