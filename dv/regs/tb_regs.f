@@ -1,6 +1,9 @@
 -F ../../rtl/common.f
 -F ../../rtl/common_sim.f
-../../rtl/wr_regs/wr_regs.sv
+-F ../../rtl/wr_regs/wr_regs.f
+-F ../../rtl/wr_node/wr_node.f
 ../../rtl/wr_regs/wr_regs_checker.sv
 ../../rtl/wr_regs/wr_regs_bind.sv
+../../rtl/wr_node/wr_node_checker.sv
+../../rtl/wr_node/wr_node_bind.sv
 tb_regs.sv

@@ -28,6 +28,8 @@ module tb_regs
     output logic [            31:0] shadow_search_word,
     output logic [            31:0] shadow_sync_word,
     output logic [            31:0] shadow_loop_word,
+    output logic [            31:0] shadow_aid_word,
+    output logic [            31:0] shadow_aid_freq_word,
     input  logic                    unlock_valid,
     input  logic [   CHANNEL_W-1:0] unlock_channel,
 
@@ -96,6 +98,8 @@ module tb_regs
 
   wr_host_if host ();
   wr_ring_if rings ();
+  wr_node_host_if node_host ();
+  wr_node_update_if node_updates ();
   global_cfg_t global_cfg;
 
   // Flatten the interfaces
@@ -104,13 +108,15 @@ module tb_regs
   assign commit_abort = host.commit_abort;
   assign commit_epoch = host.commit_epoch;
   assign host.shadow_channel = shadow_channel;
-  logic [3:0][31:0] shadow_words;
+  logic [SETTINGS_WORDS-1:0][31:0] shadow_words;
 
   assign shadow_words = settings_words(host.shadow_cfg);
   assign shadow_cfg_word = shadow_words[0];
   assign shadow_search_word = shadow_words[1];
   assign shadow_sync_word = shadow_words[2];
   assign shadow_loop_word = shadow_words[3];
+  assign shadow_aid_word = shadow_words[4];
+  assign shadow_aid_freq_word = shadow_words[5];
   assign host.unlock_valid = unlock_valid;
   assign host.unlock_channel = unlock_channel;
   assign status_req = host.status_req;
@@ -192,6 +198,7 @@ module tb_regs
       .pps             (pps),
       .host            (host),
       .rings           (rings),
+      .node_memory     (node_host),
       .global_cfg      (global_cfg),
       .timebase        (timebase),
       .overflow_event  (overflow_event),
@@ -207,6 +214,17 @@ module tb_regs
       .b_paired        (b_paired),
       .irq_records     (irq_records),
       .irq_events      (irq_events)
+  );
+
+  // Node memory with no block updates
+  assign node_updates.valid = 1'b0;
+  assign node_updates.update = '0;
+
+  wr_node u_node (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .updates(node_updates),
+      .host   (node_host)
   );
 
 endmodule

@@ -237,9 +237,9 @@ class RegsTest {
     bench_.expect(dut_->shadow_cfg_word, 0x03FF073Fu, "shadow_cfg fields");
 
     bench_.progress("errors");
-    bench_.expect(transfer(false, 0x0074, 0).error, 1, "unmapped global read");
+    bench_.expect(transfer(false, 0x0094, 0).error, 1, "unmapped global read");
     bench_.expect(transfer(true, 0x0900, 5).error, 1, "unmapped write");
-    bench_.expect(transfer(true, WR_CHAN_SHADOW(2) + 0x10, 5).error, 1, "unmapped shadow word");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(2) + 0x18, 5).error, 1, "unmapped shadow word");
     bench_.expect(transfer(true, WR_GAIN_TARGET, 0x55, 0x3).error, 1, "partial strobes");
     expect_read(WR_GAIN_TARGET, 0x1234u, "partial write changed nothing");
     bench_.expect(transfer(true, WR_ID, 5).error, 0, "read-only write");
@@ -495,8 +495,8 @@ class RegsTest {
     write(WR_IRQ_ENABLE, 0xFFFFFFFFu);
     expect_read(WR_IRQ_ENABLE, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK, "IRQ_ENABLE masked");
     write(WR_IRQ_ENABLE, 0);
-    bench_.expect(transfer(false, 0x0074, 0).error, 1, "read above B_STATUS");
-    bench_.expect(transfer(true, 0x0074, 1).error, 1, "write above B_STATUS");
+    bench_.expect(transfer(false, 0x0094, 0).error, 1, "read above NODE_WRITE");
+    bench_.expect(transfer(true, 0x0094, 1).error, 1, "write above NODE_WRITE");
 
     bench_.progress("ANTENNA and COMBINE_SPAN in the shadow words");
     for (uint32_t code = 0; code < 4; ++code) {

@@ -21,6 +21,7 @@ module wr_regs
     input  logic                            pps,
            wr_host_if.regs                  host,
            wr_ring_if.regs                  rings,
+           wr_node_host_if.regs             node_memory,
     output global_cfg_t                     global_cfg,
     output logic           [   STAMP_W-1:0] timebase,
     input  logic                            overflow_event,
@@ -99,20 +100,27 @@ module wr_regs
   localparam logic [5:0] R_COALESCE_TIMEOUT = 6'h30;
   localparam logic [5:0] R_LAST_PRODUCER = 6'h34;
 
-  localparam logic [3:0][31:0] WORDS_RESET = settings_words(SETTINGS_RESET);
+  localparam logic [SETTINGS_WORDS-1:0][31:0] WORDS_RESET = settings_words(SETTINGS_RESET);
   localparam logic [31:0] CFG_RESET = WORDS_RESET[0];
   localparam logic [31:0] SEARCH_RESET = WORDS_RESET[1];
   localparam logic [31:0] SYNC_RESET = WORDS_RESET[2];
   localparam logic [31:0] LOOP_RESET = WORDS_RESET[3];
+  localparam logic [31:0] AID_RESET = WORDS_RESET[4];
+  localparam logic [31:0] AID_FREQ_RESET = WORDS_RESET[5];
   localparam logic [31:0] CFG_MASK = 32'h03FF_073F;
   localparam logic [31:0] SEARCH_MASK = 32'hFFFF_03FF;
   localparam logic [31:0] LOOP_MASK = 32'h0007_FFFF;
+  localparam logic [31:0] AID_MASK = 32'hFFFF_3F01;
+  localparam int unsigned AID_ENABLE_BIT = 0;
+  localparam logic [2:0] STATUS_WORDS = 3'(SETTINGS_WORDS + 1);
 
   // Shadow bank
   logic [31:0] shadow_cfg_word[NUM_CHANNELS];
   logic [31:0] shadow_search_word[NUM_CHANNELS];
   logic [31:0] shadow_sync_word[NUM_CHANNELS];
   logic [31:0] shadow_loop_word[NUM_CHANNELS];
+  logic [31:0] shadow_aid_word[NUM_CHANNELS];
+  logic [31:0] shadow_aid_freq_word[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] locked;
 
   // Global registers
@@ -137,13 +145,10 @@ module wr_regs
   // Timebase
   logic [7:0] step_ns;
   logic [STAMP_FRAC_W-1:0] step_frac;
-  logic [STAMP_FRAC_W-1:0] timebase_frac;
   logic [STAMP_W-1:0] load_value;
   logic load_armed;
   logic [STAMP_W-1:0] pps_capture;
   logic [31:0] now_high_capture;
-  logic pps_synced;
-  logic pps_previous;
   logic pps_edge;
 
   // Rings
@@ -176,7 +181,17 @@ module wr_regs
   logic locked_write;
   logic status_wait;
   logic status_done;
-  logic [31:0] status_data[5];
+  logic [31:0] status_data[SETTINGS_WORDS+1];
+  logic node_hit;
+  logic node_read_only;
+  logic node_wait;
+  logic load_locked;
+  logic [31:0] node_read_data;
+  logic load_write;
+  logic [CHANNEL_W-1:0] load_channel;
+  logic load_fresh;
+  logic load_valid;
+  logic [NCO_W-1:0] load_frequency;
   logic [31:0] read_data;
   logic accept;
 
@@ -189,8 +204,9 @@ module wr_regs
   assign channel_word = paddr[4:2];
   assign is_global = (region == 4'h0) && (paddr[11:8] == 4'h0);
   assign is_ring = (region == 4'h0) && (paddr[11:8] == 4'h1);
-  assign is_shadow = (region == 4'h1) && (paddr[11:10] == 2'b00) && (channel_word < 3'd4);
-  assign is_status = (region == 4'h2) && (paddr[11:10] == 2'b00) && (channel_word < 3'd5);
+  assign is_shadow = (region == 4'h1) && (paddr[11:10] == 2'b00) &&
+      (channel_word < 3'(SETTINGS_WORDS));
+  assign is_status = (region == 4'h2) && (paddr[11:10] == 2'b00) && (channel_word < STATUS_WORDS);
 
   // Decide which addresses exist
   always_comb begin
@@ -207,7 +223,10 @@ module wr_regs
         A_TB_STEP_FRAC, A_TB_LOAD_LO, A_TB_LOAD_HI, A_TB_CTRL, A_B_LOSS_FRAMES: begin
           decode_hit = 1'b1;
         end
-        default: decode_hit = 1'b0;
+        default: begin
+          decode_hit = node_hit;
+          read_only_write = node_read_only;
+        end
       endcase
     end else if (is_ring) begin
       unique case (ring_offset)
@@ -232,14 +251,14 @@ module wr_regs
   assign strobe_error = pwrite && (pstrb != 4'hF);
   assign locked_write = pwrite && is_shadow && locked[channel_index];
   assign status_wait = is_status && !pwrite && !status_done;
-  assign accept = access && !status_wait;
+  assign accept = access && !status_wait && !node_wait;
   assign write_access = accept && pwrite && decode_hit && !strobe_error && !locked_write &&
-      !read_only_write;
+      !load_locked && !read_only_write;
   assign read_access = accept && !pwrite && decode_hit;
 
   // Respond
   assign pready = accept;
-  assign pslverr = accept && (!decode_hit || strobe_error || locked_write);
+  assign pslverr = accept && (!decode_hit || strobe_error || locked_write || load_locked);
   assign prdata = (read_access) ? read_data : '0;
 
   // Fetch channel status from the control unit
@@ -256,14 +275,14 @@ module wr_regs
     end
   end
 
-  logic [3:0][31:0] status_words;
+  logic [SETTINGS_WORDS-1:0][31:0] status_words;
 
   assign status_words = settings_words(host.status_cfg);
 
   always_ff @(posedge clk) begin
     if (host.status_valid && host.status_req) begin
       status_data[0] <= {host.status_epoch, 12'd0, host.status_pending, host.status_state};
-      for (int word = 0; word < 4; word++) begin
+      for (int word = 0; word < SETTINGS_WORDS; word++) begin
         status_data[word+1] <= status_words[word];
       end
     end
@@ -285,6 +304,10 @@ module wr_regs
     host.shadow_cfg.timing_gain = shadow_loop_word[host.shadow_channel][11:8];
     host.shadow_cfg.lock_windows = shadow_loop_word[host.shadow_channel][15:12];
     host.shadow_cfg.combine_span = shadow_loop_word[host.shadow_channel][18:16];
+    host.shadow_cfg.aid_enable = shadow_aid_word[host.shadow_channel][AID_ENABLE_BIT];
+    host.shadow_cfg.aid_range = shadow_aid_word[host.shadow_channel][13:8];
+    host.shadow_cfg.aid_threshold = shadow_aid_word[host.shadow_channel][31:16];
+    host.shadow_cfg.aid_frequency = shadow_aid_freq_word[host.shadow_channel];
   end
 
   // Select read data
@@ -319,7 +342,7 @@ module wr_regs
         A_B_SLIPS: read_data = slip_count;
         A_B_LOSS_FRAMES: read_data = {24'd0, b_loss_frames};
         A_B_STATUS: read_data = {30'd0, b_lost_held, b_enable && b_paired};
-        default: read_data = '0;
+        default: read_data = node_read_data;
       endcase
     end else if (is_ring) begin
       unique case (ring_offset)
@@ -346,20 +369,16 @@ module wr_regs
         default: read_data = '0;
       endcase
     end else if (is_shadow) begin
-      unique case (channel_word[1:0])
-        2'd0: read_data = shadow_cfg_word[channel_index];
-        2'd1: read_data = shadow_search_word[channel_index];
-        2'd2: read_data = shadow_sync_word[channel_index];
-        default: read_data = shadow_loop_word[channel_index];
+      unique case (channel_word)
+        3'd0: read_data = shadow_cfg_word[channel_index];
+        3'd1: read_data = shadow_search_word[channel_index];
+        3'd2: read_data = shadow_sync_word[channel_index];
+        3'd3: read_data = shadow_loop_word[channel_index];
+        3'd4: read_data = shadow_aid_word[channel_index];
+        default: read_data = shadow_aid_freq_word[channel_index];
       endcase
     end else if (is_status) begin
-      unique case (channel_word)
-        3'd0: read_data = status_data[0];
-        3'd1: read_data = status_data[1];
-        3'd2: read_data = status_data[2];
-        3'd3: read_data = status_data[3];
-        default: read_data = status_data[4];
-      endcase
+      read_data = status_data[channel_word];
     end
   end
 
@@ -454,59 +473,69 @@ module wr_regs
         shadow_search_word[channel] <= SEARCH_RESET;
         shadow_sync_word[channel] <= SYNC_RESET;
         shadow_loop_word[channel] <= LOOP_RESET;
+        shadow_aid_word[channel] <= AID_RESET;
+        shadow_aid_freq_word[channel] <= AID_FREQ_RESET;
       end
     end else if (write_access && is_shadow) begin
-      unique case (channel_word[1:0])
-        2'd0: shadow_cfg_word[channel_index] <= pwdata & CFG_MASK;
-        2'd1: shadow_search_word[channel_index] <= pwdata & SEARCH_MASK;
-        2'd2: shadow_sync_word[channel_index] <= pwdata;
-        default: shadow_loop_word[channel_index] <= pwdata & LOOP_MASK;
+      unique case (channel_word)
+        3'd0: shadow_cfg_word[channel_index] <= pwdata & CFG_MASK;
+        3'd1: shadow_search_word[channel_index] <= pwdata & SEARCH_MASK;
+        3'd2: shadow_sync_word[channel_index] <= pwdata;
+        3'd3: shadow_loop_word[channel_index] <= pwdata & LOOP_MASK;
+        3'd4: shadow_aid_word[channel_index] <= pwdata & AID_MASK;
+        default: shadow_aid_freq_word[channel_index] <= pwdata;
       endcase
+    end else if (load_write) begin
+      shadow_aid_word[load_channel][AID_ENABLE_BIT] <= load_fresh;
+      if (load_valid) begin
+        shadow_aid_freq_word[load_channel] <= load_frequency;
+      end
     end
   end
 
-  // Advance the timebase
-  wr_sync #(
-      .WIDTH(1)
-  ) u_pps_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (pps),
-      .q    (pps_synced)
+  // Node memory window
+  wr_regs_node u_node (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access),
+      .select        (is_global),
+      .pwrite        (pwrite),
+      .offset        (global_offset),
+      .pwdata        (pwdata),
+      .strobe_error  (strobe_error),
+      .register_write(write_access && is_global),
+      .locked        (locked),
+      .now_time      (timebase[NODE_TIME_LSB+:NODE_TIME_W]),
+      .node_memory   (node_memory),
+      .hit           (node_hit),
+      .read_only     (node_read_only),
+      .wait_state    (node_wait),
+      .load_locked   (load_locked),
+      .read_data     (node_read_data),
+      .load_write    (load_write),
+      .load_channel  (load_channel),
+      .load_fresh    (load_fresh),
+      .load_valid    (load_valid),
+      .load_frequency(load_frequency)
   );
 
-  assign pps_edge = pps_synced && !pps_previous;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pps_previous <= 1'b0;
-      timebase <= '0;
-      timebase_frac <= '0;
-      load_armed <= 1'b0;
-      pps_capture <= '0;
-      now_high_capture <= '0;
-    end else begin
-      pps_previous <= pps_synced;
-      if (pps_edge && load_armed) begin
-        timebase <= load_value;
-        timebase_frac <= '0;
-      end else begin
-        {timebase, timebase_frac} <= {timebase, timebase_frac} +
-            {{(STAMP_W - 8) {1'b0}}, step_ns, step_frac};
-      end
-      if (pps_edge) begin
-        pps_capture <= timebase;
-      end
-      if (pps_edge && load_armed) begin
-        load_armed <= 1'b0;
-      end else if (write_access && is_global && (global_offset == A_TB_CTRL)) begin
-        load_armed <= pwdata[0];
-      end
-      if (read_access && is_global && (global_offset == A_TB_NOW_LO)) begin
-        now_high_capture <= timebase[63:32];
-      end
-    end
-  end
+  // Advance the timebase
+  wr_regs_timebase u_timebase (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pps             (pps),
+      .step_ns         (step_ns),
+      .step_frac       (step_frac),
+      .load_value      (load_value),
+      .arm_write       (write_access && is_global && (global_offset == A_TB_CTRL)),
+      .arm_value       (pwdata[0]),
+      .now_low_read    (read_access && is_global && (global_offset == A_TB_NOW_LO)),
+      .timebase        (timebase),
+      .load_armed      (load_armed),
+      .pps_capture     (pps_capture),
+      .now_high_capture(now_high_capture),
+      .pps_edge        (pps_edge)
+  );
 
   // Count missed windows, dropped samples and late results
   always_ff @(posedge clk) begin

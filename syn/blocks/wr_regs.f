@@ -1,3 +1,3 @@
 // Layout build of wr_regs
 -F ../../rtl/common.f
-../../rtl/wr_regs/wr_regs.sv
+-F ../../rtl/wr_regs/wr_regs.f
