@@ -22,7 +22,8 @@
 -F wr_ctx/wr_ctx.f
 wr_dma/wr_dma_writer.sv
 wr_dma/wr_dma.sv
-wr_regs/wr_regs.sv
+-F wr_regs/wr_regs.f
+-F wr_node/wr_node.f
 
 // Top level
 top/wr_top.sv

@@ -30,6 +30,8 @@ wr_dma/wr_dma_checker.sv
 wr_dma/wr_dma_bind.sv
 wr_regs/wr_regs_checker.sv
 wr_regs/wr_regs_bind.sv
+wr_node/wr_node_checker.sv
+wr_node/wr_node_bind.sv
 
 // Top-level checkers
 top/wr_top_bind.sv

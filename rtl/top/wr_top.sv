@@ -75,6 +75,8 @@ module wr_top
   wr_record_if records ();
   wr_host_if host ();
   wr_ring_if rings ();
+  wr_node_update_if node_updates ();
+  wr_node_host_if node_host ();
 
   // Global settings and status
   global_cfg_t               global_cfg;
@@ -205,6 +207,7 @@ module wr_top
       .vit_events  (vit_events),
       .records     (records),
       .host        (host),
+      .updates     (node_updates),
       .late_result (late_result)
   );
 
@@ -255,6 +258,7 @@ module wr_top
       .pps           (pps),
       .host          (host),
       .rings         (rings),
+      .node_memory   (node_host),
       .global_cfg    (global_cfg),
       .timebase      (timebase),
       .overflow_event(overflow_event),
@@ -270,6 +274,14 @@ module wr_top
       .b_paired      (b_paired),
       .irq_records   (irq_records),
       .irq_events    (irq_events)
+  );
+
+  // Node memory
+  wr_node u_node (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .updates(node_updates),
+      .host   (node_host)
   );
 
 endmodule

@@ -109,3 +109,13 @@ bind wr_top wr_handshake_checker #(
     .ready(s_axis_b_tready),
     .data (s_axis_b_tdata)
 );
+
+bind wr_top wr_handshake_checker #(
+    .WIDTH($bits(wr_pkg::node_update_t))
+) u_node_update_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(node_updates.valid),
+    .ready(node_updates.ready),
+    .data (node_updates.update)
+);
