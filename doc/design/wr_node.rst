@@ -32,18 +32,18 @@ Arbiter
 The RAM takes at most one access a cycle, either a block update or a host access.
 You can model the unit exactly with the following rules, in which every signal is the value in the current cycle and every flop changes at the end of it.
 
-* A host access waits when ``request`` is high and ``done`` is low.
+* A host access waits when ``request`` is high and the flops ``granted`` and ``done`` are both low.
 * An update wants the RAM when ``updates.valid`` and ``update_enable`` are both high.
 * The host access is granted when it waits and either no update wants the RAM or the flop ``passed`` is set.
 * Otherwise an update that wants the RAM is granted.
 * ``updates.ready`` is high when ``updates.valid`` is high and the host access is not granted while ``update_enable`` is set. With ``update_enable`` clear, every update is therefore taken in its first cycle and dropped.
 * ``passed`` is set at the end of a cycle in which a waiting host access lost the RAM to an update, and cleared at the end of every other cycle.
-* ``done`` is a flop, set at the end of the cycle in which the host access was granted. It is therefore a one-cycle pulse.
+* ``granted`` is set at the end of the cycle in which the host access was granted, and ``done`` at the end of the cycle in which ``granted`` is set. Each is therefore a one-cycle pulse, and ``done`` comes 2 cycles after the grant.
 
-Nothing is granted and ``updates.ready`` is low while ``rst_n`` is low, and ``passed`` and ``done`` reset to 0.
+Nothing is granted and ``updates.ready`` is low while ``rst_n`` is low, and ``passed``, ``granted`` and ``done`` reset to 0.
 
 The update goes first when both wait, and the host access goes in the next cycle however many updates follow.
-So an update is taken in the cycle that it is offered or in the next one, and ``done`` comes 1 or 2 cycles after the first cycle of ``request``.
+So an update is taken in the cycle that it is offered or in the next one, and ``done`` comes 2 or 3 cycles after the first cycle of ``request``.
 That is within the promises of 2 and 4 cycles in the unit interfaces.
 Updates are written in the cycle in which they are taken, with no queue, so they reach the RAM in arrival order.
 
@@ -59,14 +59,16 @@ The RAM data of a cleared entry is left as it is.
 Reads
 -----
 
-A granted host read (``kind`` = ``NODE_READ``) reads the RAM word ``node``, and the answer is given in the cycle of ``done``:
+A granted host read (``kind`` = ``NODE_READ``) reads the RAM word ``node`` in the grant cycle.
+In the cycle of ``granted`` the word from the RAM and the node's valid bit as it stands in that cycle are registered, so that the RAM's output does not drive the age compare.
+The answer is given in the cycle of ``done``:
 
-* ``read_entry.valid`` is the node's valid bit as it stands in the cycle of ``done``, so it takes in every update and host write granted before the read and a ``clear`` in the cycle of the grant.
-* ``read_entry.frequency`` and ``read_entry.stamp_time`` are the RAM word read in the grant cycle when the valid bit is set, and 0 otherwise.
+* ``read_entry.valid`` is the registered valid bit. It takes in every update and host write granted before the read, and a ``clear`` in the grant cycle or earlier.
+* ``read_entry.frequency`` and ``read_entry.stamp_time`` are the registered RAM word when the valid bit is set, and 0 otherwise.
 * ``read_fresh`` is set when the valid bit is set and either ``max_age`` is 0 or the age is at most ``max_age``. The age is (``now_time`` - ``stamp_time``) mod 2^24, with ``now_time`` and ``max_age`` of the cycle of ``done``.
 
 Because ``max_age`` is 23 bits wide, an age of 2^23 or more (a stamp in the future) never passes the compare, so such an entry is stale whenever ``max_age`` is not 0.
-An update granted in the cycle of ``done`` is not seen by that read.
+An update granted after the grant cycle of the read is not seen by it.
 Outside the cycle of ``done`` of a read, ``read_entry`` and ``read_fresh`` are 0, and a write's ``done`` also comes with both at 0.
 
 Same-cycle cases
@@ -86,7 +88,7 @@ Same-cycle cases
      - The entry ends invalid.
    * - ``clear`` in the grant cycle of a read.
      - The read answers the entry as invalid.
-   * - ``clear`` in the cycle of ``done`` of a read.
+   * - ``clear`` in the cycle of ``granted`` or ``done`` of a read.
      - The read answers the entry as it was before the clear.
 
 Checker
@@ -124,3 +126,4 @@ Budget
 
 Updates come at most once for each DECODED record, a few a second, and the host makes one access at a time, so the RAM is idle almost always.
 The worst wait of the host is one cycle behind an update, and the worst wait of an update is one cycle behind the host.
+The registered answer costs the host one cycle and leaves the path from the RAM's output to a flop.

@@ -50,7 +50,7 @@ A write with partial strobes and a NODE_LOAD to a locked channel (the channel in
 Otherwise ``request`` is raised in the first cycle of the access phase and held until ``done``.
 ``kind`` is ``NODE_WRITE`` for NODE_WRITE and ``NODE_READ`` for the other two, and ``node`` is NODE_INDEX for a read of NODE_FREQ and bits 7:0 of PWDATA for the writes.
 The flop ``node_done`` is set by ``done`` and cleared when the access completes, and PREADY is raised in the cycle after ``done``.
-Since ``done`` comes 1 or 2 cycles after the request, these accesses take 2 or 3 wait states.
+Since ``done`` comes 2 or 3 cycles after the request, these accesses take 3 or 4 wait states.
 
 In the cycle of ``done`` the answer is stored:
 

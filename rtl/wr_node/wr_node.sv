@@ -23,10 +23,11 @@ module wr_node
   logic                    host_grant;
   logic                    update_grant;
   logic                    passed;
+  logic                    granted;
   logic                    done;
 
   // Arbitrate between the block's update and the host
-  assign host_waiting = rst_n && host.request && !done;
+  assign host_waiting = rst_n && host.request && !granted && !done;
   assign update_wants = rst_n && updates.valid && host.update_enable;
   assign host_grant = host_waiting && (!update_wants || passed);
   assign update_grant = update_wants && !host_grant;
@@ -35,11 +36,13 @@ module wr_node
   // Give the host the next cycle after it lost one to an update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      passed <= 1'b0;
-      done   <= 1'b0;
+      passed  <= 1'b0;
+      granted <= 1'b0;
+      done    <= 1'b0;
     end else begin
-      passed <= host_waiting && update_grant;
-      done   <= host_grant;
+      passed  <= host_waiting && update_grant;
+      granted <= host_grant;
+      done    <= granted;
     end
   end
 
@@ -91,20 +94,35 @@ module wr_node
     end
   end
 
-  // Answer a read in the cycle of done
+  // Register the word read and its valid bit, to keep the RAM's output off the age compare
   logic                   answer_valid;
+  node_word_t             answer_word;
   logic [NODE_TIME_W-1:0] age;
 
-  assign answer_valid = done && (host.kind == NODE_READ) && entry_valid[host.node];
-  assign age = host.now_time - ram_read_word.stamp_time;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid <= 1'b0;
+    end else if (granted) begin
+      answer_valid <= (host.kind == NODE_READ) && entry_valid[host.node];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (granted) begin
+      answer_word <= ram_read_word;
+    end
+  end
+
+  // Answer a read in the cycle of done
+  assign age = host.now_time - answer_word.stamp_time;
 
   always_comb begin
     host.read_entry = '0;
     host.read_fresh = 1'b0;
-    if (answer_valid) begin
+    if (done && answer_valid) begin
       host.read_entry.valid = 1'b1;
-      host.read_entry.frequency = ram_read_word.frequency;
-      host.read_entry.stamp_time = ram_read_word.stamp_time;
+      host.read_entry.frequency = answer_word.frequency;
+      host.read_entry.stamp_time = answer_word.stamp_time;
       host.read_fresh = (host.max_age == '0) || (age <= NODE_TIME_W'(host.max_age));
     end
   end

@@ -14,5 +14,8 @@ bind wr_regs wr_regs_checker u_regs_checker (
     .b_lost_enabled    (irq_enable[IRQ_B_LOST]),
     .overflow_event_b  (overflow_event_b),
     .b_overflow_enabled(irq_enable[IRQ_B_OVERFLOW]),
-    .power_log2        (global_cfg.power_log2)
+    .power_log2        (global_cfg.power_log2),
+    .node_request      (node_memory.request),
+    .node_done         (node_memory.done),
+    .load_locked       (load_locked)
 );

@@ -16,8 +16,22 @@ module wr_regs_checker
     input logic b_lost_enabled,
     input logic overflow_event_b,
     input logic b_overflow_enabled,
-    input logic [3:0] power_log2
+    input logic [3:0] power_log2,
+    input logic node_request,
+    input logic node_done,
+    input logic load_locked
 );
+
+  int unsigned wait_count;
+
+  // Count the wait states of the access in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(psel && penable) || pready) begin
+      wait_count <= 0;
+    end else begin
+      wait_count <= wait_count + 1;
+    end
+  end
 
   // Never run a power block shorter than 1,024 samples
   a_power_log2_min :
@@ -42,6 +56,19 @@ module wr_regs_checker
   a_status_answered :
   assert property (@(posedge clk) disable iff (!rst_n) status_req |-> ##[0:4] status_valid)
   else $error("%m: channel status not answered within four cycles");
+
+  // Every access ends within six wait states
+  a_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count <= 6)
+  else $error("%m: access took more than six wait states");
+
+  // Hold a node memory access until done
+  a_node_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) node_request && !node_done |=> node_request)
+  else $error("%m: node memory request dropped before done");
+
+  c_node_load_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) load_locked && pready);
 
   // Antenna B's interrupts raise irq_events
   c_b_lost_irq :
