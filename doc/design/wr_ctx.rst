@@ -1,7 +1,7 @@
 wr_ctx
 ======
 
-The channel control holds the state machine of every channel, issues the slot tokens that drive the shared engines, applies the results of those engines at fixed frame counts, adopts committed settings, and writes every record header.
+The channel control holds the state machine of every channel, issues the slot tokens that drive the shared engines, applies the results of those engines at fixed frame counts, adopts committed settings, writes every record header, and sends the node memory an update for every DECODED record.
 All changes to a channel's control word go through one pipeline that takes one operation a cycle.
 ``CHANNELS`` sets the channel count (32 in the block, 2 in the proof).
 
@@ -49,7 +49,7 @@ The first stage counts the tokens and records in the write and result stages, so
 Modules
 -------
 
-``wr_ctx`` holds the first stage, the queues and the record port, and places the other two stages in ``wr_ctx_core``.
+``wr_ctx`` holds the first stage, the queues, the record port and the update port, and places the other two stages in ``wr_ctx_core``.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +67,8 @@ Modules
      - The status port and its two-cycle answer.
    * - ``wr_ctx_record``
      - The record queue, the aborted-record slots and the record port's output register.
+   * - ``wr_ctx_update``
+     - The update register of the node memory and the hold of a DECODED record behind it.
 
 Control word
 ------------
@@ -115,12 +117,15 @@ Each channel has one control word in flops.
      - DRAIN after a header above the limit, decode done received, late decode flagged.
    * - ``count``
      - 23
-     - Tokens left until an adoption (SEARCH) or the end of DRAIN.
+     - Tokens left until an adoption (SEARCH) or the end of DRAIN, and in TIMING and TRACK the aided quiet time that a failed burst would leave.
    * - ``quiet``
      - 23
      - Tokens left during which failed detections write no record.
-   * - ``rate``, ``length_limit``, ``antenna``
-     - 13
+   * - ``aid_quiet``
+     - 23
+     - Tokens left of the aided quiet time. The quiet time runs while it is not 0.
+   * - ``rate``, ``length_limit``, ``antenna``, ``aid_enable``
+     - 14
      - Copies of the active settings that the write stage and the records need.
 
 A commit is first held in a mailbox per channel (valid, epoch, abort).
@@ -240,6 +245,36 @@ That is 137,984 tokens at 1,000 symbols/s and 4,415,488 at 31.25 symbols/s.
 Only NO_TIMING and NO_SYNC records are suppressed, and their bursts still end normally.
 An adoption with the channel off clears the quiet count.
 
+Aided quiet time
+----------------
+
+A NO_TIMING or NO_SYNC record of a channel whose ``aid_enable`` copy is set starts the aided quiet time.
+It lasts Q = (236 + 16 x min(LENGTH_LIMIT, 128)) x 2^(11 - r) frames from the ``window_frame`` of the detection that opened the burst, and rate codes 6 and 7 count as rate 5, as for the quiet time above.
+Q lies between 15,104 frames (rate 5, LENGTH_LIMIT 0) and 4,677,632 frames (rate 0, LENGTH_LIMIT 128 or more), which is far beyond the 16-bit frame number, so the quiet time is kept as a count of the channel's own tokens.
+
+The count starts with the burst.
+The token that applies the hit, of frame F, sets ``count`` to Q - 1 - ((F - ``window_frame``) mod 2^16), or to 0 if that is negative.
+That is the number of frames after F that still lie in the quiet time, and it includes the delay of a late hit.
+Every token in TIMING and TRACK then takes one off ``count`` while it is not 0.
+``count`` is free in those states, because a commit taken during a burst waits for the burst's end.
+When the NO_TIMING or NO_SYNC record is written, ``count`` is copied to ``aid_quiet``, which replaces the rest of any earlier quiet time, since that one ends sooner.
+Every token takes one off ``aid_quiet`` while it is not 0.
+
+A token is sent with ``aid_active`` set when ``aid_enable`` is set and ``aid_quiet`` was 0 before the token's own decrement.
+So the token of frame f finds the quiet time running exactly when f - ``window_frame``, counted in the channel's own frames, is less than Q, and the token of frame ``window_frame`` + Q is the first with ``aid_active`` set again.
+
+Every adoption copies AID_ENABLE to ``aid_enable`` and clears ``aid_quiet``.
+An adoption in the write stage of a token, before or after the operation, therefore gives that token ``aid_active`` equal to the new AID_ENABLE.
+A plain commit that is adopted at the end of a failed burst stops the quiet time in the cycle that starts it.
+
+These cases start no aided quiet time:
+
+* a NO_TIMING or NO_SYNC that the quiet time after an early end suppresses, because it writes no record,
+* a NO_TIMING or NO_SYNC record of a channel with ``aid_enable`` clear,
+* every other record, and an abort.
+
+A channel whose AID_ENABLE is clear never has ``aid_quiet`` set, so all of its tokens carry ``aid_active`` clear.
+
 Commit and abort
 ----------------
 
@@ -249,6 +284,7 @@ A plain commit to a searching channel starts the 512-token count unless one is a
 
 Adoption writes the shadow settings into the settings RAM in one cycle, sets the epoch to the pending epoch, clears the pending flag and every burst field, and moves the channel to SEARCH, or to OFF if the settings disable it.
 ANTENNA and COMBINE_SPAN are fields of ``chan_cfg_t`` like the others, so they reach the active bank, the status and every token's ``cfg`` in that same step.
+So do AID_ENABLE, AID_RANGE, AID_THRESHOLD and AID_FREQ, which the status answer returns as ACTIVE_AID and ACTIVE_AID_FREQ.
 It happens:
 
 * at once with the abort bit, unless the channel's aborted record is still waiting for the port,
@@ -284,13 +320,28 @@ Records
      - The control word's copy of the active setting, taken with the epoch, so it is the setting of the record's epoch. Code 3 is written as it stands.
    * - B share
      - ``aux[23:16]`` of ``EV_FRAME_COMPLETE`` for DECODED and CRC_ERROR, otherwise 0.
+   * - Aided
+     - ``aided`` of the detection whose hit opened the burst, kept in the burst RAM with the hit.
 
-An ABORTED record carries only channel, epoch, ANTENNA of that epoch, sequence number and In progress.
+An ABORTED record carries only channel, epoch, ANTENNA of that epoch, sequence number and In progress, so its Aided bit is clear.
 A discard carries the channel, the event's epoch and the buffer, with ``valid`` clear.
 
 Records of the pipeline go through the record queue.
 Aborted records wait in a slot per channel, so an abort never waits for the port.
 The output register takes the queue first and then the lowest waiting aborted record, which keeps each channel's records in order because no event of a channel is taken while its aborted record waits.
+
+Node memory updates
+-------------------
+
+``wr_ctx_update`` watches the record port.
+In the cycle of a record's handshake, a record with ``valid`` set, status DECODED and ``discard`` clear loads the update register with the record's node, frequency and bits 53:30 of its sync stamp.
+The register offers the update on ``updates`` from the next cycle and holds it until ``ready``, and it is empty again in the cycle after ``ready``.
+While it holds an update, a DECODED record at the record port's output is held with ``valid`` low, and the records behind it wait.
+Updates therefore leave in record order, and at most one DECODED record has passed the port without its update taken.
+With ``ready`` high, a DECODED record that directly follows another is held for one cycle, and since ``wr_node`` takes an update within 2 cycles, no record is held for more than 3.
+
+The update does not depend on AID_ENABLE or on the ring's state.
+``wr_node`` drops updates while NODE_CTRL.UPDATE is clear.
 
 Status
 ------
@@ -314,15 +365,15 @@ Memories
      - Depth x width
      - Port type
    * - Burst information
-     - 32 x 246
+     - 32 x 247
      - Single-port. One access per operation, in the write stage.
    * - Active settings
-     - 32 x 96
-     - Dual-port. Port A reads for the status port, port B reads tokens and writes adoptions. Flops, under the wrapper's limit.
+     - 32 x 151
+     - Dual-port. Port A reads for the status port, port B reads tokens and writes adoptions. Above the wrapper's limit of 4,096 bits, so the technology build places a macro.
 
-The control words (145 bits), mailboxes (18 bits) and aborted-record slots (36 bits) are flops, 6,368 for 32 channels.
+The control words (169 bits), mailboxes (18 bits) and aborted-record slots (36 bits) are flops, 7,136 for 32 channels, and the update register adds 65.
 
-The burst information also keeps ``lane_weighted`` and ``lane_shift`` of the hit, which every token from TIMING on carries, and the B share of ``EV_FRAME_COMPLETE``.
+The burst information also keeps ``aided``, ``lane_weighted`` and ``lane_shift`` of the hit, which every token from TIMING on carries, and the B share of ``EV_FRAME_COMPLETE``.
 A hit clears the B share with the rest of the burst's fields, so no record takes it from an earlier burst.
 Tokens in SEARCH carry zero in both lane fields, as they do in ``nco_word``.
 
@@ -333,9 +384,30 @@ Checks and proof
 They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
 They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate``, ``length_limit`` and ``antenna``.
 Cover points ``g_antenna[0]`` to ``g_antenna[3]`` (``c_antenna_adopted``) record an adoption of each ANTENNA code.
+
+For the aided search the checkers also check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``a_update_decoded``
+     - An update is offered only while a DECODED record with ``discard`` clear has passed the record port, in that cycle or earlier, without its update taken.
+   * - ``a_update_order``
+     - Each update taken carries the node, frequency and stamp bits 53:30 of the oldest such record.
+   * - ``a_update_single``
+     - At most one such record is waiting for its update, and ``updates`` keeps its handshake (valid held, data stable).
+   * - ``a_aid_quiet_enabled``
+     - ``aid_quiet`` is 0 in every channel whose ``aid_enable`` copy is clear, and a channel without written settings has the reset copy of AID_ENABLE.
+   * - ``a_aided_clear``
+     - ABORTED records and discards have the Aided bit clear.
+
+Cover points record the aided quiet time starting (``c_aid_quiet_start``), ending by count (``c_aid_quiet_counted``) and ending by adoption (``c_aid_quiet_adopted``), and a record with the Aided bit set (``c_aided_record``).
 Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.
 
-The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, starting in reset.
+The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, ``updates.ready`` included, starting in reset.
 ``make formal`` runs it.
 
 .. list-table::
@@ -373,7 +445,7 @@ The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs,
    * - Memory writes
      - The burst and settings RAMs are written only for the channel in the write stage.
    * - Active settings
-     - The proof keeps the settings that each channel adopted last, all fields taken from the shadow block in one step. The settings RAM of a channel that has adopted, every status answer and every token's ``cfg`` equal them in every field, ANTENNA and COMBINE_SPAN included. The control word's copies of RATE, LENGTH_LIMIT and ANTENNA equal them, every record and ABORTED record carries their ANTENNA, and a channel that has not adopted is OFF with the reset settings.
+     - The proof keeps the settings that each channel adopted last, all fields taken from the shadow block in one step. The settings RAM of a channel that has adopted, every status answer and every token's ``cfg`` equal them in every field, ANTENNA, COMBINE_SPAN and the AID words included. The control word's copies of RATE, LENGTH_LIMIT and ANTENNA equal them, every record and ABORTED record carries their ANTENNA, and a channel that has not adopted is OFF with the reset settings.
 
 Tests
 -----
@@ -410,6 +482,9 @@ The model applies the inputs in the order the ports took them, and takes the ord
    * - ``ctx_antenna``
      - ANTENNA and COMBINE_SPAN through a commit into tokens and status, the hit's lane fields in the TIMING, TRACK, FRAME and DRAIN tokens and not in SEARCH, a plain commit inside a burst whose decoded record keeps the old ANTENNA and gets its B share, an abort to code 3 whose ABORTED record carries the old code, and a LOST_LOCK record under code 3 with no B share.
      - 91,077
+
+Every test runs with AID_ENABLE clear, and the model does not predict the aided quiet time, ``aid_active``, the Aided bit or the update port, whose port the testbench holds ready.
+Those are checked by the assertions above in every test and by the top-level cases.
 
 The whole set takes about 2 minutes with the simulator, one test after another with two build jobs, builds included.
 Apart from the scheduler case, the directed cases run with 48-cycle frames (8 cycles for the quiet time), with only the channels under test switched on.

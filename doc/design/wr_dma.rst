@@ -9,7 +9,7 @@ Intake
 Two payload buffers of 16 x 64 bits hold the payloads that ``wr_vit`` streams in.
 A buffer is claimed by ``wr_vit`` and freed when ``wr_ctx`` commits, drops or discards it.
 An accepted record is copied into its ring's staging queue, the four header beats first and then the payload beats, one beat a cycle.
-The writer reads no header field except the ring bits of the channel, so the ANTENNA and B share fields pass through as ``wr_ctx`` packs them (``dma_fields`` checks both in the written slots).
+The writer reads no header field except the ring bits of the channel and masks none, so the ANTENNA, B share and Aided fields pass through as ``wr_ctx`` packs them (``dma_fields`` checks ANTENNA and B share in the written slots).
 ``records.ready`` is low only during that copy, so it is never low for more than 20 cycles.
 A record for a ring that is not applied, is halted, or has a full staging queue is dropped and counted in the ring's drop counter, and its payload buffer is freed.
 
