@@ -21,9 +21,9 @@ interface wr_node_host_if;
   modport regs(output update_enable, output clear, output max_age, output now_time,
                output request, output kind, output node, output write_entry,
                input done, input read_entry, input read_fresh);
-  modport node(input update_enable, input clear, input max_age, input now_time,
-               input request, input kind, input node, input write_entry,
-               output done, output read_entry, output read_fresh);
+  modport memory(input update_enable, input clear, input max_age, input now_time,
+                 input request, input kind, input node, input write_entry,
+                 output done, output read_entry, output read_fresh);
   modport monitor(input update_enable, input clear, input max_age, input now_time,
                   input request, input kind, input node, input write_entry,
                   input done, input read_entry, input read_fresh);
