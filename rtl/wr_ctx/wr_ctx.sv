@@ -16,6 +16,7 @@ module wr_ctx
            wr_event_if.sink    fsync_events,
            wr_event_if.sink    vit_events,
            wr_record_if.source records,
+           wr_node_update_if.source updates,
            wr_host_if.ctx      host,
     output logic               late_result
 );
@@ -84,6 +85,7 @@ module wr_ctx
   logic                             token_valid;
   logic         [      TOKEN_W-1:0] token_out;
   logic                             records_valid;
+  logic                             records_ready;
 
   // Event sources in priority order
   assign source_event[0] = vit_events.event_word;
@@ -326,11 +328,21 @@ module wr_ctx
       .held_record (held_record),
       .held_valid  (held_valid),
       .out_valid   (records_valid),
-      .out_ready   (records.ready),
+      .out_ready   (records_ready),
       .out_record  (records.record)
   );
 
-  assign records.valid = rst_n && records_valid;
+  // Node memory updates, which can hold a DECODED record at the port
+  wr_ctx_update u_update (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_valid(records_valid),
+      .record_ready(records.ready),
+      .record      (records.record),
+      .port_valid  (records.valid),
+      .port_ready  (records_ready),
+      .updates     (updates)
+  );
 
   // Signals that only the checker reads
   logic unused_ctx;

@@ -25,6 +25,9 @@ module wr_ctx_checker
     input logic        [3:0] event_ready,
     input logic              status_req,
     input logic              status_valid,
+    input logic              update_valid,
+    input logic              update_ready,
+    input node_update_t      update,
 
     // Pipeline
     input op_kind_e                    select_kind,
@@ -62,6 +65,21 @@ module wr_ctx_checker
   logic     [CHANNEL_W:0] last_token_channel;
   logic     [FRAME_W-1:0] last_token_frame;
   logic                   token_seen;
+  logic                   record_aided_ok;
+  logic                   record_aided;
+  logic                   record_update;
+  node_update_t           record_update_data;
+  logic                   update_offered;
+  logic                   update_taken;
+  node_update_t           update_taken_data;
+  logic     [        1:0] updates_waiting;
+  node_update_t           update_waiting;
+  logic                   update_decoded_ok;
+  logic                   update_order_ok;
+  logic                   update_single_ok;
+  logic                   update_available;
+  node_update_t           update_head;
+  logic     [        1:0] updates_next;
 
   // Handshakes of the outputs
   wr_handshake_checker #(
@@ -84,6 +102,16 @@ module wr_ctx_checker
       .data (record)
   );
 
+  wr_handshake_checker #(
+      .WIDTH($bits(node_update_t))
+  ) u_update_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(update_valid),
+      .ready(update_ready),
+      .data (update)
+  );
+
   // Capture the cycle
   always_ff @(posedge clk) begin
     primed <= 1'b1;
@@ -102,6 +130,42 @@ module wr_ctx_checker
         !held_valid[record_data.header.channel[INDEX_W-1:0]];
     status_req_before <= rst_n && status_req;
     status_rise <= rst_n && status_req && !status_req_before;
+    record_aided_ok <= !record_valid || !record.header.aided ||
+        ((record.header.status != RS_ABORTED) && !record.discard);
+    record_aided <= rst_n && record_valid && record_ready && record.header.aided;
+    record_update <= rst_n && record_valid && record_ready && record.header.valid &&
+        !record.discard && (record.header.status == RS_DECODED);
+    record_update_data.node <= record.header.node;
+    record_update_data.frequency <= record.header.frequency;
+    record_update_data.stamp_time <= record.header.stamp[NODE_TIME_LSB+:NODE_TIME_W];
+    update_offered <= rst_n && update_valid;
+    update_taken <= rst_n && update_valid && update_ready;
+    update_taken_data <= update;
+  end
+
+  // Keep the DECODED records whose update has not been taken, the oldest first
+  always_comb begin
+    update_available = (updates_waiting != '0) || record_update;
+    update_head = (updates_waiting != '0) ? update_waiting : record_update_data;
+    updates_next = updates_waiting + 2'(record_update) - 2'(update_taken && update_available);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      updates_waiting <= '0;
+      update_waiting <= '0;
+      update_decoded_ok <= 1'b1;
+      update_order_ok <= 1'b1;
+      update_single_ok <= 1'b1;
+    end else begin
+      updates_waiting <= updates_next;
+      if ((updates_waiting == '0) || update_taken) begin
+        update_waiting <= record_update_data;
+      end
+      update_decoded_ok <= !update_offered || update_available;
+      update_order_ok <= !update_taken || (update_available && (update_head == update_taken_data));
+      update_single_ok <= (updates_next <= 2'd1);
+    end
   end
 
   // Track the last token and the status request's age
@@ -169,6 +233,27 @@ module wr_ctx_checker
   a_record_behind_abort :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> record_in_order)
   else $error("%m: record queued ahead of the channel's aborted record");
+
+  // Offer a node memory update only for a DECODED record, in record order, one at a time
+  a_update_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) update_decoded_ok)
+  else $error("%m: node memory update without a DECODED record");
+
+  a_update_order :
+  assert property (@(posedge clk) disable iff (!rst_n) update_order_ok)
+  else $error("%m: node memory update out of record order");
+
+  a_update_single :
+  assert property (@(posedge clk) disable iff (!rst_n) update_single_ok)
+  else $error("%m: more than one DECODED record waiting for its update");
+
+  // Never flag an aborted record or a discard as aided
+  a_aided_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> record_aided_ok)
+  else $error("%m: ABORTED record or discard with the Aided bit set");
+
+  c_aided_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_aided);
 
   // Keep the write stage's channel in range for channel operations
   a_s2_channel :

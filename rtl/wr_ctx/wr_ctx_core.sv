@@ -85,6 +85,7 @@ module wr_ctx_core
   logic                                    absorb;
   logic                                    adopted;
   logic                                    token_make;
+  logic                                    token_aid_active;
   logic                                    token_first;
   logic                                    token_framed;
   logic                                    record_make;
@@ -144,6 +145,7 @@ module wr_ctx_core
       .shadow_rate        (shadow_cfg.rate),
       .shadow_length_limit(shadow_cfg.length_limit),
       .shadow_antenna     (shadow_cfg.antenna),
+      .shadow_aid_enable  (shadow_cfg.aid_enable),
       .word               (word),
       .absorb             (absorb),
       .adopted            (adopted),
@@ -151,6 +153,7 @@ module wr_ctx_core
       .held_set           (held_set),
       .held_record        (held_record),
       .token_make         (token_make),
+      .token_aid_active   (token_aid_active),
       .record_make        (record_make),
       .record_base        (record_base),
       .record_fill        (record_fill),
@@ -273,6 +276,7 @@ module wr_ctx_core
       .token_first       (token_first),
       .token_framed      (token_framed),
       .token_length      (word.length),
+      .token_aid_active  (token_aid_active),
       .token_cfg_from_ram(!adopted),
       .record_make       (record_make),
       .record_base       (record_base),

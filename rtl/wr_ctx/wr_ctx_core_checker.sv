@@ -61,6 +61,9 @@ module wr_ctx_core_checker
   logic                     reads_written;
   logic                     adopt_seen;
   logic      [  ADDR_W-1:0] adopt_address;
+  logic                     aid_quiet_started;
+  logic                     aid_quiet_counted;
+  logic                     aid_quiet_adopted;
 
   // Allow late results only in the test that forces them
   initial late_allowed = $test$plusargs("ctx_late_ok");
@@ -96,6 +99,27 @@ module wr_ctx_core_checker
     reads_written <= !(channel_ok && cfg_read) || cfg_valid[address];
     adopt_seen <= rst_n && channel_ok && adopted;
     adopt_address <= address;
+  end
+
+  // See the aided quiet time start and end, comparing each word with the cycle before
+  always_ff @(posedge clk) begin
+    aid_quiet_started <= 1'b0;
+    aid_quiet_counted <= 1'b0;
+    aid_quiet_adopted <= 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (rst_n && checked && served[channel]) begin
+        if ((word_before[channel].aid_quiet == '0) && (words[channel].aid_quiet != '0)) begin
+          aid_quiet_started <= 1'b1;
+        end
+        if ((word_before[channel].aid_quiet == COUNT_W'(1)) && (words[channel].aid_quiet == '0) &&
+            !adopting[channel]) begin
+          aid_quiet_counted <= 1'b1;
+        end
+        if ((word_before[channel].aid_quiet != '0) && adopting[channel]) begin
+          aid_quiet_adopted <= 1'b1;
+        end
+      end
+    end
   end
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
@@ -149,8 +173,15 @@ module wr_ctx_core_checker
         checked && !cfg_valid[channel]
         |-> (words[channel].state == ST_OFF) && (words[channel].rate == ACTIVE_RESET.rate) &&
             (words[channel].length_limit == ACTIVE_RESET.length_limit) &&
-            (words[channel].antenna == ACTIVE_RESET.antenna))
+            (words[channel].antenna == ACTIVE_RESET.antenna) &&
+            (words[channel].aid_enable == ACTIVE_RESET.aid_enable))
     else $error("%m: channel %0d uses settings that were never adopted", channel);
+
+    // Run the aided quiet time only with aiding on
+    a_aid_quiet_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && (words[channel].aid_quiet != '0) |-> words[channel].aid_enable)
+    else $error("%m: aided quiet time of channel %0d runs with AID_ENABLE clear", channel);
 
     // Keep the epoch of an open burst
     a_burst_epoch :
@@ -203,5 +234,15 @@ module wr_ctx_core_checker
     cover property (@(posedge clk) disable iff (!rst_n)
         adopt_seen && (words[adopt_address].antenna == 2'(code)));
   end
+
+  // Cover the aided quiet time starting, ending by count and ending by adoption
+  c_aid_quiet_start :
+  cover property (@(posedge clk) disable iff (!rst_n) aid_quiet_started);
+
+  c_aid_quiet_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) aid_quiet_counted);
+
+  c_aid_quiet_adopted :
+  cover property (@(posedge clk) disable iff (!rst_n) aid_quiet_adopted);
 
 endmodule

@@ -39,9 +39,11 @@ package wr_ctx_pkg;
     logic                drain_late;
     logic [COUNT_W-1:0]  count;
     logic [COUNT_W-1:0]  quiet;
+    logic [COUNT_W-1:0]  aid_quiet;
     logic [RATE_W-1:0]   rate;
     logic [LENGTH_W-1:0] length_limit;
     logic [1:0]          antenna;
+    logic                aid_enable;
   } ctx_word_t;
 
   // Active settings before a channel's first adoption
@@ -53,6 +55,7 @@ package wr_ctx_pkg;
       rate: ACTIVE_RESET.rate,
       length_limit: ACTIVE_RESET.length_limit,
       antenna: ACTIVE_RESET.antenna,
+      aid_enable: ACTIVE_RESET.aid_enable,
       default: '0
   };
 
@@ -71,6 +74,7 @@ package wr_ctx_pkg;
     logic [SHARE_W-1:0]                 b_share;
     logic [LANES-1:0]                   lane_weighted;
     logic [LANES-1:0][LANE_SHIFT_W-1:0] lane_shift;
+    logic                               aided;
   } burst_t;
 
   // Aborted record waiting for the record port
@@ -102,6 +106,18 @@ package wr_ctx_pkg;
   // Tokens of the longest burst after an early end
   function automatic logic [COUNT_W-1:0] quiet_tokens(input logic [RATE_W-1:0] rate);
     quiet_tokens = COUNT_W'(MAX_CODED_SYMBOLS) << symbol_shift(rate);
+  endfunction
+
+  // Frames of the aided quiet time: the longest burst that LENGTH_LIMIT allows, 236 + 16 L symbols
+  localparam int unsigned AID_QUIET_BASE_SYMBOLS = 236;
+
+  function automatic logic [COUNT_W-1:0] aid_quiet_frames(input logic [RATE_W-1:0] rate,
+                                                          input logic [LENGTH_W-1:0] length_limit);
+    logic [LENGTH_W:0] bytes;
+    bytes = (length_limit > LENGTH_W'(MAX_PAYLOAD_BYTES)) ? (LENGTH_W + 1)'(MAX_PAYLOAD_BYTES) :
+        {1'b0, length_limit};
+    aid_quiet_frames = (COUNT_W'(AID_QUIET_BASE_SYMBOLS) + (COUNT_W'(bytes) << 4)) <<
+        symbol_shift(rate);
   endfunction
 
   // Header length within the air format

@@ -23,6 +23,7 @@ module wr_ctx_result
     input logic                       token_first,
     input logic                       token_framed,
     input logic        [LENGTH_W-1:0] token_length,
+    input logic                       token_aid_active,
     input logic                       token_cfg_from_ram,
 
     // Record decided in the write stage
@@ -78,6 +79,7 @@ module wr_ctx_result
       s3_token.lane_weighted <= '0;
       s3_token.lane_shift <= '0;
       s3_token.coded_length <= token_framed ? coded_length(token_length) : '0;
+      s3_token.aid_active <= token_aid_active;
       s3_cfg_from_ram <= token_cfg_from_ram;
     end
     if (record_make) begin
@@ -117,6 +119,7 @@ module wr_ctx_result
       record_data.header.flags[FLAG_INVERTED] = burst.inverted;
       record_data.header.exponent = burst.exponent;
       record_data.header.peak = burst.peak;
+      record_data.header.aided = burst.aided;
       record_data.header.floor_level = burst.floor_level;
       if (s3_record_node) begin
         record_data.header.node = burst.node;

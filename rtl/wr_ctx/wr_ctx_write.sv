@@ -27,6 +27,7 @@ module wr_ctx_write
     input logic      [  RATE_W-1:0] shadow_rate,
     input logic      [LENGTH_W-1:0] shadow_length_limit,
     input logic      [         1:0] shadow_antenna,
+    input logic                     shadow_aid_enable,
 
     // Updated control word and the decisions behind it
     output ctx_word_t word,
@@ -40,6 +41,7 @@ module wr_ctx_write
 
     // Token and record
     output logic        token_make,
+    output logic        token_aid_active,
     output logic        record_make,
     output record_req_t record_base,
     output logic        record_fill,
@@ -64,6 +66,9 @@ module wr_ctx_write
   logic [COUNT_W-1:0] hold_span;
   logic [FRAME_W-1:0] hold_elapsed;
   logic [FRAME_W-1:0] drain_left;
+  logic               aid_running;
+  logic [FRAME_W-1:0] hit_age;
+  logic [COUNT_W-1:0] aid_span;
 
   // Frame of the channel's next token
   assign next_frame = (pass_active && ({1'b0, s2_channel} >= scan_next)) ? pass_frame :
@@ -82,7 +87,11 @@ module wr_ctx_write
     hold_span = '0;
     hold_elapsed = '0;
     drain_left = '0;
+    aid_running = 1'b0;
+    hit_age = '0;
+    aid_span = '0;
     token_make = 1'b0;
+    token_aid_active = 1'b0;
     record_make = 1'b0;
     record_base = '0;
     record_fill = 1'b0;
@@ -124,7 +133,8 @@ module wr_ctx_write
         end else if ((word.state == ST_DRAIN) && word.drain_hold) begin
           word.quiet = word.count;
         end
-        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna);
+        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna,
+                          shadow_aid_enable);
       end
 
       // Apply the operation
@@ -143,6 +153,7 @@ module wr_ctx_write
             burst_wdata.exponent = s2_detection.exponent;
             burst_wdata.lane_weighted = s2_detection.lane_weighted;
             burst_wdata.lane_shift = s2_detection.lane_shift;
+            burst_wdata.aided = s2_detection.aided;
             burst_wmask = '1;
           end
         end
@@ -169,6 +180,9 @@ module wr_ctx_write
                   record_fill = 1'b1;
                   record_base.header.status = (s2_event.code == EV_NO_TIMING) ? RS_NO_TIMING :
                       RS_NO_SYNC;
+                  if (word.aid_enable) begin
+                    word.aid_quiet = word.count;
+                  end
                 end
               end
             end
@@ -260,18 +274,33 @@ module wr_ctx_write
             if (word.quiet != '0) begin
               word.quiet = word.quiet - 1'b1;
             end
+            aid_running = (word.aid_quiet != '0);
+            if (aid_running) begin
+              word.aid_quiet = word.aid_quiet - 1'b1;
+            end
             unique case (word.state)
               ST_SEARCH: begin
                 if (word.hit_held && frame_reached(s2_frame, word.due_frame)) begin
                   word.state = ST_TIMING;
                   word.hit_held = 1'b0;
                   word.burst_open = 1'b1;
+                  // Count the aided quiet time from the detection's window, in case the burst fails
+                  hit_age = s2_frame - (word.due_frame - FRAME_W'(HIT_APPLY_FRAMES));
+                  aid_span = aid_quiet_frames(word.rate, word.length_limit);
+                  word.count = (aid_span > COUNT_W'(hit_age)) ? aid_span - COUNT_W'(hit_age) - 1'b1 :
+                      '0;
                 end else if (word.adopt_wait) begin
                   if (word.count == '0) begin
                     adopt_due = 1'b1;
                   end else begin
                     word.count = word.count - 1'b1;
                   end
+                end
+              end
+
+              ST_TIMING, ST_TRACK: begin
+                if (word.count != '0) begin
+                  word.count = word.count - 1'b1;
                 end
               end
 
@@ -352,7 +381,8 @@ module wr_ctx_write
       if (word.pending && !word.pending_abort &&
           ((word.state == ST_OFF) || end_burst || adopt_due)) begin
         plain_adopt = 1'b1;
-        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna);
+        word = adopt_word(word, shadow_enable, shadow_rate, shadow_length_limit, shadow_antenna,
+                          shadow_aid_enable);
       end
 
       // Mark a changed state or epoch for the next token
@@ -363,7 +393,8 @@ module wr_ctx_write
 
       // Send the token
       if ((s2_kind == OP_TOKEN) && (word.state != ST_OFF)) begin
-        token_make   = 1'b1;
+        token_make = 1'b1;
+        token_aid_active = word.aid_enable && !(aid_running && !plain_adopt);
         word.changed = 1'b0;
       end
 
@@ -377,7 +408,7 @@ module wr_ctx_write
   // Adopt the shadow settings
   function automatic ctx_word_t adopt_word(
       input ctx_word_t current, input logic enable, input logic [RATE_W-1:0] rate,
-      input logic [LENGTH_W-1:0] length_limit, input logic [1:0] antenna);
+      input logic [LENGTH_W-1:0] length_limit, input logic [1:0] antenna, input logic aid_enable);
     adopt_word = current;
     adopt_word.epoch = current.pending_epoch;
     adopt_word.pending = 1'b0;
@@ -396,6 +427,8 @@ module wr_ctx_write
     adopt_word.rate = rate;
     adopt_word.length_limit = length_limit;
     adopt_word.antenna = antenna;
+    adopt_word.aid_enable = aid_enable;
+    adopt_word.aid_quiet = '0;
     if (!enable) begin
       adopt_word.quiet = '0;
     end
