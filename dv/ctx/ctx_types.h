@@ -109,9 +109,9 @@ enum OpKind {
   OP_TSRCH = 7
 };
 
-constexpr int CFG_W = 96;
-constexpr int TOKEN_W = 198;
-constexpr int DETECTION_W = 215;
+constexpr int CFG_W = 151;
+constexpr int TOKEN_W = 254;
+constexpr int DETECTION_W = 216;
 constexpr int EVENT_W = 137;
 constexpr int RECORD_W = 259;
 
@@ -141,6 +141,10 @@ struct Cfg {
   int lock_windows = 4;
   int antenna = 0;
   int combine_span = 0;
+  int aid_enable = 0;
+  int aid_range = 16;
+  int aid_threshold = 0x0E00;
+  uint32_t aid_frequency = 0;
 
   void put(BitWriter& writer) const {
     writer.put(enable, 1);
@@ -157,6 +161,10 @@ struct Cfg {
     writer.put(lock_windows, 4);
     writer.put(antenna, 2);
     writer.put(combine_span, 3);
+    writer.put(aid_enable, 1);
+    writer.put(aid_range, 6);
+    writer.put(aid_threshold, 16);
+    writer.put(aid_frequency, 32);
   }
 
   void get(BitReader& reader) {
@@ -174,6 +182,10 @@ struct Cfg {
     lock_windows = static_cast<int>(reader.get(4));
     antenna = static_cast<int>(reader.get(2));
     combine_span = static_cast<int>(reader.get(3));
+    aid_enable = static_cast<int>(reader.get(1));
+    aid_range = static_cast<int>(reader.get(6));
+    aid_threshold = static_cast<int>(reader.get(16));
+    aid_frequency = static_cast<uint32_t>(reader.get(32));
   }
 
   std::vector<uint32_t> pack() const {
@@ -199,6 +211,7 @@ struct Token {
   int coded_length = 0;
   int lane_weighted = 0;
   int lane_shift[2] = {0, 0};
+  int aid_active = 0;
 
   static Token unpack(const std::vector<uint32_t>& words) {
     BitReader reader(words, TOKEN_W);
@@ -216,6 +229,7 @@ struct Token {
     token.lane_weighted = static_cast<int>(reader.get(2));
     token.lane_shift[1] = static_cast<int>(reader.get(5));
     token.lane_shift[0] = static_cast<int>(reader.get(5));
+    token.aid_active = static_cast<int>(reader.get(1));
     return token;
   }
 
@@ -236,7 +250,7 @@ struct Token {
            cfg == other.cfg && nco_word == other.nco_word &&
            timing_offset == other.timing_offset && coded_length == other.coded_length &&
            lane_weighted == other.lane_weighted && lane_shift[0] == other.lane_shift[0] &&
-           lane_shift[1] == other.lane_shift[1];
+           lane_shift[1] == other.lane_shift[1] && aid_active == other.aid_active;
   }
 };
 
@@ -252,6 +266,7 @@ struct Detection {
   uint64_t window_stamp = 0;
   int lane_weighted = 1;
   int lane_shift[2] = {0, 0};
+  int aided = 0;
 
   std::vector<uint32_t> pack() const {
     BitWriter writer(DETECTION_W);
@@ -267,6 +282,7 @@ struct Detection {
     writer.put(lane_weighted, 2);
     writer.put(lane_shift[1], 5);
     writer.put(lane_shift[0], 5);
+    writer.put(aided, 1);
     return writer.words();
   }
 };

@@ -78,7 +78,11 @@ module tb_ctx
       timing_gain: 4'h4,
       lock_windows: 4'h4,
       antenna: 2'd0,
-      combine_span: 3'd0
+      combine_span: 3'd0,
+      aid_enable: 1'b0,
+      aid_range: 6'd16,
+      aid_threshold: 16'h0E00,
+      aid_frequency: '0
   };
 
   wr_frame_if frames ();
@@ -89,6 +93,7 @@ module tb_ctx
   wr_event_if fsync_events ();
   wr_event_if vit_events ();
   wr_record_if records ();
+  wr_node_update_if updates ();
   wr_host_if #(.CHANNELS(CHANNELS)) host ();
 
   chan_cfg_t shadow[CHANNELS];
@@ -178,6 +183,7 @@ module tb_ctx
       .fsync_events(fsync_events),
       .vit_events  (vit_events),
       .records     (records),
+      .updates     (updates),
       .host        (host),
       .late_result (late_result)
   );
@@ -189,10 +195,13 @@ module tb_ctx
   assign op_frame = u_ctx.s2_frame;
   assign op_late = late_result;
 
+  // Take every node memory update at once
+  assign updates.ready = 1'b1;
+
   // Ports the unit does not drive or read
   logic unused_tb;
   assign unused_tb = ^{frames.rd_en, frames.rd_bank, frames.rd_channel, frames.rd_i, frames.rd_q,
       frames.gain, frames.gain_b, frames.b_present, frames.rd_i_b, frames.rd_q_b,
-      shadow_write_channel};
+      shadow_write_channel, updates.valid, updates.update};
 
 endmodule
