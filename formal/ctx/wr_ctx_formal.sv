@@ -22,6 +22,7 @@ module wr_ctx_formal
     input event_t                          trk_event,
     input event_t                          tsrch_event,
     input logic                            record_ready,
+    input logic                            update_ready,
     input logic                            commit_valid,
     input logic        [     CHANNELS-1:0] commit_mask,
     input logic                            commit_abort,
@@ -41,6 +42,7 @@ module wr_ctx_formal
   wr_event_if fsync_events ();
   wr_event_if vit_events ();
   wr_record_if records ();
+  wr_node_update_if updates ();
   wr_host_if #(.CHANNELS(CHANNELS)) host ();
 
   logic initial_cycle = 1'b1;
@@ -74,6 +76,7 @@ module wr_ctx_formal
   assign trk_events.event_word = trk_event;
   assign tsrch_events.event_word = tsrch_event;
   assign records.ready = record_ready;
+  assign updates.ready = update_ready;
   assign host.commit_valid = commit_valid;
   assign host.commit_mask = commit_mask;
   assign host.commit_abort = commit_abort;
@@ -95,6 +98,7 @@ module wr_ctx_formal
       .fsync_events(fsync_events),
       .vit_events  (vit_events),
       .records     (records),
+      .updates     (updates),
       .host        (host)
   );
 

@@ -9,13 +9,13 @@
 # identical logic between match points. wr_ctx_ports gives wr_ctx plain ports.
 
 [gold]
-read_slang --top wr_ctx_ports rtl/common/wr_pkg.sv rtl/common/sram/wr_sram_pkg.sv rtl/common/wr_frame_if.sv rtl/common/wr_token_if.sv rtl/common/wr_detect_if.sv rtl/common/wr_event_if.sv rtl/common/wr_record_if.sv rtl/common/wr_host_if.sv rtl/common/wr_fifo.sv rtl/common/wr_ram_1p.sv rtl/common/wr_ram_2p.sv rtl/common/sram/wr_sram_1p_tile.sv rtl/common/sram/wr_sram_2p_tile.sv rtl/common/sram/wr_sram_1p_array.sv rtl/common/sram/wr_sram_2p_array.sv rtl/wr_ctx/wr_ctx_pkg.sv rtl/wr_ctx/wr_ctx_record.sv rtl/wr_ctx/wr_ctx_write.sv rtl/wr_ctx/wr_ctx_result.sv rtl/wr_ctx/wr_ctx_status.sv rtl/wr_ctx/wr_ctx_core.sv rtl/wr_ctx/wr_ctx.sv dv/mutants/equiv/M28/wr_ctx_ports.sv
+read_slang --top wr_ctx_ports rtl/common/wr_pkg.sv rtl/common/sram/wr_sram_pkg.sv rtl/common/wr_frame_if.sv rtl/common/wr_token_if.sv rtl/common/wr_detect_if.sv rtl/common/wr_event_if.sv rtl/common/wr_record_if.sv rtl/common/wr_node_update_if.sv rtl/common/wr_host_if.sv rtl/common/wr_fifo.sv rtl/common/wr_ram_1p.sv rtl/common/wr_ram_2p.sv rtl/common/sram/wr_sram_1p_tile.sv rtl/common/sram/wr_sram_2p_tile.sv rtl/common/sram/wr_sram_1p_array.sv rtl/common/sram/wr_sram_2p_array.sv rtl/wr_ctx/wr_ctx_pkg.sv rtl/wr_ctx/wr_ctx_record.sv rtl/wr_ctx/wr_ctx_update.sv rtl/wr_ctx/wr_ctx_write.sv rtl/wr_ctx/wr_ctx_result.sv rtl/wr_ctx/wr_ctx_status.sv rtl/wr_ctx/wr_ctx_core.sv rtl/wr_ctx/wr_ctx.sv dv/mutants/equiv/M28/wr_ctx_ports.sv
 prep -top wr_ctx_ports
 flatten
 memory_map
 
 [gate]
-read_slang --top wr_ctx_ports rtl/common/wr_pkg.sv rtl/common/sram/wr_sram_pkg.sv rtl/common/wr_frame_if.sv rtl/common/wr_token_if.sv rtl/common/wr_detect_if.sv rtl/common/wr_event_if.sv rtl/common/wr_record_if.sv rtl/common/wr_host_if.sv rtl/common/wr_fifo.sv rtl/common/wr_ram_1p.sv rtl/common/wr_ram_2p.sv rtl/common/sram/wr_sram_1p_tile.sv rtl/common/sram/wr_sram_2p_tile.sv rtl/common/sram/wr_sram_1p_array.sv rtl/common/sram/wr_sram_2p_array.sv rtl/wr_ctx/wr_ctx_pkg.sv rtl/wr_ctx/wr_ctx_record.sv build/mutants_equiv/M28/wr_ctx_write.sv rtl/wr_ctx/wr_ctx_result.sv rtl/wr_ctx/wr_ctx_status.sv rtl/wr_ctx/wr_ctx_core.sv rtl/wr_ctx/wr_ctx.sv dv/mutants/equiv/M28/wr_ctx_ports.sv
+read_slang --top wr_ctx_ports rtl/common/wr_pkg.sv rtl/common/sram/wr_sram_pkg.sv rtl/common/wr_frame_if.sv rtl/common/wr_token_if.sv rtl/common/wr_detect_if.sv rtl/common/wr_event_if.sv rtl/common/wr_record_if.sv rtl/common/wr_node_update_if.sv rtl/common/wr_host_if.sv rtl/common/wr_fifo.sv rtl/common/wr_ram_1p.sv rtl/common/wr_ram_2p.sv rtl/common/sram/wr_sram_1p_tile.sv rtl/common/sram/wr_sram_2p_tile.sv rtl/common/sram/wr_sram_1p_array.sv rtl/common/sram/wr_sram_2p_array.sv rtl/wr_ctx/wr_ctx_pkg.sv rtl/wr_ctx/wr_ctx_record.sv rtl/wr_ctx/wr_ctx_update.sv build/mutants_equiv/M28/wr_ctx_write.sv rtl/wr_ctx/wr_ctx_result.sv rtl/wr_ctx/wr_ctx_status.sv rtl/wr_ctx/wr_ctx_core.sv rtl/wr_ctx/wr_ctx.sv dv/mutants/equiv/M28/wr_ctx_ports.sv
 prep -top wr_ctx_ports
 flatten
 memory_map

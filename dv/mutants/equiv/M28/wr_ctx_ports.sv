@@ -35,6 +35,11 @@ module wr_ctx_ports
     input  logic        record_ready,
     output record_req_t record,
 
+    // Node memory updates
+    output logic         update_valid,
+    input  logic         update_ready,
+    output node_update_t update,
+
     // Host
     input  logic                        commit_valid,
     input  logic        [ CHANNELS-1:0] commit_mask,
@@ -63,6 +68,7 @@ module wr_ctx_ports
   wr_event_if fsync_events ();
   wr_event_if vit_events ();
   wr_record_if records ();
+  wr_node_update_if updates ();
   wr_host_if #(.CHANNELS(CHANNELS)) host ();
 
   assign frames.done  = frame_done;
@@ -101,6 +107,10 @@ module wr_ctx_ports
   assign records.ready = record_ready;
   assign record = records.record;
 
+  assign update_valid = updates.valid;
+  assign updates.ready = update_ready;
+  assign update = updates.update;
+
   assign host.commit_valid = commit_valid;
   assign host.commit_mask = commit_mask;
   assign host.commit_abort = commit_abort;
@@ -130,6 +140,7 @@ module wr_ctx_ports
       .fsync_events(fsync_events),
       .vit_events  (vit_events),
       .records     (records),
+      .updates     (updates),
       .host        (host),
       .late_result (late_result)
   );
