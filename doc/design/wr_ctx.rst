@@ -261,7 +261,7 @@ When the NO_TIMING or NO_SYNC record is written, ``count`` is copied to ``aid_qu
 Every token takes one off ``aid_quiet`` while it is not 0.
 
 A token is sent with ``aid_active`` set when ``aid_enable`` is set and ``aid_quiet`` was 0 before the token's own decrement.
-So the token of frame f finds the quiet time running exactly when f - ``window_frame``, counted in the channel's own frames, is less than Q, and the token of frame ``window_frame`` + Q is the first with ``aid_active`` set again.
+So a token of frame f after the record finds the quiet time running exactly when f - ``window_frame``, counted in the channel's own frames, is less than Q, and the token of frame ``window_frame`` + Q is the first with ``aid_active`` set again.
 
 Every adoption copies AID_ENABLE to ``aid_enable`` and clears ``aid_quiet``.
 An adoption in the write stage of a token, before or after the operation, therefore gives that token ``aid_active`` equal to the new AID_ENABLE.
