@@ -243,3 +243,13 @@ Smaller arrays stay in flops.
      - 1,024 x 64
      - Dual-port
      - SRAM macros in banks
+   * - ``wr_node``
+     - Node entries
+     - 256 x 56
+     - Single-port
+     - SRAM macro
+   * - ``wr_node``
+     - Valid bits
+     - 256 x 1
+     - Registers
+     - Flops

@@ -68,6 +68,7 @@ Tests
 -----
 
 ``dv/regs`` drives ``wr_regs`` through ``tb_regs`` from C++, with the expected values taken from the register header.
+The bench connects a ``wr_node`` with no block updates, so the node registers reach a real memory.
 ``regs_antenna_b`` checks the reset values, access types and reserved bits of antenna B's registers, CTRL.B_ENABLE, ANTENNA and COMBINE_SPAN in the shadow and status words, every B_STATUS transition, the counters, and IRQ_STATUS bits 16 and 17 with their enables.
 The saturation of all five counters is checked by forcing them to 0xFFFFFFFC from the testbench, which only this test allows (``+counter_preset``), and counting past full scale.
 ``regs_readback`` reads POWER and GAIN, ERROR_ADDR_LO and ERROR_ADDR_HI and the coalescing registers of every ring, the SEARCH shadow word and ACTIVE_SEARCH, and checks that offsets 0x38 and 0x3C of a ring block return PSLVERR.
