@@ -20,7 +20,7 @@ A channel is unlocked by ``unlock_valid`` from ``wr_ctx``, except in the cycle i
 The ring registers hold the base and size until a write to APPLY pulses ``apply`` for that ring.
 APPLY reads as 1 until ``wr_dma`` reports the switch, which also clears the ring's CONSUMER register.
 
-The timebase adds TB_STEP_NS and TB_STEP_FRAC every cycle.
+The timebase sits in ``wr_regs_timebase`` and adds TB_STEP_NS and TB_STEP_FRAC every cycle.
 PPS passes through a ``wr_sync`` synchronizer, and its rising edge captures the timebase and, when armed, loads TB_LOAD in the same cycle.
 Reading TB_NOW_LO captures the upper half for the following read of TB_NOW_HI.
 
@@ -63,6 +63,7 @@ A write of NODE_FREQ fills the holding frequency, and a write of NODE_TIME fills
 ``write_entry`` is the holding registers.
 Every register of the window resets to 0 except NODE_CTRL.UPDATE, which resets to 1, so NODE_FREQ and NODE_TIME read 0 until the first capture.
 An access to the window in the first cycle after reset is served like any other, because ``wr_node`` leaves reset ready to grant.
+The bound checker's ``a_wait_states`` flags any access with more than six wait states, and ``a_node_request_held`` a request dropped before ``done``.
 
 Tests
 -----
