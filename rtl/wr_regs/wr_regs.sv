@@ -378,7 +378,15 @@ module wr_regs
         default: read_data = shadow_aid_freq_word[channel_index];
       endcase
     end else if (is_status) begin
-      read_data = status_data[channel_word];
+      unique case (channel_word)
+        3'd0: read_data = status_data[0];
+        3'd1: read_data = status_data[1];
+        3'd2: read_data = status_data[2];
+        3'd3: read_data = status_data[3];
+        3'd4: read_data = status_data[4];
+        3'd5: read_data = status_data[5];
+        default: read_data = status_data[6];
+      endcase
     end
   end
 
