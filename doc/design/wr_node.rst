@@ -127,3 +127,12 @@ Budget
 Updates come at most once for each DECODED record, a few a second, and the host makes one access at a time, so the RAM is idle almost always.
 The worst wait of the host is one cycle behind an update, and the worst wait of an update is one cycle behind the host.
 The registered answer costs the host one cycle and leaves the path from the RAM's output to a flop.
+
+Synthesis
+---------
+
+Synthesis of the unit alone (``make synth DESIGN=wr_node DESIGN_LIST=syn/blocks/wr_node.f``) gives 3,078 cells, 316 of them flops, and one 256 x 64 SRAM macro, and meets the 12.5 ns clock by an estimated 0.10 ns.
+The worst path runs from the ``now_time`` input through the age compare to ``read_fresh``, which the unit interfaces require in the cycle of ``done``.
+The constraints give each port 3 ns of board timing, whereas in the whole block this path starts at the timebase flops and ends at flops of ``wr_regs``.
+The unit has not been laid out.
+
