@@ -3,10 +3,10 @@
 module wr_node
   import wr_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-          wr_node_update_if.sink  updates,
-          wr_node_host_if.memory  host
+    input logic                  clk,
+    input logic                  rst_n,
+          wr_node_update_if.sink updates,
+          wr_node_host_if.memory host
 );
 
   localparam int unsigned NODE_ADDR_W = $clog2(NODE_ENTRIES);
@@ -49,14 +49,14 @@ module wr_node
   assign host.done = done;
 
   // Access the RAM
-  logic [NODE_ADDR_W-1:0] ram_address;
-  node_word_t             ram_write_word;
-  node_word_t             ram_read_word;
-  logic                   ram_enable;
-  logic                   ram_write;
+  logic       [NODE_ADDR_W-1:0] ram_address;
+  node_word_t                   ram_write_word;
+  node_word_t                   ram_read_word;
+  logic                         ram_enable;
+  logic                         ram_write;
 
   assign ram_enable = update_grant || host_grant;
-  assign ram_write = update_grant || (host.kind == NODE_WRITE);
+  assign ram_write  = update_grant || (host.kind == NODE_WRITE);
 
   always_comb begin
     if (update_grant) begin
@@ -95,9 +95,9 @@ module wr_node
   end
 
   // Register the word read and its valid bit, to keep the RAM's output off the age compare
-  logic                   answer_valid;
-  node_word_t             answer_word;
-  logic [NODE_TIME_W-1:0] age;
+  logic                         answer_valid;
+  node_word_t                   answer_word;
+  logic       [NODE_TIME_W-1:0] age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,27 +3,27 @@
 module wr_node_checker
   import wr_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    update_valid,
-    input logic                    update_ready,
-    input node_update_t            update,
-    input logic                    update_enable,
-    input logic                    clear,
-    input logic [   MAX_AGE_W-1:0] max_age,
-    input logic                    request,
-    input node_access_e            kind,
-    input logic                    done,
-    input node_entry_t             read_entry,
-    input logic                    read_fresh,
-    input logic                    host_grant,
-    input logic                    update_grant,
-    input logic                    ram_enable,
-    input logic                    ram_write,
-    input logic [      NODE_W-1:0] ram_address,
-    input logic [NCO_W+NODE_TIME_W-1:0] ram_write_word,
-    input logic [NODE_ENTRIES-1:0] entry_valid,
-    input logic [ NODE_TIME_W-1:0] age
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 update_valid,
+    input logic                                 update_ready,
+    input node_update_t                         update,
+    input logic                                 update_enable,
+    input logic                                 clear,
+    input logic         [        MAX_AGE_W-1:0] max_age,
+    input logic                                 request,
+    input node_access_e                         kind,
+    input logic                                 done,
+    input node_entry_t                          read_entry,
+    input logic                                 read_fresh,
+    input logic                                 host_grant,
+    input logic                                 update_grant,
+    input logic                                 ram_enable,
+    input logic                                 ram_write,
+    input logic         [           NODE_W-1:0] ram_address,
+    input logic         [NCO_W+NODE_TIME_W-1:0] ram_write_word,
+    input logic         [     NODE_ENTRIES-1:0] entry_valid,
+    input logic         [      NODE_TIME_W-1:0] age
 );
 
   logic answer;
@@ -58,8 +58,9 @@ module wr_node_checker
   else $error("%m: update taken but not written");
 
   a_update_sets_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_grant && !clear |=> entry_valid[$past(update.node)])
+  assert property (@(posedge clk) disable iff (!rst_n) update_grant && !clear |=> entry_valid[$past(
+      update.node
+  )])
   else $error("%m: update left its entry invalid");
 
   a_clear_empties :

@@ -3,28 +3,28 @@
 module wr_regs_node
   import wr_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        access,
-    input  logic                        select,
-    input  logic                        pwrite,
-    input  logic [                 7:0] offset,
-    input  logic [      APB_DATA_W-1:0] pwdata,
-    input  logic                        strobe_error,
-    input  logic                        register_write,
-    input  logic [    NUM_CHANNELS-1:0] locked,
-    input  logic [     NODE_TIME_W-1:0] now_time,
-           wr_node_host_if.regs         node_memory,
-    output logic                        hit,
-    output logic                        read_only,
-    output logic                        wait_state,
-    output logic                        load_locked,
-    output logic [      APB_DATA_W-1:0] read_data,
-    output logic                        load_write,
-    output logic [       CHANNEL_W-1:0] load_channel,
-    output logic                        load_fresh,
-    output logic                        load_valid,
-    output logic [           NCO_W-1:0] load_frequency
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   access,
+    input  logic                                   select,
+    input  logic                                   pwrite,
+    input  logic                [             7:0] offset,
+    input  logic                [  APB_DATA_W-1:0] pwdata,
+    input  logic                                   strobe_error,
+    input  logic                                   register_write,
+    input  logic                [NUM_CHANNELS-1:0] locked,
+    input  logic                [ NODE_TIME_W-1:0] now_time,
+           wr_node_host_if.regs                    node_memory,
+    output logic                                   hit,
+    output logic                                   read_only,
+    output logic                                   wait_state,
+    output logic                                   load_locked,
+    output logic                [  APB_DATA_W-1:0] read_data,
+    output logic                                   load_write,
+    output logic                [   CHANNEL_W-1:0] load_channel,
+    output logic                                   load_fresh,
+    output logic                                   load_valid,
+    output logic                [       NCO_W-1:0] load_frequency
 );
 
   // Register offsets
@@ -43,14 +43,14 @@ module wr_regs_node
   localparam int unsigned TIME_VALID = 31;
   localparam int unsigned LOAD_CHANNEL_LSB = 8;
 
-  logic                   update_enable;
-  logic [MAX_AGE_W-1:0]   max_age;
-  logic [NODE_W-1:0]      node_index;
-  logic [1:0]             node_status;
-  node_entry_t            holding;
-  node_entry_t            captured;
-  logic                   captured_fresh;
-  logic                   node_done;
+  logic                        update_enable;
+  logic        [MAX_AGE_W-1:0] max_age;
+  logic        [   NODE_W-1:0] node_index;
+  logic        [          1:0] node_status;
+  node_entry_t                 holding;
+  node_entry_t                 captured;
+  logic                        captured_fresh;
+  logic                        node_done;
 
   // Decode the window
   always_comb begin
