@@ -50,6 +50,53 @@ uint32_t ChannelSettings::loop_word() const {
          (static_cast<uint32_t>(combine_span) << kLoopCombineSpanShift);
 }
 
+uint32_t ChannelSettings::aid_word() const {
+  return (aid_enable ? WR_AID_ENABLE : 0u) | (static_cast<uint32_t>(aid_range) << WR_AID_RANGE_SHIFT) |
+         (static_cast<uint32_t>(aid_threshold) << WR_AID_THRESHOLD_SHIFT);
+}
+
+void ChannelSettings::set_aid_word(uint32_t word) {
+  aid_enable = (word & WR_AID_ENABLE) != 0;
+  aid_range = static_cast<int>((word & WR_AID_RANGE_MASK) >> WR_AID_RANGE_SHIFT);
+  aid_threshold = static_cast<int>((word & WR_AID_THRESHOLD_MASK) >> WR_AID_THRESHOLD_SHIFT);
+}
+
+const uint16_t kShadowOffsets[kSettingsWords] = {WR_CHAN_CFG, WR_CHAN_SEARCH, WR_CHAN_SYNC,
+                                                 WR_CHAN_LOOP, WR_CHAN_AID, WR_CHAN_AID_FREQ};
+const uint16_t kActiveOffsets[kSettingsWords] = {WR_CHAN_ACTIVE_CFG, WR_CHAN_ACTIVE_SEARCH, WR_CHAN_ACTIVE_SYNC,
+                                                 WR_CHAN_ACTIVE_LOOP, WR_CHAN_ACTIVE_AID, WR_CHAN_ACTIVE_AID_FREQ};
+
+void settings_words(const ChannelSettings& settings, uint32_t words[kSettingsWords]) {
+  words[0] = settings.cfg_word();
+  words[1] = settings.search_word();
+  words[2] = settings.sync();
+  words[3] = settings.loop_word();
+  words[4] = settings.aid_word();
+  words[5] = settings.aid_freq();
+}
+
+// Aided bins
+
+int aided_centre_bin(uint32_t aid_frequency, int points) {
+  // round(AID_FREQ x N / 2^28) with a half rounded up
+  const auto word = static_cast<int64_t>(static_cast<int32_t>(aid_frequency));
+  const int64_t scaled = word * points;
+  return static_cast<int>((scaled + (int64_t{1} << 27)) >> 28);
+}
+
+int aided_half_width(int aid_range, int points) {
+  int shift = 0;
+  while ((points << shift) < 2048) ++shift;
+  return aid_range >> shift;
+}
+
+bool carrier_in_aided_bins(const ChannelSettings& settings, int rate, double carrier_hz) {
+  const int points = window_points(rate);
+  const double bin = carrier_hz * points / 4000.0;
+  const int centre = aided_centre_bin(settings.aid_frequency, points);
+  return std::fabs(bin - centre) <= aided_half_width(settings.aid_range, points) + 1.0;
+}
+
 ChannelSettings ChannelSettings::from_words(uint32_t cfg, uint32_t search, uint32_t sync,
                                             uint32_t loop) {
   ChannelSettings settings;
@@ -113,6 +160,15 @@ std::vector<RegisterSpec> register_map() {
       {kRegBSlips, "B_SLIPS", Access::kRo, 0, 0xFFFFFFFFu},
       {kRegBLossFrames, "B_LOSS_FRAMES", Access::kRw, kBLossFramesReset, 0x000000FFu},
       {kRegBStatus, "B_STATUS", Access::kRo, 0, 0x00000003u},
+      {WR_NODE_CTRL, "NODE_CTRL", Access::kRw, WR_NODE_CTRL_RESET, WR_NODE_CTRL_UPDATE},
+      {WR_MAX_AGE, "MAX_AGE", Access::kRw, 0, WR_MAX_AGE_MASK},
+      {WR_NODE_LOAD, "NODE_LOAD", Access::kWo, 0, 0x00001FFFu},
+      {WR_NODE_STATUS, "NODE_STATUS", Access::kRo, 0, WR_NODE_STATUS_FRESH | WR_NODE_STATUS_VALID},
+      {WR_NODE_INDEX, "NODE_INDEX", Access::kRw, 0, 0x000000FFu},
+      {WR_NODE_FREQ, "NODE_FREQ", Access::kWindow, 0, 0xFFFFFFFFu},
+      {WR_NODE_TIME, "NODE_TIME", Access::kWindow, 0,
+       WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | WR_NODE_TIME_MASK},
+      {WR_NODE_WRITE, "NODE_WRITE", Access::kWo, 0, 0x000000FFu},
   };
   for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
     const auto base = static_cast<uint16_t>(WR_RING_BASE(ring));
@@ -149,6 +205,10 @@ std::vector<RegisterSpec> register_map() {
                    WR_SYNC_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_LOOP), prefix + "LOOP", Access::kRw,
                    WR_LOOP_RESET, 0x0007FFFFu});
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_AID), prefix + "AID", Access::kRw, WR_AID_RESET,
+                   0xFFFF3F01u});
+    map.push_back({static_cast<uint16_t>(shadow + WR_CHAN_AID_FREQ), prefix + "AID_FREQ", Access::kRw,
+                   WR_AID_FREQ_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_STATE), prefix + "STATE", Access::kRo, 0,
                    0xFFFF000Fu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_CFG), prefix + "ACTIVE_CFG",
@@ -159,6 +219,10 @@ std::vector<RegisterSpec> register_map() {
                    Access::kRo, WR_SYNC_RESET, 0xFFFFFFFFu});
     map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_LOOP), prefix + "ACTIVE_LOOP",
                    Access::kRo, WR_LOOP_RESET, 0x0007FFFFu});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_AID), prefix + "ACTIVE_AID",
+                   Access::kRo, WR_AID_RESET, 0xFFFF3F01u});
+    map.push_back({static_cast<uint16_t>(status + WR_CHAN_ACTIVE_AID_FREQ), prefix + "ACTIVE_AID_FREQ",
+                   Access::kRo, WR_AID_FREQ_RESET, 0xFFFFFFFFu});
   }
   return map;
 }
@@ -173,6 +237,14 @@ bool register_mapped(uint16_t address) {
 
 bool register_is_status(uint16_t address) {
   return address >= WR_CHAN_STATUS(0) && address < WR_CHAN_STATUS(WR_NUM_CHANNELS);
+}
+
+// The status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE take up to six
+uint64_t register_wait_limit(uint16_t address, bool write) {
+  if (register_is_status(address)) return 6;
+  if (!write && address == WR_NODE_FREQ) return 6;
+  if (write && (address == WR_NODE_LOAD || address == WR_NODE_WRITE)) return 6;
+  return 0;
 }
 
 // Timebase
@@ -243,8 +315,10 @@ void Scoreboard::add_burst(const BurstSpec& burst, bool enabled_channel) {
   });
 }
 
-void Scoreboard::commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna) {
+void Scoreboard::commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna,
+                        const ChannelSettings* settings) {
   ChannelAction action;
+  if (settings) action.settings = *settings;
   action.time = time;
   action.abort = abort;
   action.epoch = epoch;
@@ -259,6 +333,46 @@ int Scoreboard::antenna_of(int channel, uint16_t epoch) const {
   for (const ChannelAction& action : actions_[channel])
     if (action.stage == stage_ && action.epoch == epoch) antenna = action.antenna;
   return antenna;
+}
+
+const ChannelSettings* Scoreboard::settings_of(int channel, uint16_t epoch) const {
+  const ChannelSettings* settings = nullptr;
+  for (const ChannelAction& action : actions_[channel])
+    if (action.stage == stage_ && action.epoch == epoch) settings = &action.settings;
+  return settings;
+}
+
+// The Aided flag only on a channel whose epoch has AID_ENABLE set, never on an ABORTED record,
+// and on a decoded burst only with its carrier in the aided bins
+void Scoreboard::check_aided(const Record& record, const ExpectedBurst* burst,
+                             const std::function<void(const std::string&)>& fail) {
+  if (burst && burst->aided == 1 && !record.aided()) fail("Aided flag clear, expected set");
+  if (burst && burst->aided == 0 && record.aided()) fail("Aided flag set, expected clear");
+  if (!record.aided()) return;
+  ++aided_records_;
+  if (record.status() == WR_RS_ABORTED) {
+    fail("Aided flag set on an ABORTED record");
+    return;
+  }
+  const ChannelSettings* settings = settings_of(record.channel(), record.epoch());
+  if (!settings) {
+    fail(format("Aided flag set under epoch %u, whose settings are not known", record.epoch()));
+    return;
+  }
+  if (!settings->aid_enable) fail(format("Aided flag set under epoch %u, whose AID_ENABLE is clear", record.epoch()));
+  if (burst && settings->aid_enable &&
+      !carrier_in_aided_bins(*settings, burst->spec.rate, BurstGenerator::carrier_at(burst->spec, burst->spec.start)))
+    fail(format("Aided flag set with the carrier %+.1f Hz outside the aided bins of AID_FREQ %.2f Hz and AID_RANGE %d",
+                burst->spec.carrier_hz, nco_hz(settings->aid_frequency), settings->aid_range));
+}
+
+// A burst sent to fail whose header-only records are due at this time
+ExpectedBurst* Scoreboard::failing_burst(int channel, double now) {
+  for (ExpectedBurst& burst : bursts_[channel])
+    if (burst.fails && burst.stage == stage_ && now >= burst.spec.start &&
+        now <= drain_end(burst.spec.rate, burst.end) + 0.05)
+      return &burst;
+  return nullptr;
 }
 
 void Scoreboard::reset() {
@@ -431,6 +545,7 @@ void Scoreboard::check_decoded(const Record& record, ExpectedBurst& burst, bool 
   record_esn0(record, spec.rate, best);
   if (!passed) fail(missed + (truths.size() > 1 ? " (lane B undecided, both truths tried)" : ""));
   check_antenna_fields(record, burst, fail);
+  check_aided(record, &burst, fail);
 }
 
 // Density of the other bursts and interferers on an antenna within the burst's band, over the antenna's
@@ -605,7 +720,7 @@ void Scoreboard::observe(const Record& record, double now) {
     case WR_RS_CRC_ERROR: {
       for (ExpectedBurst& burst : bursts_[channel]) {
         const bool after_reset = burst.straddles_reset && burst.stage + 1 == stage_;
-        if (burst.matched || (burst.stage != stage_ && !after_reset)) continue;
+        if (burst.matched || burst.fails || (burst.stage != stage_ && !after_reset)) continue;
         if (burst.spec.frame.payload == record.payload && burst.spec.frame.node == record.node()) {
           burst.matched = true;
           burst.decoded = true;
@@ -632,7 +747,7 @@ void Scoreboard::observe(const Record& record, double now) {
                           action.time));
           return;
         }
-        if (burst.certain && burst.end < now) {
+        if (burst.certain && !burst.dropped && burst.end < now) {
           error_(format("channel %d burst at %.6f s (node %u) has no record before a later one",
                         channel, burst.spec.start, burst.spec.frame.node));
           burst.matched = true;
@@ -656,6 +771,7 @@ void Scoreboard::observe(const Record& record, double now) {
         ++aborted_;
         if (record.node() != 0 || record.length() != 0 || record.has_payload())
           fail("aborted record carries a header or payload");
+        check_aided(record, nullptr, fail);
 
         // The aborted record carries the epoch that the abort ended. It is known when
         // the action before it was an abort, which adopts at once, or a commit that had
@@ -696,6 +812,16 @@ void Scoreboard::observe(const Record& record, double now) {
       return;
     }
     default:
+      check_aided(record, nullptr, fail);
+      if (ExpectedBurst* burst = failing_burst(channel, now)) {
+        if (record.status() != WR_RS_NO_TIMING && record.status() != WR_RS_NO_SYNC)
+          fail(format("%s record for the burst at %.6f s, expected NO_TIMING or NO_SYNC", status_name(record.status()),
+                      burst->spec.start));
+        if (++burst->failure_records > 1)
+          fail(format("record %d of the burst at %.6f s sent to fail, expected exactly one", burst->failure_records,
+                      burst->spec.start));
+        return;
+      }
       ++spurious_;
       if (spurious_allowed_ || disturbed(channel) || remains_on_air(channel)) {
         note_(format("header-only record on channel %d: ", channel) + record.describe());
@@ -729,7 +855,16 @@ void Scoreboard::finish(double now, bool final_stage) {
 
   for (int channel = 0; channel < kChannels; ++channel) {
     for (ExpectedBurst& burst : bursts_[channel]) {
-      if (burst.matched || burst.stage != stage_ || !burst.certain) continue;
+      if (burst.fails && !burst.matched && burst.stage == stage_ && drain_end(burst.spec.rate, burst.end) + 0.05 < now) {
+        burst.matched = true;
+        ++failed_bursts_;
+        if (burst.failure_records != 1)
+          error_(format("channel %d burst at %.6f s sent to fail got %d NO_TIMING or NO_SYNC records, expected exactly one",
+                        channel, burst.spec.start, burst.failure_records));
+      }
+      // A burst that the case expects aided must be decoded even near a commit, which loads its channel
+      const bool required = burst.certain || burst.aided == 1;
+      if (burst.matched || burst.fails || burst.dropped || burst.stage != stage_ || !required) continue;
       if (burst.end + 0.05 > now) continue;
       burst.matched = true;
       ++missed_;

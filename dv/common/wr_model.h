@@ -88,16 +88,37 @@ struct ChannelSettings {
   int lock_windows = static_cast<int>((WR_LOOP_RESET >> WR_LOOP_LOCK_WINDOWS_SHIFT) & 0xF);
   int antenna = kAntennaA;
   int combine_span = 0;
+  bool aid_enable = (WR_AID_RESET & WR_AID_ENABLE) != 0;
+  int aid_range = static_cast<int>((WR_AID_RESET & WR_AID_RANGE_MASK) >> WR_AID_RANGE_SHIFT);
+  int aid_threshold = static_cast<int>((WR_AID_RESET & WR_AID_THRESHOLD_MASK) >> WR_AID_THRESHOLD_SHIFT);
+  uint32_t aid_frequency = WR_AID_FREQ_RESET;
 
   uint32_t cfg_word() const;
   uint32_t search_word() const;
   uint32_t sync() const { return sync_word; }
   uint32_t loop_word() const;
+  uint32_t aid_word() const;
+  uint32_t aid_freq() const { return aid_frequency; }
+  void set_aid_word(uint32_t word);
   static ChannelSettings from_words(uint32_t cfg, uint32_t search, uint32_t sync, uint32_t loop);
 };
 
-// Register map as specified
-enum class Access { kRo, kRw, kW1c, kWo, kLive, kApply };
+// Shadow words of a channel in register order, and their offsets
+constexpr int kSettingsWords = 6;
+void settings_words(const ChannelSettings& settings, uint32_t words[kSettingsWords]);
+extern const uint16_t kShadowOffsets[kSettingsWords];
+extern const uint16_t kActiveOffsets[kSettingsWords];
+
+// Aided bins of an N-point window: the centre bin and the half-width in bins
+int aided_centre_bin(uint32_t aid_frequency, int points);
+int aided_half_width(int aid_range, int points);
+
+// Whether a carrier lies within the aided bins of a channel's settings, with one bin of
+// slack for the interpolation
+bool carrier_in_aided_bins(const ChannelSettings& settings, int rate, double carrier_hz);
+
+// Register map as specified. NODE_FREQ and NODE_TIME read the captured entry, not what was written.
+enum class Access { kRo, kRw, kW1c, kWo, kLive, kApply, kWindow };
 
 struct RegisterSpec {
   uint16_t address;
@@ -111,6 +132,9 @@ std::vector<RegisterSpec> register_map();
 uint32_t register_stored(uint16_t address, uint32_t written);
 bool register_mapped(uint16_t address);
 bool register_is_status(uint16_t address);
+
+// Wait states that an access may take
+uint64_t register_wait_limit(uint16_t address, bool write);
 
 // Timebase in ns as a function of the cycle count
 class Timebase {
@@ -164,7 +188,8 @@ struct Record {
   int exponent() const { return static_cast<int>(words[2] >> 59); }
   uint32_t peak() const { return static_cast<uint32_t>(words[3]); }
   uint32_t floor_level() const { return static_cast<uint32_t>(words[3] >> 32); }
-  bool reserved_clear() const { return (words[0] & 0x800EULL) == 0; }
+  bool aided() const { return (words[0] & WR_REC_AIDED) != 0; }
+  bool reserved_clear() const { return (words[0] & 0x800CULL) == 0; }
 
   std::string describe() const;
   std::string serialise() const;
@@ -184,6 +209,10 @@ struct ExpectedBurst {
   bool matched = false;
   bool decoded = false;
   bool straddles_reset = false;  // its rest may be received after the reset
+  int aided = -1;  // 1: its record must carry the Aided flag, 0: must not, -1: either
+  bool fails = false;  // sent to fail, with exactly one NO_TIMING or NO_SYNC record
+  bool dropped = false;  // its record is dropped by a full ring
+  int failure_records = 0;
 };
 
 // Lane B at the end of a burst's frame, as the pairing model sees it
@@ -200,6 +229,7 @@ struct ChannelAction {
   bool in_progress = false;
   bool recorded = false;
   int antenna = kAntennaA;
+  ChannelSettings settings;
 };
 
 // Error statistics of the decoded records
@@ -236,7 +266,8 @@ class Scoreboard {
   void plan_reset(double time) { resets_.push_back(time); }
 
   // Host actions as they happen
-  void commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna = kAntennaA);
+  void commit(int channel, double time, uint16_t epoch, bool abort, bool was_off, int antenna = kAntennaA,
+              const ChannelSettings* settings = nullptr);
   void reset();
 
   // Mark bursts whose outcome a disturbance makes uncertain
@@ -251,6 +282,9 @@ class Scoreboard {
   // The ANTENNA setting of the epoch that a record carries
   int antenna_of(int channel, uint16_t epoch) const;
 
+  // The settings of the epoch that a record carries, null if none is known
+  const ChannelSettings* settings_of(int channel, uint16_t epoch) const;
+
   void observe(const Record& record, double now);
   void finish(double now, bool final_stage);
 
@@ -263,6 +297,8 @@ class Scoreboard {
   int aborted() const { return aborted_; }
   int spurious() const { return spurious_; }
   int missed() const { return missed_; }
+  int aided_records() const { return aided_records_; }
+  int failed_bursts() const { return failed_bursts_; }
   int combined_checked() const { return combined_checked_; }
   int combined_absent() const { return combined_absent_; }
   int shares_checked() const { return shares_checked_; }
@@ -287,6 +323,8 @@ class Scoreboard {
   const ChannelAction* abort_before_sync(int channel, const ExpectedBurst& burst) const;
   void check_decoded(const Record& record, ExpectedBurst& burst, bool strict, const ChannelAction* rest);
   void check_antenna_fields(const Record& record, const ExpectedBurst& burst, const std::function<void(const std::string&)>& fail);
+  void check_aided(const Record& record, const ExpectedBurst* burst, const std::function<void(const std::string&)>& fail);
+  ExpectedBurst* failing_burst(int channel, double now);
   std::string esn0_problem(const Record& record, double truth_db) const;
   double other_signals(const ExpectedBurst& burst, int antenna) const;
   double true_esn0_db(const ExpectedBurst& burst, int antenna);
@@ -318,6 +356,8 @@ class Scoreboard {
   int aborted_ = 0;
   int spurious_ = 0;
   int missed_ = 0;
+  int aided_records_ = 0;
+  int failed_bursts_ = 0;
   int combined_checked_ = 0;
   int combined_absent_ = 0;
   int shares_checked_ = 0;

@@ -14,6 +14,7 @@
 #include <map>
 #include <memory>
 #include <set>
+#include <sstream>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -24,6 +25,7 @@
 #include "wr_bfm.h"
 #include "wr_burst.h"
 #include "wr_model.h"
+#include "wr_node_model.h"
 
 namespace {
 
@@ -114,13 +116,18 @@ struct SettingsChange {
       if (name == "lock") settings.lock_windows = integer;
       if (name == "antenna") settings.antenna = integer;
       if (name == "span") settings.combine_span = integer;
+      if (name == "aid") settings.aid_enable = integer != 0;
+      if (name == "aid_range") settings.aid_range = integer;
+      if (name == "aid_threshold") settings.aid_threshold = static_cast<int>(std::lround(value * 256.0));
+      if (name == "aid_freq") settings.aid_frequency = wr::nco_word(value);
     }
   }
 
   static SettingsChange from(const wr::Directive& directive) {
     SettingsChange change;
     for (const char* key : {"enable", "rate", "block", "tolerance", "limit", "range", "threshold",
-                            "sync", "kp", "ki", "tgain", "lock", "antenna", "span"})
+                            "sync", "kp", "ki", "tgain", "lock", "antenna", "span", "aid", "aid_range",
+                            "aid_threshold", "aid_freq"})
       if (directive.has(key)) change.fields[key] = directive.number(key, 0.0);
     return change;
   }
@@ -193,6 +200,19 @@ class Env {
   void complete_move(int ring);
   void axi_error(int ring, bool start, uint8_t response);
   void register_test();
+
+  // Node memory
+  void learn(const wr::Record& record, uint64_t slot);
+  wr::NodeReading read_entry(int node, const std::string& what);
+  void node_check(const std::vector<int>& nodes, const std::map<int, std::string>& expected);
+  void node_load(int channel, int node, const std::string& expected);
+  void node_write(int node, const wr::NodeValue& value);
+  void node_ctrl(int update, bool clear);
+  void set_max_age(uint32_t value);
+  void node_race(int node, const wr::NodeValue& value);
+  void node_summary();
+  void plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& burst);
+  void plan_aid_all();
 
   // Antenna B's stream, B_ENABLE and the pairing checks
   void set_b_enable(bool enable);
@@ -272,6 +292,14 @@ class Env {
   wr::Scoreboard scoreboard_;
   wr::Timebase timebase_;
   wr::Rng plan_rng_{1};
+  wr::NodeMemory nodes_;
+  uint32_t max_age_ = 0;
+  bool window_after_reset_ = false;
+  bool aid_all_ = false;
+  int aid_all_range_ = 16;
+  std::map<uint64_t, double> header_air_;
+  int node_reads_ = 0;
+  int node_loads_ = 0;
 
   uint64_t cycle_ = 0;
   uint8_t reset_level_ = 0;
@@ -539,7 +567,7 @@ wr::ApbResult Env::apb(bool write, uint16_t address, uint32_t data, uint8_t stro
       break;
     }
   }
-  const uint64_t allowed = wr::register_is_status(address) ? 6 : 0;
+  const uint64_t allowed = wr::register_wait_limit(address, write);
   if (done && result.wait_states > 0) cover("apb_wait_states");
   if (done && result.wait_states > allowed)
     fail("APB access to 0x%04x took %" PRIu64 " wait states, at most %" PRIu64 " allowed",
@@ -586,7 +614,8 @@ void Env::release_reset(bool first) {
   reset_level_ = 1;
   wr::ApbResult id;
   bool done = false;
-  apb_.push({false, WR_ID, 0, 0, &id, &done});
+  const bool window = window_after_reset_ && !first;
+  apb_.push({false, static_cast<uint16_t>(window ? WR_NODE_FREQ : WR_ID), 0, 0, &id, &done});
   const uint64_t index = generator_.sample_index();
   tick();
   const uint64_t first_cycle = cycle_;
@@ -601,8 +630,21 @@ void Env::release_reset(bool first) {
     fail("no transfer on antenna B's stream in the first cycle after reset (accepted at %" PRIu64 ", expected %" PRIu64 ")",
          source_b_.accept_cycle(index_b), first_cycle);
   if (b_live && source_b_.accept_cycle(index_b) == first_cycle) cover("stream_b_first_cycle_after_reset");
-  if (done && id.done_cycle == first_cycle + 1) cover("apb_first_cycle_after_reset");
-  if (!done || id.error || id.data != WR_ID_VALUE || id.done_cycle != first_cycle + 1)
+  if (window) {
+    // The window read waits on the memory, and every entry is invalid after the reset
+    nodes_.reset(air());
+    if (done && id.done_cycle <= first_cycle + 1 + wr::register_wait_limit(WR_NODE_FREQ, false))
+      cover("node_window_first_cycle_after_reset");
+    if (!done || id.error || id.data != 0 || id.done_cycle > first_cycle + 1 + wr::register_wait_limit(WR_NODE_FREQ, false))
+      fail("APB read of NODE_FREQ in the first cycle after reset: data 0x%08x, error %d, done at %" PRIu64
+           ", expected 0 by %" PRIu64,
+           id.data, id.error ? 1 : 0, id.done_cycle, first_cycle + 1 + wr::register_wait_limit(WR_NODE_FREQ, false));
+    const uint32_t time = read(WR_NODE_TIME);
+    if (time != 0) fail("NODE_TIME reads 0x%08x after a window read in the first cycle after reset, expected 0", time);
+  } else if (done && id.done_cycle == first_cycle + 1) {
+    cover("apb_first_cycle_after_reset");
+  }
+  if (!window && (!done || id.error || id.data != WR_ID_VALUE || id.done_cycle != first_cycle + 1))
     fail("APB read of ID in the first cycle after reset: data 0x%08x, error %d, done at %" PRIu64
                  ", expected 0x%08x at %" PRIu64,
                  id.data, id.error ? 1 : 0, id.done_cycle, WR_ID_VALUE, first_cycle + 1);
@@ -646,10 +688,10 @@ void Env::configure() {
   uint32_t mask = 0;
   for (int channel : configured_) {
     settings_[channel] = initial_[channel];
-    write(shadow_register(channel, WR_CHAN_CFG), settings_[channel].cfg_word());
-    write(shadow_register(channel, WR_CHAN_SEARCH), settings_[channel].search_word());
-    write(shadow_register(channel, WR_CHAN_SYNC), settings_[channel].sync());
-    write(shadow_register(channel, WR_CHAN_LOOP), settings_[channel].loop_word());
+    uint32_t words[wr::kSettingsWords];
+    wr::settings_words(settings_[channel], words);
+    for (int word = 0; word < wr::kSettingsWords; ++word)
+      write(shadow_register(channel, wr::kShadowOffsets[word]), words[word]);
     mask |= 1u << channel;
   }
   if (mask == 0) return;
@@ -657,7 +699,7 @@ void Env::configure() {
   write(WR_COMMIT, 0);
   ++epoch_;
   for (int channel : configured_) {
-    scoreboard_.commit(channel, air(), epoch_, false, true, settings_[channel].antenna);
+    scoreboard_.commit(channel, air(), epoch_, false, true, settings_[channel].antenna, &settings_[channel]);
     active_enable_[channel] = settings_[channel].enable;
   }
   if ((read(WR_EPOCH) & 0xFFFF) != epoch_) fail("EPOCH is not %u after the first commit", epoch_);
@@ -673,6 +715,9 @@ void Env::configure() {
                    channel, state, expected_state, epoch_);
     if (read(status_register(channel, WR_CHAN_ACTIVE_CFG)) != settings_[channel].cfg_word())
       fail("channel %d: ACTIVE_CFG differs from the committed CFG", channel);
+    if (read(status_register(channel, WR_CHAN_ACTIVE_AID)) != settings_[channel].aid_word() ||
+        read(status_register(channel, WR_CHAN_ACTIVE_AID_FREQ)) != settings_[channel].aid_freq())
+      fail("channel %d: ACTIVE_AID or ACTIVE_AID_FREQ differs from the committed words", channel);
   }
 }
 
@@ -684,11 +729,11 @@ void Env::commit(const std::vector<int>& channels, bool abort, const SettingsCha
     const bool pending = (read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_PENDING) != 0;
     wr::ChannelSettings updated = settings_[channel];
     change.apply(updated);
-    const uint32_t words[4] = {updated.cfg_word(), updated.search_word(), updated.sync(), updated.loop_word()};
-    const uint16_t offsets[4] = {WR_CHAN_CFG, WR_CHAN_SEARCH, WR_CHAN_SYNC, WR_CHAN_LOOP};
+    uint32_t words[wr::kSettingsWords];
+    wr::settings_words(updated, words);
     bool refused = false;
-    for (int word = 0; word < 4; ++word) {
-      const wr::ApbResult result = apb(true, shadow_register(channel, offsets[word]), words[word]);
+    for (int word = 0; word < wr::kSettingsWords; ++word) {
+      const wr::ApbResult result = apb(true, shadow_register(channel, wr::kShadowOffsets[word]), words[word]);
       refused = refused || result.error;
       if (result.error) cover("shadow_write_refused");
       if (result.error && !pending)
@@ -704,7 +749,8 @@ void Env::commit(const std::vector<int>& channels, bool abort, const SettingsCha
   ++epoch_;
   bench_.progress("%s of channels 0x%08x at %.6f s, epoch %u", abort ? "abort" : "commit", mask, air(), epoch_);
   for (int channel : channels) {
-    scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel], settings_[channel].antenna);
+    scoreboard_.commit(channel, air(), epoch_, abort, !active_enable_[channel], settings_[channel].antenna,
+                       &settings_[channel]);
     active_enable_[channel] = settings_[channel].enable;
   }
   const uint32_t epoch = read(WR_EPOCH) & 0xFFFF;
@@ -755,12 +801,12 @@ void Env::commit_watch(const std::vector<int>& channels, const SettingsChange& c
           fail("channel %d: searching channel adopted %.3f ms after COMMIT, expected 512 frames (%.3f ms)",
                        channel, latency * 1e3, wr::kAdoptSeconds * 1e3);
         const wr::ChannelSettings& expected = settings_[channel];
-        const uint32_t active[4] = {read(status_register(channel, WR_CHAN_ACTIVE_CFG)),
-                                    read(status_register(channel, WR_CHAN_ACTIVE_SEARCH)),
-                                    read(status_register(channel, WR_CHAN_ACTIVE_SYNC)),
-                                    read(status_register(channel, WR_CHAN_ACTIVE_LOOP))};
-        const uint32_t wanted[4] = {expected.cfg_word(), expected.search_word(), expected.sync(), expected.loop_word()};
-        for (int word = 0; word < 4; ++word)
+        uint32_t active[wr::kSettingsWords];
+        uint32_t wanted[wr::kSettingsWords];
+        wr::settings_words(expected, wanted);
+        for (int word = 0; word < wr::kSettingsWords; ++word)
+          active[word] = read(status_register(channel, wr::kActiveOffsets[word]));
+        for (int word = 0; word < wr::kSettingsWords; ++word)
           if (active[word] != wanted[word])
             fail("channel %d: active word %d is 0x%08x after adoption, expected 0x%08x", channel, word,
                          active[word], wanted[word]);
@@ -914,13 +960,12 @@ void Env::step_state_actions() {
                action.line, channel, frames);
         if (epoch == epoch_) {
           const wr::ChannelSettings& expected = settings_[channel];
-          const uint32_t active[4] = {read(status_register(channel, WR_CHAN_ACTIVE_CFG)),
-                                      read(status_register(channel, WR_CHAN_ACTIVE_SEARCH)),
-                                      read(status_register(channel, WR_CHAN_ACTIVE_SYNC)),
-                                      read(status_register(channel, WR_CHAN_ACTIVE_LOOP))};
-          const uint32_t wanted[4] = {expected.cfg_word(), expected.search_word(), expected.sync(),
-                                      expected.loop_word()};
-          for (int word = 0; word < 4; ++word)
+          uint32_t active[wr::kSettingsWords];
+          uint32_t wanted[wr::kSettingsWords];
+          wr::settings_words(expected, wanted);
+          for (int word = 0; word < wr::kSettingsWords; ++word)
+            active[word] = read(status_register(channel, wr::kActiveOffsets[word]));
+          for (int word = 0; word < wr::kSettingsWords; ++word)
             if (active[word] != wanted[word])
               fail("line %d: channel %d: active word %d is 0x%08x after adoption, expected 0x%08x", action.line,
                    channel, word, active[word], wanted[word]);
@@ -1086,8 +1131,11 @@ void Env::mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts) 
   scoreboard_.finish(air(), false);
   hold_reset(cycles);
   scoreboard_.reset();
+  nodes_.reset(air());
+  max_age_ = 0;
   epoch_ = 0;
   header_done_.clear();
+  header_air_.clear();
   header_written_.clear();
   header_responded_.clear();
   filled_.clear();
@@ -1516,6 +1564,226 @@ void Env::register_test() {
   disable.fields["enable"] = 0;
   commit_watch({3}, disable);
   bench_.progress("register test done");
+}
+
+
+// Node memory
+
+// Each DECODED record wrote its entry between the record's handshake and the response to its
+// header. The handshake can come well before, so the update is placed anywhere in a span that
+// ends at the response.
+constexpr double kUpdateLead = 0.02;
+
+void Env::learn(const wr::Record& record, uint64_t slot) {
+  if (record.status() != WR_RS_DECODED) return;
+  auto found = header_air_.find(slot);
+  const double done = found == header_air_.end() ? air() : found->second;
+  wr::NodeValue value;
+  value.valid = true;
+  value.frequency = record.frequency();
+  value.time = wr::node_time(record.stamp());
+  value.source = format("record of channel %d seq %u", record.channel(), record.sequence());
+  nodes_.update(done - kUpdateLead, done + 1.0e-6, record.node(), value);
+  cover("node_update_from_record");
+}
+
+// A window read: NODE_INDEX, then NODE_FREQ, which captures the entry, then NODE_TIME
+wr::NodeReading Env::read_entry(int node, const std::string& what) {
+  host_service();
+  write(WR_NODE_INDEX, static_cast<uint32_t>(node));
+  const wr::ApbResult frequency = apb(false, WR_NODE_FREQ);
+  const uint64_t capture = frequency.done_cycle;
+  const double when = air();
+  const uint32_t time = read(WR_NODE_TIME);
+  if (frequency.error) fail("read of NODE_FREQ returned PSLVERR");
+  wr::NodeReading reading;
+  reading.frequency = frequency.data;
+  reading.has_time = true;
+  reading.time = time & wr::kNodeTimeMask;
+  reading.valid = (time & WR_NODE_TIME_VALID) != 0;
+  reading.has_fresh = true;
+  reading.fresh = (time & WR_NODE_TIME_FRESH) != 0;
+  reading.max_age = max_age_;
+  const double now = timebase_.value(capture);
+  const double unit = static_cast<double>(1ULL << WR_NODE_TIME_LSB);
+  reading.now = wr::node_time(static_cast<uint64_t>(now));
+  reading.now_settled = std::fmod(now, unit) > 1000.0 && std::fmod(now, unit) < unit - 1000.0;
+  if (time & ~(WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | wr::kNodeTimeMask))
+    fail("NODE_TIME reads 0x%08x, with bits outside its fields", time);
+  nodes_.defer(node, when, reading, what);
+  ++node_reads_;
+  return reading;
+}
+
+// Read entries back and compare them with the model at the end of the run. A case can also
+// name the outcome it needs (valid, invalid, fresh or stale), which is checked at once.
+void Env::node_check(const std::vector<int>& nodes, const std::map<int, std::string>& expected) {
+  int valid = 0;
+  for (int node : nodes) {
+    const wr::NodeReading reading = read_entry(node, format("window read of node %d at %.6f s", node, air()));
+    if (reading.valid) ++valid;
+    auto wanted = expected.find(node);
+    if (wanted == expected.end()) continue;
+    const std::string& state = wanted->second;
+    const bool matches = state == "valid"     ? reading.valid
+                         : state == "invalid" ? !reading.valid
+                         : state == "fresh"   ? reading.valid && reading.fresh
+                                              : reading.valid && !reading.fresh;
+    if (!matches)
+      fail("node %d at %.6f s reads %s, the case needs it %s", node, air(), reading.describe().c_str(), state.c_str());
+  }
+  cover("node_window_read", nodes.size());
+  bench_.progress("node memory read back at %.6f s: %zu entries, %d valid", air(), nodes.size(), valid);
+}
+
+// NODE_LOAD copies an entry into a channel's shadow AID and AID_FREQ, or is refused while the channel is pending
+void Env::node_load(int channel, int node, const std::string& expected) {
+  host_service();
+  const bool pending = (read(status_register(channel, WR_CHAN_STATE)) & WR_STATE_PENDING) != 0;
+  const uint32_t aid_before = read(shadow_register(channel, WR_CHAN_AID));
+  const uint32_t freq_before = read(shadow_register(channel, WR_CHAN_AID_FREQ));
+  const uint32_t status_before = read(WR_NODE_STATUS);
+  const uint32_t command = (static_cast<uint32_t>(node) << WR_NODE_LOAD_NODE_SHIFT) |
+                           (static_cast<uint32_t>(channel) << WR_NODE_LOAD_CHANNEL_SHIFT);
+  const wr::ApbResult result = apb(true, WR_NODE_LOAD, command);
+  const uint64_t done = result.done_cycle;
+  const double when = air();
+  const uint32_t aid = read(shadow_register(channel, WR_CHAN_AID));
+  const uint32_t frequency = read(shadow_register(channel, WR_CHAN_AID_FREQ));
+  const uint32_t status = read(WR_NODE_STATUS);
+  ++node_loads_;
+  std::string outcome;
+  if (result.error) {
+    outcome = "refused";
+    cover("node_load_refused");
+    if (!pending) fail("channel %d: NODE_LOAD of node %d returned PSLVERR although STATE showed no pending commit",
+                       channel, node);
+    if (aid != aid_before || frequency != freq_before || status != status_before)
+      fail("channel %d: refused NODE_LOAD changed AID 0x%08x to 0x%08x, AID_FREQ 0x%08x to 0x%08x or NODE_STATUS "
+           "0x%x to 0x%x",
+           channel, aid_before, aid, freq_before, frequency, status_before, status);
+  } else {
+    if (pending) note(format("channel %d adopted between its STATE read and NODE_LOAD", channel));
+    const bool valid = (status & WR_NODE_STATUS_VALID) != 0;
+    const bool fresh = (status & WR_NODE_STATUS_FRESH) != 0;
+    outcome = fresh ? "fresh" : valid ? "stale" : "invalid";
+    cover("node_load_" + outcome);
+    if (status & ~(WR_NODE_STATUS_VALID | WR_NODE_STATUS_FRESH)) fail("NODE_STATUS 0x%08x has bits outside its fields", status);
+    if (fresh && !valid) fail("NODE_STATUS 0x%x: FRESH without VALID", status);
+    if (((aid & WR_AID_ENABLE) != 0) != fresh)
+      fail("channel %d: AID 0x%08x after NODE_LOAD with NODE_STATUS 0x%x, AID_ENABLE must follow FRESH", channel, aid,
+           status);
+    if ((aid & ~WR_AID_ENABLE) != (aid_before & ~WR_AID_ENABLE))
+      fail("channel %d: NODE_LOAD changed AID_RANGE or AID_THRESHOLD (AID 0x%08x, was 0x%08x)", channel, aid,
+           aid_before);
+    if (!valid && frequency != freq_before)
+      fail("channel %d: NODE_LOAD of an invalid entry changed AID_FREQ from 0x%08x to 0x%08x", channel, freq_before,
+           frequency);
+    wr::NodeReading reading;
+    reading.valid = valid;
+    reading.frequency = valid ? frequency : 0;
+    reading.has_fresh = true;
+    reading.fresh = fresh;
+    reading.max_age = max_age_;
+    const double now = timebase_.value(done);
+    const double unit = static_cast<double>(1ULL << WR_NODE_TIME_LSB);
+    reading.now = wr::node_time(static_cast<uint64_t>(now));
+    reading.now_settled = std::fmod(now, unit) > 1000.0 && std::fmod(now, unit) < unit - 1000.0;
+    nodes_.defer(node, when, reading, format("NODE_LOAD of node %d to channel %d at %.6f s", node, channel, when));
+    settings_[channel].set_aid_word(aid);
+    settings_[channel].aid_frequency = frequency;
+  }
+  bench_.progress("NODE_LOAD of node %d to channel %d at %.6f s: %s, AID 0x%08x, AID_FREQ %.2f Hz", node, channel,
+                  when, outcome.c_str(), aid, wr::nco_hz(frequency));
+  if (!expected.empty() && expected != outcome)
+    fail("NODE_LOAD of node %d to channel %d at %.6f s was %s, the case needs it %s", node, channel, when,
+         outcome.c_str(), expected.c_str());
+}
+
+// Holding registers, then NODE_WRITE, which stores them in one cycle
+void Env::node_write(int node, const wr::NodeValue& value) {
+  host_service();
+  write(WR_NODE_FREQ, value.frequency);
+  write(WR_NODE_TIME, (value.valid ? WR_NODE_TIME_VALID : 0u) | (value.time & wr::kNodeTimeMask));
+  const wr::ApbResult result = apb(true, WR_NODE_WRITE, static_cast<uint32_t>(node));
+  if (result.error) fail("write of NODE_WRITE returned PSLVERR");
+  wr::NodeValue stored = value;
+  if (!stored.valid) stored = wr::NodeValue{};
+  stored.source = format("NODE_WRITE at %.6f s", air());
+  nodes_.write(air(), node, stored);
+  cover(value.valid ? "node_write_valid" : "node_write_invalid");
+  bench_.progress("NODE_WRITE of node %d at %.6f s: %s", node, air(), stored.describe().c_str());
+}
+
+void Env::node_ctrl(int update, bool clear) {
+  host_service();
+  const uint32_t old = read(WR_NODE_CTRL);
+  const bool enable = update < 0 ? (old & WR_NODE_CTRL_UPDATE) != 0 : update != 0;
+  write(WR_NODE_CTRL, (enable ? WR_NODE_CTRL_UPDATE : 0u) | (clear ? WR_NODE_CTRL_CLEAR : 0u));
+  if (clear) nodes_.clear(air());
+  if (update >= 0) nodes_.set_update_enable(air(), enable);
+  const uint32_t back = read(WR_NODE_CTRL);
+  if (back != (enable ? WR_NODE_CTRL_UPDATE : 0u)) fail("NODE_CTRL reads 0x%08x after a write of UPDATE %d", back, enable);
+  if (clear) cover("node_clear");
+  if (update == 0) cover("node_update_off");
+  bench_.progress("NODE_CTRL at %.6f s: UPDATE %d%s", air(), enable ? 1 : 0, clear ? ", CLEAR" : "");
+}
+
+void Env::set_max_age(uint32_t value) {
+  write(WR_MAX_AGE, value);
+  max_age_ = value & wr::kMaxAgeMask;
+  if (read(WR_MAX_AGE) != max_age_) fail("MAX_AGE does not read back 0x%06x", max_age_);
+  bench_.progress("MAX_AGE %u at %.6f s", max_age_, air());
+}
+
+// A host write and a two-word read of the entry that the next DECODED record of the node updates
+void Env::node_race(int node, const wr::NodeValue& value) {
+  host_service();
+  write(WR_NODE_FREQ, value.frequency);
+  write(WR_NODE_TIME, WR_NODE_TIME_VALID | (value.time & wr::kNodeTimeMask));
+  const wr::NodeReading before = read_entry(node, format("race read of node %d before its update", node));
+  const int updates = nodes_.updates(node);
+  const uint64_t limit = cycle_ + static_cast<uint64_t>(0.6 * wr::kClockHz);
+  bool updated = false;
+  while (bench_.running() && cycle_ < limit && !updated) {
+    idle(2000);
+    host_service();
+    updated = nodes_.updates(node) > updates;
+  }
+  if (!updated) {
+    fail("node %d: no DECODED record within 0.6 s for the race with its update", node);
+    return;
+  }
+
+  // NODE_TIME still gives the entry as captured before the update
+  const uint32_t time = read(WR_NODE_TIME);
+  const uint32_t captured = (before.valid ? WR_NODE_TIME_VALID : 0u) | (before.fresh ? WR_NODE_TIME_FRESH : 0u) | before.time;
+  if (time != captured)
+    fail("node %d: NODE_TIME 0x%08x after an update between the reads, expected the capture 0x%08x", node, time, captured);
+  cover("node_read_across_update");
+  read_entry(node, format("race read of node %d after its update", node));
+
+  // NODE_WRITE after the update overwrites the whole entry with the holding registers
+  const wr::ApbResult result = apb(true, WR_NODE_WRITE, static_cast<uint32_t>(node));
+  if (result.error) fail("write of NODE_WRITE returned PSLVERR");
+  wr::NodeValue stored = value;
+  stored.valid = true;
+  stored.source = format("NODE_WRITE at %.6f s after an update", air());
+  nodes_.write(air(), node, stored);
+  const wr::NodeReading after = read_entry(node, format("race read of node %d after NODE_WRITE", node));
+  if (!after.valid || after.frequency != value.frequency || after.time != (value.time & wr::kNodeTimeMask))
+    fail("node %d: reads %s after NODE_WRITE, expected the holding registers", node, after.describe().c_str());
+  cover("node_write_after_update");
+  bench_.progress("node %d: read across its update and NODE_WRITE after it at %.6f s", node, air());
+}
+
+void Env::node_summary() {
+  const int wrong = nodes_.check_deferred([this](const std::string& text) { fail("%s", text.c_str()); });
+  if (node_reads_ + node_loads_ + nodes_.updates() == 0) return;
+  bench_.progress("summary: node memory learned %d DECODED records, %d window reads and %d loads checked against "
+                  "the model, %d differ; %d Aided records, %d bursts sent to fail",
+                  nodes_.updates(), node_reads_, node_loads_, wrong, scoreboard_.aided_records(),
+                  scoreboard_.failed_bursts());
 }
 
 // Global settings under traffic
@@ -2109,6 +2377,7 @@ void Env::check_response(const wr::AxiBurst& burst) {
   if (header_responded_[slot] == 0xF) {
     if (!header_done_.count(slot)) coalesce_record(region_of(burst.address, nullptr), burst.response_cycle);
     header_done_[slot] = burst.response_cycle;
+    header_air_[slot] = air();
     filled_.insert(slot);
   }
 }
@@ -2177,6 +2446,8 @@ void Env::drain(int ring, const Region& region, uint16_t from, uint16_t to, uint
     if (record.in_progress()) cover("record_in_progress");
     if (host.moving) cover("record_drained_at_ring_switch");
     scoreboard_.observe(record, air());
+    learn(record, slot);
+    header_air_.erase(slot);
     if (exact_ && record.status() != WR_RS_DECODED && record.status() != WR_RS_ABORTED)
       fail("%s record in a case that allows only decoded ones: %s", wr::status_name(record.status()),
            record.describe().c_str());
@@ -2418,6 +2689,7 @@ bool Env::plan() {
         generator_.add_burst(burst);
         generator_b_.add_burst(burst);
         scoreboard_.add_burst(generator_.bursts().back(), initial_[channel].enable && receivable(channel, burst));
+        plan_node_burst(directive, burst);
       } else if (name == "train") {
         const double first = directive.number("first", 0.05);
         const double stagger = directive.number("stagger", 0.0);
@@ -2542,11 +2814,73 @@ bool Env::plan() {
         }
         bench_.progress("reset planned at %.6f s for %" PRIu64 " cycles", at, cycles);
         const bool busy = directive.integer("busy", 0) != 0;
+        if (directive.integer("window", 0) != 0) window_after_reset_ = true;
         const std::vector<int> aborts = directive.channels("abort");
         for (int channel : aborts) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         scoreboard_.plan_reset(at);
         reset_times_.push_back(at);
         add_event(at, name, false, [this, cycles, busy, aborts] { mid_reset(cycles, busy, aborts); });
+      } else if (name == "aid_all") {
+        aid_all_ = true;
+        aid_all_range_ = static_cast<int>(directive.integer("range", aid_all_range_));
+      } else if (name == "node_ctrl") {
+        const int update = directive.has("update") ? static_cast<int>(directive.integer("update", 1)) : -1;
+        const bool clear = directive.integer("clear", 0) != 0;
+        add_event(directive.number("at", 0.1), name, false, [this, update, clear] { node_ctrl(update, clear); });
+      } else if (name == "max_age") {
+        const auto value = static_cast<uint32_t>(directive.integer("value", 0));
+        add_event(directive.number("at", 0.1), name, false, [this, value] { set_max_age(value); });
+      } else if (name == "node_load") {
+        const int channel = static_cast<int>(directive.integer("channel", 0));
+        const int node = static_cast<int>(directive.integer("node", 0));
+        const std::string expected = directive.text("expect");
+        if (!expected.empty() && expected != "fresh" && expected != "stale" && expected != "invalid" &&
+            expected != "refused") {
+          fail("%s line %d: node_load expect= takes fresh, stale, invalid or refused", file_.path().c_str(),
+               directive.line);
+          return false;
+        }
+        touched.insert(channel);
+        add_event(directive.number("at", 0.1), name, false,
+                  [this, channel, node, expected] { node_load(channel, node, expected); });
+      } else if (name == "node_write" || name == "node_race") {
+        const int node = static_cast<int>(directive.integer("node", 0));
+        wr::NodeValue value;
+        value.valid = directive.integer("valid", 1) != 0;
+        value.frequency = wr::nco_word(directive.number("freq", 0.0));
+        value.time = static_cast<uint32_t>(directive.integer("time", 0)) & wr::kNodeTimeMask;
+        const bool race = name == "node_race";
+        add_event(directive.number("at", 0.1), name, false, [this, node, value, race] {
+          if (race) {
+            node_race(node, value);
+          } else {
+            node_write(node, value);
+          }
+        });
+      } else if (name == "node_check") {
+        std::vector<int> nodes;
+        const std::string list = directive.text("nodes", "all");
+        if (list == "all") {
+          for (int node = 0; node < wr::kNodeEntries; ++node) nodes.push_back(node);
+        } else {
+          std::stringstream stream(list);
+          std::string item;
+          while (std::getline(stream, item, ',')) nodes.push_back(static_cast<int>(std::stoul(item, nullptr, 0)));
+        }
+        std::map<int, std::string> expected;
+        std::stringstream stream(directive.text("expect"));
+        std::string item;
+        while (std::getline(stream, item, ',')) {
+          const size_t colon = item.find(':');
+          const std::string state = colon == std::string::npos ? "" : item.substr(colon + 1);
+          if (state != "valid" && state != "invalid" && state != "fresh" && state != "stale") {
+            fail("%s line %d: node_check expect= takes NODE:valid, invalid, fresh or stale", file_.path().c_str(),
+                 directive.line);
+            return false;
+          }
+          expected[static_cast<int>(std::stoul(item.substr(0, colon), nullptr, 0))] = state;
+        }
+        add_event(directive.number("at", 0.1), name, false, [this, nodes, expected] { node_check(nodes, expected); });
       } else if (name == "pps") {
         const bool load = directive.has("load");
         const uint64_t value = directive.integer("load", 0);
@@ -2638,6 +2972,9 @@ bool Env::plan() {
       return false;
     }
 
+  if (tb::plusarg(context_, "aid_all", 0) != 0) aid_all_ = true;
+  if (aid_all_) plan_aid_all();
+
   // A burst near a disturbance has no exact expectation
   scoreboard_.settle(0.12, 0.03);
 
@@ -2666,6 +3003,60 @@ bool Env::plan() {
   bench_.progress("%s: %zu bursts, %zu host events, %.3f s of air", file_.path().c_str(), generator_.bursts().size(),
                   events_.size(), end_time_);
   return true;
+}
+
+
+// Burst keys of the node memory cases: aided= for the Aided flag that its record must carry,
+// fails=1 for a burst with exactly one NO_TIMING or NO_SYNC record, and dropped=1 for a
+// burst whose DECODED record a full ring drops while the memory still learns it
+void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& burst) {
+  wr::ExpectedBurst* expected = nullptr;
+  for (wr::ExpectedBurst& candidate : scoreboard_.bursts(burst.channel))
+    if (candidate.spec.start == burst.start) expected = &candidate;
+  if (!expected) return;
+  if (directive.has("aided")) expected->aided = static_cast<int>(directive.integer("aided", 0));
+  expected->fails = directive.integer("fails", 0) != 0;
+  expected->dropped = directive.integer("dropped", 0) != 0;
+  if (!expected->dropped) return;
+
+  // The update is due once the frame is decoded; its stamp is known only once the sync word is in
+  const int channel = burst.channel;
+  const double start = burst.start;
+  const double end = wr::BurstGenerator::end_time(burst);
+  add_event(end + 0.03, "dropped_update", false, [this, channel, start, end] {
+    for (const wr::ExpectedBurst& candidate : scoreboard_.bursts(channel)) {
+      if (candidate.spec.start != start) continue;
+      const double stamp = scoreboard_.stamp_of(candidate.stamp_sample);
+      const double unit = static_cast<double>(1ULL << WR_NODE_TIME_LSB);
+      wr::NodeValue value;
+      value.valid = true;
+      value.frequency = wr::nco_word(wr::BurstGenerator::carrier_at(candidate.spec, candidate.end));
+      value.tolerance_hz = 2.0 + 0.01 * wr::symbol_rate(candidate.spec.rate);
+      value.time = wr::node_time(static_cast<uint64_t>(stamp));
+      value.time_slack = std::fmod(stamp, unit) < 1.0e6 || std::fmod(stamp, unit) > unit - 1.0e6 ? 1 : 0;
+      value.source = format("burst on channel %d at %.6f s, its record dropped", channel, start);
+      nodes_.update(end - 0.01, end + 0.03, candidate.spec.frame.node, value);
+      cover("node_update_dropped_record");
+    }
+  });
+}
+
+// Aiding on every configured channel, with AID_FREQ at the carrier of the channel's first burst
+void Env::plan_aid_all() {
+  int channels = 0;
+  for (int channel : configured_) {
+    wr::ChannelSettings& settings = initial_[channel];
+    settings.aid_enable = true;
+    settings.aid_range = aid_all_range_;
+    settings.aid_threshold = wr::antenna_acts_as(settings.antenna) == wr::kAntennaCombined
+                                 ? static_cast<int>(WR_AID_THRESHOLD_COMBINED)
+                                 : static_cast<int>(WR_AID_THRESHOLD_SINGLE);
+    const auto& bursts = scoreboard_.bursts(channel);
+    settings.aid_frequency = bursts.empty() ? 0u : wr::nco_word(bursts.front().spec.carrier_hz);
+    ++channels;
+  }
+  bench_.progress("aiding on %d channels, AID_RANGE %d, AID_FREQ at each channel's first carrier", channels,
+                  aid_all_range_);
 }
 
 // Run
@@ -2726,6 +3117,7 @@ void Env::final_checks() {
     if (read(ring_register(ring, WR_RING_STATUS)) & WR_RING_STATUS_HALTED) fail("ring %d halted at the end", ring);
   }
   scoreboard_.finish(air(), true);
+  node_summary();
   pairing_summary();
   antenna_summary();
 

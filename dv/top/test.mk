@@ -6,7 +6,7 @@
 # full-size runs. Time limits allow 0.1 million cycles a second.
 
 TOP_CPP := dv/top/tb_top.cpp dv/top/case_file.cpp dv/common/wr_air.cpp dv/common/wr_burst.cpp \
-           dv/common/wr_bfm.cpp dv/common/wr_model.cpp
+           dv/common/wr_bfm.cpp dv/common/wr_model.cpp dv/common/wr_node_model.cpp
 
 # The default simulator runs the whole chain with every checker bound at about
 # 10,000 cycles a second, thirty times slower than Verilator, so these runs use
