@@ -46,6 +46,10 @@ module tb_regs
     input  logic [          2:0] status_rate,
     input  logic [          1:0] status_antenna,
     input  logic [          2:0] status_combine_span,
+    input  logic                 status_aid_enable,
+    input  logic [AID_RANGE_W-1:0] status_aid_range,
+    input  logic [         15:0] status_aid_threshold,
+    input  logic [    NCO_W-1:0] status_aid_frequency,
 
     // Rings
     output logic [NUM_RINGS*64-1:0] ring_base,
@@ -85,7 +89,10 @@ module tb_regs
     input  logic        b_slip,
     input  logic        b_lost,
     input  logic        b_paired,
-    input  logic        preset_counters
+    input  logic        preset_counters,
+
+    // Node memory settings
+    output logic node_update_enable
 );
 
   // Counter value that a preset loads, three counts below saturation
@@ -134,6 +141,10 @@ module tb_regs
     host.status_cfg.rate = status_rate;
     host.status_cfg.antenna = status_antenna;
     host.status_cfg.combine_span = status_combine_span;
+    host.status_cfg.aid_enable = status_aid_enable;
+    host.status_cfg.aid_range = status_aid_range;
+    host.status_cfg.aid_threshold = status_aid_threshold;
+    host.status_cfg.aid_frequency = status_aid_frequency;
   end
 
   always_comb begin
@@ -215,6 +226,8 @@ module tb_regs
       .irq_records     (irq_records),
       .irq_events      (irq_events)
   );
+
+  assign node_update_enable = node_host.update_enable;
 
   // Node memory with no block updates
   assign node_updates.valid = 1'b0;

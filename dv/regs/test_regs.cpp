@@ -42,6 +42,10 @@ class RegsTest {
       readback();
     } else if (scenario_ == "regs_power_log2") {
       power_log2_values();
+    } else if (scenario_ == "regs_node") {
+      node_registers();
+    } else if (scenario_ == "regs_node_load") {
+      node_load();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -52,6 +56,12 @@ class RegsTest {
  private:
   // Search word of a channel's active settings, as the status answer gives it
   static uint32_t active_search(unsigned channel) { return ((0x0100u + channel) << 16) | (channel * 31u); }
+
+  // Active AID words, as the status answer gives them
+  static uint32_t active_aid_frequency(unsigned channel) { return 0xF0000000u | (channel * 0x01010101u & 0x0FFFFFFFu); }
+  static uint32_t active_aid(unsigned channel) {
+    return ((0x0E00u + channel) << WR_AID_THRESHOLD_SHIFT) | ((channel % 64) << WR_AID_RANGE_SHIFT) | (channel & 1);
+  }
 
   // Clock once, answering channel status requests after a short delay
   void cycle() {
@@ -68,6 +78,10 @@ class RegsTest {
         dut_->status_rate = channel % 6;
         dut_->status_antenna = antenna_fields_ ? channel % 4 : 0;
         dut_->status_combine_span = antenna_fields_ ? channel % 8 : 0;
+        dut_->status_aid_enable = channel & 1;
+        dut_->status_aid_range = channel % 64;
+        dut_->status_aid_threshold = 0x0E00u + channel;
+        dut_->status_aid_frequency = active_aid_frequency(channel);
       }
     } else {
       dut_->status_valid = 0;
@@ -110,6 +124,10 @@ class RegsTest {
     dut_->status_rate = 0;
     dut_->status_antenna = 0;
     dut_->status_combine_span = 0;
+    dut_->status_aid_enable = 0;
+    dut_->status_aid_range = 0;
+    dut_->status_aid_threshold = 0;
+    dut_->status_aid_frequency = 0;
     dut_->ring_producer = 0;
     for (int word = 0; word < 4; ++word) {
       dut_->ring_drops[word] = 0;
@@ -253,6 +271,226 @@ class RegsTest {
     }
     expect_read(WR_CHAN_STATUS(4) + WR_CHAN_ACTIVE_SYNC, 0xC0DE0004u, "ACTIVE_SYNC");
     expect_read(WR_CHAN_STATUS(3) + WR_CHAN_ACTIVE_CFG, 3u << 1, "ACTIVE_CFG rate");
+  }
+
+
+  // Reset values, access types and wait states of the node registers, the AID words of the
+  // shadow bank and the status block
+  void node_registers() {
+    bench_.progress("node registers after reset");
+    const struct {
+      uint32_t address;
+      uint32_t reset;
+      const char* name;
+    } resets[] = {{WR_NODE_CTRL, WR_NODE_CTRL_RESET, "NODE_CTRL"}, {WR_MAX_AGE, 0, "MAX_AGE"},
+                  {WR_NODE_LOAD, 0, "NODE_LOAD"},   {WR_NODE_STATUS, 0, "NODE_STATUS"},
+                  {WR_NODE_INDEX, 0, "NODE_INDEX"}, {WR_NODE_FREQ, 0, "NODE_FREQ"},
+                  {WR_NODE_TIME, 0, "NODE_TIME"},   {WR_NODE_WRITE, 0, "NODE_WRITE"}};
+    for (const auto& reg : resets) {
+      const Access access = transfer(false, reg.address, 0);
+      bench_.expect(access.data, reg.reset, reg.name);
+      bench_.expect(access.error, 0, reg.name);
+      const int limit = reg.address == WR_NODE_FREQ ? 6 : 0;
+      if (access.waits > limit) bench_.error("read of %s took %d wait states, at most %d", reg.name, access.waits, limit);
+    }
+    for (unsigned channel = 0; channel < WR_NUM_CHANNELS; ++channel) {
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_AID, WR_AID_RESET, "AID after reset");
+      expect_read(WR_CHAN_SHADOW(channel) + WR_CHAN_AID_FREQ, WR_AID_FREQ_RESET, "AID_FREQ after reset");
+    }
+
+    bench_.progress("read-write fields");
+    write(WR_NODE_CTRL, 0xFFFFFFFCu);
+    expect_read(WR_NODE_CTRL, 0, "NODE_CTRL with UPDATE clear");
+    bench_.expect(dut_->node_update_enable, 0, "update_enable follows UPDATE");
+    write(WR_NODE_CTRL, 0xFFFFFFFFu);
+    expect_read(WR_NODE_CTRL, WR_NODE_CTRL_UPDATE, "CLEAR reads 0");
+    bench_.expect(dut_->node_update_enable, 1, "update_enable set");
+    write(WR_MAX_AGE, 0xFFFFFFFFu);
+    expect_read(WR_MAX_AGE, WR_MAX_AGE_MASK, "MAX_AGE masked");
+    write(WR_MAX_AGE, 0x00ABCDEFu);
+    expect_read(WR_MAX_AGE, 0x002BCDEFu, "MAX_AGE 23 bits");
+    write(WR_MAX_AGE, 0);
+    write(WR_NODE_INDEX, 0xFFFFFF5Au);
+    expect_read(WR_NODE_INDEX, 0x5Au, "NODE_INDEX masked");
+    write(WR_NODE_STATUS, 0xFFFFFFFFu);
+    expect_read(WR_NODE_STATUS, 0, "NODE_STATUS read-only");
+    write(WR_CHAN_SHADOW(3) + WR_CHAN_AID, 0xFFFFFFFFu);
+    expect_read(WR_CHAN_SHADOW(3) + WR_CHAN_AID, 0xFFFF3F01u, "AID masked");
+    write(WR_CHAN_SHADOW(3) + WR_CHAN_AID_FREQ, 0x89ABCDEFu);
+    expect_read(WR_CHAN_SHADOW(3) + WR_CHAN_AID_FREQ, 0x89ABCDEFu, "AID_FREQ");
+    dut_->shadow_channel = 3;
+    dut_->eval();
+    bench_.expect(dut_->shadow_aid_word, 0xFFFF3F01u, "shadow AID word");
+    bench_.expect(dut_->shadow_aid_freq_word, 0x89ABCDEFu, "shadow AID_FREQ word");
+    write(WR_CHAN_SHADOW(3) + WR_CHAN_AID, WR_AID_RESET);
+    write(WR_CHAN_SHADOW(3) + WR_CHAN_AID_FREQ, 0);
+
+    bench_.progress("window: holding registers, NODE_WRITE and reads");
+    write(WR_NODE_FREQ, 0x12345678u);
+    write(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x00ABCDEFu | WR_NODE_TIME_FRESH);
+    expect_read(WR_NODE_TIME, 0, "NODE_TIME reads the capture, not the holding registers");
+    const Access stored = transfer(true, WR_NODE_WRITE, 0xFFFFFF5Au);
+    bench_.expect(stored.error, 0, "NODE_WRITE");
+    if (stored.waits > 6) bench_.error("NODE_WRITE took %d wait states, at most 6", stored.waits);
+    expect_read(WR_NODE_WRITE, 0, "NODE_WRITE reads 0");
+    expect_read(WR_NODE_TIME, 0, "NODE_TIME before a capture");
+    const Access captured = transfer(false, WR_NODE_FREQ, 0);
+    bench_.expect(captured.data, 0x12345678u, "NODE_FREQ of node 0x5A");
+    if (captured.waits > 6) bench_.error("read of NODE_FREQ took %d wait states, at most 6", captured.waits);
+    if (captured.waits > 0) ++node_waits_;
+    expect_read(WR_NODE_TIME, WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | 0x00ABCDEFu, "NODE_TIME of node 0x5A");
+    expect_read(WR_NODE_FREQ, 0x12345678u, "NODE_FREQ again");
+
+    // Another node is invalid, and reads 0
+    write(WR_NODE_INDEX, 0x5B);
+    expect_read(WR_NODE_FREQ, 0, "NODE_FREQ of an invalid entry");
+    expect_read(WR_NODE_TIME, 0, "NODE_TIME of an invalid entry");
+
+    // An entry written invalid reads as invalid with every field 0
+    write(WR_NODE_FREQ, 0x0BADF00Du);
+    write(WR_NODE_TIME, 0x00000123u);
+    write(WR_NODE_WRITE, 0x5B);
+    expect_read(WR_NODE_FREQ, 0, "NODE_FREQ of an entry written invalid");
+    expect_read(WR_NODE_TIME, 0, "NODE_TIME of an entry written invalid");
+
+    // MAX_AGE against the timebase, which is near 0 units after reset
+    write(WR_NODE_FREQ, 0x00000777u);
+    write(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x00FFFFFEu);
+    write(WR_NODE_WRITE, 0x5C);
+    write(WR_NODE_INDEX, 0x5C);
+    write(WR_MAX_AGE, 1);
+    expect_read(WR_NODE_FREQ, 0x777u, "NODE_FREQ of an old entry");
+    expect_read(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x00FFFFFEu, "NODE_TIME of a stale entry");
+    write(WR_MAX_AGE, 2);
+    read(WR_NODE_FREQ);
+    expect_read(WR_NODE_TIME, WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | 0x00FFFFFEu, "NODE_TIME at MAX_AGE 2");
+    write(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x000010u);
+    write(WR_NODE_WRITE, 0x5C);
+    write(WR_MAX_AGE, WR_MAX_AGE_MASK);
+    read(WR_NODE_FREQ);
+    expect_read(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x000010u, "NODE_TIME of an entry in the future");
+    write(WR_MAX_AGE, 0);
+    read(WR_NODE_FREQ);
+    expect_read(WR_NODE_TIME, WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | 0x000010u, "NODE_TIME with aging off");
+
+    bench_.progress("CLEAR");
+    write(WR_NODE_CTRL, WR_NODE_CTRL_UPDATE | WR_NODE_CTRL_CLEAR);
+    write(WR_NODE_INDEX, 0x5A);
+    expect_read(WR_NODE_FREQ, 0, "NODE_FREQ after CLEAR");
+    expect_read(WR_NODE_TIME, 0, "NODE_TIME after CLEAR");
+    expect_read(WR_NODE_CTRL, WR_NODE_CTRL_UPDATE, "NODE_CTRL after CLEAR");
+
+    bench_.progress("partial strobes");
+    bench_.expect(transfer(true, WR_NODE_WRITE, 0x5A, 0x1).error, 1, "NODE_WRITE with partial strobes");
+    bench_.expect(transfer(true, WR_NODE_LOAD, 0x5A, 0x3).error, 1, "NODE_LOAD with partial strobes");
+    expect_read(WR_NODE_FREQ, 0, "entry unchanged by a refused NODE_WRITE");
+
+    bench_.progress("active AID words in the status block");
+    for (unsigned channel = 0; channel < WR_NUM_CHANNELS; channel += 5) {
+      const Access aid = transfer(false, WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_AID, 0);
+      bench_.expect(aid.data, active_aid(channel), "ACTIVE_AID");
+      if (aid.waits > 6) bench_.error("ACTIVE_AID took %d wait states, at most 6", aid.waits);
+      expect_read(WR_CHAN_STATUS(channel) + WR_CHAN_ACTIVE_AID_FREQ, active_aid_frequency(channel), "ACTIVE_AID_FREQ");
+    }
+    bench_.expect(transfer(false, WR_CHAN_STATUS(4) + 0x1C, 0).error, 1, "unmapped status word");
+    bench_.expect(transfer(false, WR_CHAN_SHADOW(4) + 0x18, 0).error, 1, "unmapped shadow word");
+    bench_.progress("node registers: %d window reads with wait states", node_waits_);
+  }
+
+  // NODE_LOAD from fresh, stale and invalid entries, and its refusal on a locked channel
+  void node_load() {
+    bench_.progress("NODE_LOAD from a fresh entry");
+    write(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002000u);
+    write(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x11111111u);
+    write(WR_NODE_FREQ, 0x01234567u);
+    write(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x000000u);
+    write(WR_NODE_WRITE, 17);
+    const Access fresh = transfer(true, WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 17u);
+    bench_.expect(fresh.error, 0, "NODE_LOAD");
+    if (fresh.waits > 6) bench_.error("NODE_LOAD took %d wait states, at most 6", fresh.waits);
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002001u, "AID after a fresh load");
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x01234567u, "AID_FREQ after a fresh load");
+    expect_read(WR_NODE_STATUS, WR_NODE_STATUS_FRESH | WR_NODE_STATUS_VALID, "NODE_STATUS after a fresh load");
+    expect_read(WR_NODE_LOAD, 0, "NODE_LOAD reads 0");
+
+    bench_.progress("NODE_LOAD from a stale entry");
+    write(WR_NODE_FREQ, 0x07654321u);
+    write(WR_NODE_TIME, WR_NODE_TIME_VALID | 0x000100u);
+    write(WR_NODE_WRITE, 18);
+    write(WR_MAX_AGE, 5);
+    write(WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 18u);
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002000u, "AID after a stale load");
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x07654321u, "AID_FREQ after a stale load");
+    expect_read(WR_NODE_STATUS, WR_NODE_STATUS_VALID, "NODE_STATUS after a stale load");
+
+    bench_.progress("NODE_LOAD from an invalid entry");
+    write(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002001u);
+    write(WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 19u);
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002000u, "AID after an invalid load");
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x07654321u, "AID_FREQ unchanged by an invalid load");
+    expect_read(WR_NODE_STATUS, 0, "NODE_STATUS after an invalid load");
+
+    bench_.progress("NODE_LOAD to a pending channel");
+    write(WR_MAX_AGE, 0);
+    write(WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 17u);
+    write(WR_COMMIT_MASK, 1u << 7);
+    write(WR_COMMIT, 0);
+    cycle();
+    const Access refused = transfer(true, WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 19u);
+    bench_.expect(refused.error, 1, "NODE_LOAD to a pending channel");
+    if (refused.waits > 6) bench_.error("refused NODE_LOAD took %d wait states, at most 6", refused.waits);
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID, 0x0A002001u, "AID unchanged by a refused load");
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x01234567u, "AID_FREQ unchanged by a refused load");
+    expect_read(WR_NODE_STATUS, WR_NODE_STATUS_FRESH | WR_NODE_STATUS_VALID, "NODE_STATUS unchanged by a refused load");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 5).error, 1, "AID_FREQ locked while pending");
+    bench_.expect(transfer(true, WR_CHAN_SHADOW(7) + WR_CHAN_AID, 5).error, 1, "AID locked while pending");
+
+    // Another channel loads while channel 7 is pending
+    write(WR_NODE_LOAD, (8u << WR_NODE_LOAD_CHANNEL_SHIFT) | 18u);
+    expect_read(WR_CHAN_SHADOW(8) + WR_CHAN_AID_FREQ, 0x07654321u, "channel 8 loads while 7 is pending");
+    expect_read(WR_NODE_STATUS, WR_NODE_STATUS_FRESH | WR_NODE_STATUS_VALID, "NODE_STATUS of channel 8's load");
+
+    bench_.progress("NODE_LOAD after the unlock");
+    dut_->unlock_valid = 1;
+    dut_->unlock_channel = 7;
+    cycle();
+    write(WR_NODE_LOAD, (7u << WR_NODE_LOAD_CHANNEL_SHIFT) | 18u);
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID_FREQ, 0x07654321u, "AID_FREQ after the unlock");
+    dut_->shadow_channel = 7;
+    dut_->eval();
+    bench_.expect(dut_->shadow_aid_word, 0x0A002001u, "shadow AID word after the load");
+    bench_.expect(dut_->shadow_aid_freq_word, 0x07654321u, "shadow AID_FREQ word after the load");
+
+    bench_.progress("a window read in the first cycle after reset");
+    reset(4);
+    dut_->psel = 1;
+    dut_->penable = 0;
+    dut_->pwrite = 0;
+    dut_->paddr = WR_NODE_FREQ;
+    dut_->pstrb = 0xF;
+    dut_->eval();
+    Access first;
+    cycle();
+    dut_->penable = 1;
+    for (int wait = 0; wait < 16 && bench_.running(); ++wait) {
+      dut_->eval();
+      if (dut_->pready) {
+        first.data = dut_->prdata;
+        first.error = dut_->pslverr;
+        first.waits = wait;
+        cycle();
+        break;
+      }
+      cycle();
+    }
+    dut_->psel = 0;
+    dut_->penable = 0;
+    bench_.expect(first.data, 0, "NODE_FREQ in the first cycle after reset");
+    bench_.expect(first.error, 0, "no PSLVERR in the first cycle after reset");
+    if (first.waits > 6) bench_.error("first read after reset took %d wait states", first.waits);
+    write(WR_NODE_INDEX, 17);
+    expect_read(WR_NODE_FREQ, 0, "node 17 invalid after reset");
+    expect_read(WR_CHAN_SHADOW(7) + WR_CHAN_AID, WR_AID_RESET, "AID after reset");
   }
 
   void locking() {
@@ -722,6 +960,7 @@ class RegsTest {
   unsigned last_abort_ = 0;
   unsigned last_epoch_ = 0;
   unsigned apply_seen_ = 0;
+  int node_waits_ = 0;
   bool antenna_fields_ = false;
 };
 
