@@ -50,7 +50,7 @@ A write with partial strobes and a NODE_LOAD to a locked channel (the channel in
 Otherwise ``request`` is raised in the first cycle of the access phase and held until ``done``.
 ``kind`` is ``NODE_WRITE`` for NODE_WRITE and ``NODE_READ`` for the other two, and ``node`` is NODE_INDEX for a read of NODE_FREQ and bits 7:0 of PWDATA for the writes.
 The flop ``node_done`` is set by ``done`` and cleared when the access completes, and PREADY is raised in the cycle after ``done``.
-Since ``done`` comes 1 or 2 cycles after the request, these accesses take 2 or 3 wait states.
+Since ``done`` comes 2 or 3 cycles after the request, these accesses take 3 or 4 wait states.
 
 In the cycle of ``done`` the answer is stored:
 
@@ -68,6 +68,7 @@ Tests
 -----
 
 ``dv/regs`` drives ``wr_regs`` through ``tb_regs`` from C++, with the expected values taken from the register header.
+The bench connects a ``wr_node`` with no block updates, so the node registers reach a real memory.
 ``regs_antenna_b`` checks the reset values, access types and reserved bits of antenna B's registers, CTRL.B_ENABLE, ANTENNA and COMBINE_SPAN in the shadow and status words, every B_STATUS transition, the counters, and IRQ_STATUS bits 16 and 17 with their enables.
 The saturation of all five counters is checked by forcing them to 0xFFFFFFFC from the testbench, which only this test allows (``+counter_preset``), and counting past full scale.
 ``regs_readback`` reads POWER and GAIN, ERROR_ADDR_LO and ERROR_ADDR_HI and the coalescing registers of every ring, the SEARCH shadow word and ACTIVE_SEARCH, and checks that offsets 0x38 and 0x3C of a ring block return PSLVERR.
