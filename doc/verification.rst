@@ -167,7 +167,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Reset
      - TREADY, PREADY, both interrupts, AWVALID, WVALID and BREADY low from the second reset cycle on. A stream transfer and an APB access in the first cycle after reset. TREADY high whenever the block is out of reset. After a reset in traffic, every register of the map except TB_NOW at its reset value, the channel status block included.
    * - APB
-     - No wait states outside the channel status block, at most six inside it. PSLVERR on a write to a locked shadow word, and never on an unlocked one. Bits outside a register's fields read as 0.
+     - No wait states outside the channel status block and the node memory accesses (Frequency memory and aided search), at most six inside them. PSLVERR on a write to a locked shadow word, and never on an unlocked one. Bits outside a register's fields read as 0.
    * - Interrupts
      - ``irq_records`` and ``irq_events`` high whenever an enabled bit of their group is set in IRQ_STATUS, and ``irq_records`` low when none is. With one record per interrupt, every ring that wrote records since the last reset has raised its record bit.
    * - AXI
@@ -175,7 +175,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Slots
      - Every write lies in an applied ring (or the target of a pending move). No write to a slot whose record the host has not consumed. The header is written after its payload. Only the record's bytes are written, and padding bytes are zero. PRODUCER passes a record only after its header's write response.
    * - Records
-     - Valid set, reserved bits clear, channel in its ring, has-payload flag matching the status, sequence numbers consecutive per channel (gaps only for counted drops).
+     - Valid set, reserved bits clear (bit 1 is the Aided flag), channel in its ring, has-payload flag matching the status, sequence numbers consecutive per channel (gaps only for counted drops).
    * - Decoded bursts
      - Exactly one record per burst, in burst order per channel: status, channel, epoch, node, length and payload exact; frequency within 2 Hz plus 1 % of the symbol rate of the carrier offset at the burst's end; Es/N0 within 1.5 dB when the true value is 3 to 20 dB, and above 20 dB within 1.5 dB of the true value or of the field's full scale of 24.08 dB, whichever is lower; sync stamp within 1/8 symbol of the timebase at the cycle that accepted the sync word's last sample.
    * - Aborts
@@ -1409,6 +1409,118 @@ On the same RTL, rows M00 to M31 kept the verdicts of the release: 28 killed and
 Ten of them were given the new line numbers of their unchanged text (M03, M09, M12, M17, M25, M26, M27, M29, M30 and M31).
 The whole table of 47 rows gave 38 killed, 7 proved equivalent and 2 waived, in 430 s with every proof reused, and without M33, M42 and M45 the 44 rows give 38 killed, 4 proved equivalent and 2 waived.
 With the proof of M46 the 44 rows give 38 killed, 5 proved equivalent and 1 waived.
+
+Frequency memory and aided search
+---------------------------------
+
+The node memory and the aided search are checked at three levels: the unit bench of ``wr_node``, the register bench of ``wr_regs`` with ``wr_node`` attached, and the top-level testbench, whose reference model learns the memory from the records and checks the Aided flag of every record.
+
+Node memory model
+~~~~~~~~~~~~~~~~~
+
+The model (``dv/common/wr_node_model.h``) keeps every event that can change an entry: block updates, host writes, CLEAR, changes of UPDATE and resets.
+Each event has a span of time in which it took place, and a reading is compared with every value that the entry can hold at some time in the span of the reading.
+Events are replayed in the order of their latest time, and an event whose span reaches back over earlier events is also replayed before them, so an update that the host cannot place against a CLEAR, a host write or another update allows both outcomes.
+
+At the top level every DECODED record is an update of its node with the record's frequency and bits 53:30 of its sync stamp, in the span from 20 ms before the response to its header up to that response.
+The update is offered at the record's handshake with ``wr_dma`` or later, and the span covers the wait of a record in staging behind a stalled bus.
+A DECODED record that a full ring drops never reaches the host, so a burst with ``dropped=1`` is learned from the stimulus: the carrier at the end of the frame within the frequency tolerance of the record, and the TIME of the expected sync stamp, which may be one unit off within 1 ms of a unit boundary.
+An aborted decode writes nothing, because it gives no DECODED record.
+Window reads and NODE_LOAD outcomes are compared at the end of the run, when every record that came before them is known.
+A case can also name the outcome that its scenario needs (a fresh, stale, valid or invalid entry, or a refused load), which is checked at once, so that a case cannot pass without reaching its corner.
+
+The fresh bit of a reading is checked against the interface rule with the NOW of the model's timebase at the reading and the MAX_AGE in force, unless the timebase lies within 1 us of a unit boundary.
+
+Top-level checks
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Area
+     - Check
+   * - Aided flag
+     - Set only on a record whose epoch has AID_ENABLE set, never on an ABORTED record, and on a decoded record only when the burst's carrier lies within the aided bins of that epoch's AID_FREQ and AID_RANGE, with one bin of slack for the interpolation. A burst with ``aided=1`` must be decoded with the flag set, even near a commit, and one with ``aided=0`` must have it clear.
+   * - Quiet time
+     - A burst with ``fails=1`` (a foreign sync word) must give exactly one NO_TIMING or NO_SYNC record on its channel from its start to the end of its DRAIN, and no other record.
+   * - NODE_LOAD
+     - PSLVERR exactly when STATE showed the channel pending, and then AID, AID_FREQ and NODE_STATUS unchanged. Otherwise AID_ENABLE equal to NODE_STATUS.FRESH, FRESH only with VALID, AID_RANGE and AID_THRESHOLD unchanged, AID_FREQ unchanged from an invalid entry, and the outcome against the model. The loaded words are then written with every later commit of the channel.
+   * - Window
+     - NODE_TIME's bits outside its fields read 0, an invalid entry reads 0 in every field, and NODE_TIME read after an update of the entry still gives the entry as NODE_FREQ captured it.
+   * - APB
+     - Up to six wait states on a read of NODE_FREQ and on the writes of NODE_LOAD and NODE_WRITE, none on the other node registers. A window read in the first cycle after a reset answers 0 within six wait states.
+   * - Settings
+     - Six shadow words written with every commit, and ACTIVE_AID and ACTIVE_AID_FREQ equal to the committed words after every adoption that the harness times.
+
+The new keys of the case files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Directive
+     - Effect
+   * - ``channels``, ``commit`` and ``on_state`` with ``aid= aid_range= aid_threshold= aid_freq=``
+     - AID_ENABLE, AID_RANGE, AID_THRESHOLD (ratio) and AID_FREQ (Hz) of the channel.
+   * - ``burst ... aided= fails= dropped=``
+     - The Aided flag that the burst's record must carry, a burst that must give exactly one NO_TIMING or NO_SYNC record, and a burst whose DECODED record a full ring drops.
+   * - ``node_write at= node= freq= time= valid=``
+     - NODE_FREQ, NODE_TIME and NODE_WRITE.
+   * - ``node_load at= channel= node= expect=``
+     - NODE_LOAD, with the outcome the case needs (``fresh``, ``stale``, ``invalid`` or ``refused``).
+   * - ``node_check at= nodes= expect=``
+     - Window reads of a list of nodes or ``all``, with ``NODE:valid``, ``invalid``, ``fresh`` or ``stale`` where the case needs one.
+   * - ``node_ctrl at= update= clear=``, ``max_age at= value=``
+     - NODE_CTRL and MAX_AGE writes.
+   * - ``node_race at= node= freq= time=``
+     - Fills the holding registers, reads the entry, waits up to 0.6 s for the next DECODED record of the node, reads NODE_TIME and NODE_FREQ again and writes NODE_WRITE, which must leave the holding registers in the entry.
+   * - ``reset ... window=1``
+     - The first APB access after every reset in traffic is a read of NODE_FREQ instead of ID.
+   * - ``aid_all range=`` or ``+aid_all=1``
+     - AID_ENABLE on every configured channel, with AID_FREQ at the carrier of its first burst and AID_THRESHOLD of its antenna setting.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Stimulus
+     - Set
+   * - ``node_arbiter``
+     - An update against a read and a write of the same and of another entry at every offset from 3 cycles before to 4 after the request, updates in every cycle against back-to-back accesses, a reset in traffic with a read in the first cycle after it, and an update and a write in the first cycle after reset.
+     - CI
+   * - ``node_order``
+     - Twelve updates of one node in a row, a read in the cycle after an update, updates with UPDATE clear, and ``clear`` from 2 cycles before to 4 after a write and an update.
+     - CI
+   * - ``node_aging``
+     - Fifteen ages against MAX_AGE, among them 0, the largest MAX_AGE, an age of exactly 2^23 and stamps in the future, and reads while NOW moves backwards.
+     - CI
+   * - ``node_random``
+     - 25,600 cycles of random updates, reads, writes, clears, UPDATE changes, MAX_AGE changes, NOW moving both ways, and four resets in traffic.
+     - CI
+   * - ``regs_node``
+     - Reset values, fields and wait states of the node registers, the AID shadow words, window writes and reads, invalid and stale entries, CLEAR, partial strobes, and ACTIVE_AID and ACTIVE_AID_FREQ in the status block.
+     - CI
+   * - ``regs_node_load``
+     - NODE_LOAD from fresh, stale and invalid entries, to a pending channel and to another channel while one is pending, after the unlock, and a window read in the first cycle after reset.
+     - CI
+   * - ``top_node_window``
+     - The host window, NODE_LOAD in its four outcomes, MAX_AGE with timebase loads forward and back, UPDATE, CLEAR and a reset with a window read in its first cycle, on two searching channels without bursts (0.08 s).
+     - CI
+   * - ``top_node_memory``
+     - The node memory case of the plan in one run of 0.95 s: node 17 heard unaided and then aided at 2 dB with its carrier 10 Hz higher after NODE_LOAD and a commit, a decode of node 17 aborted in FRAME on another channel, a weak aided burst with a foreign sync word, a dropped record, UPDATE clear, CLEAR as a decode ends, a host write and two-word read racing an update, stale and future entries, a load to a pending channel and a reset with a window read.
+     - full
+   * - ``top_aided_*``
+     - ``back_to_back``, ``corners``, ``strong_bursts``, ``mixed_rates``, ``isolation_antenna`` and ``capacity_combined`` with ``+aid_all=1``.
+     - full
+
+``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
+``top_node_memory`` cannot be shortened below two bursts of one node in a row, 0.73 s of air at 1,000 symbols/s, so it stays out of CI.
+THRESHOLD 100 on its aided channels keeps the full test from finding the 2 dB bursts, so their records must carry the Aided flag.
 
 Open points in the specification
 --------------------------------

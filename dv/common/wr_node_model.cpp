@@ -97,10 +97,11 @@ void NodeMemory::update(double from, double to, int node, const NodeValue& value
   ++node_updates_[node & (kNodeEntries - 1)];
 }
 
-void NodeMemory::write(double time, int node, const NodeValue& value) {
+void NodeMemory::write(double from, double to, int node, const NodeValue& value) {
   Event event;
   event.kind = Kind::kWrite;
-  event.from = event.to = time;
+  event.from = from;
+  event.to = to;
   event.node = node;
   event.value = value;
   events_.push_back(event);
@@ -157,16 +158,19 @@ void NodeMemory::add_state(std::vector<State>& states, const State& state) {
   states.push_back(state);
 }
 
-// Events in the order of their latest time. An update whose span reaches back over earlier
-// events may also have come before them, so it adds the states of that order too.
-std::vector<NodeMemory::State> NodeMemory::replay(const std::vector<const Event*>& events) const {
+// Events in the order of their latest time. An update or write whose span reaches back over
+// earlier events may also have come before them, so it adds the states of that order too. The
+// states after every prefix from keep_from events on are kept.
+std::vector<NodeMemory::State> NodeMemory::replay(const std::vector<const Event*>& events, size_t keep_from) const {
   std::vector<State> states(1);
+  std::vector<State> kept;
+  if (keep_from == 0) kept = states;
   std::vector<std::vector<State>> before;
   for (size_t index = 0; index < events.size(); ++index) {
     const Event& event = *events[index];
     before.push_back(states);
     size_t first = index;
-    if (event.kind == Kind::kUpdate)
+    if (event.from < event.to)
       for (size_t earlier = 0; earlier < index; ++earlier)
         if (events[earlier]->to >= event.from) {
           first = earlier;
@@ -195,26 +199,29 @@ std::vector<NodeMemory::State> NodeMemory::replay(const std::vector<const Event*
       for (const State& state : reordered) add_state(next, state);
     }
     states = next;
+    if (index + 1 >= keep_from)
+      for (const State& state : states) add_state(kept, state);
   }
-  return states;
+  return kept;
 }
 
-std::vector<NodeValue> NodeMemory::values(int node, double time) const {
+std::vector<NodeValue> NodeMemory::values(int node, double from, double to) const {
   std::vector<const Event*> relevant_events;
   for (const Event& event : events_)
     if (relevant(event, node)) relevant_events.push_back(&event);
   std::stable_sort(relevant_events.begin(), relevant_events.end(),
                    [](const Event* a, const Event* b) { return a->to < b->to; });
 
-  // Events that surely came before the time, and those that may have
-  std::vector<const Event*> certain;
+  // Events that surely came before the span, and those that may have come before its end. The
+  // first are a prefix of the second, because both are in the order of their latest time.
+  size_t certain = 0;
   std::vector<const Event*> possible;
   for (const Event* event : relevant_events) {
-    if (event->to < time) certain.push_back(event);
-    if (event->from < time) possible.push_back(event);
+    if (event->from >= to) continue;
+    if (event->to < from && certain == possible.size()) ++certain;
+    possible.push_back(event);
   }
-  std::vector<State> states = replay(certain);
-  for (const State& state : replay(possible)) add_state(states, state);
+  const std::vector<State> states = replay(possible, certain);
 
   std::vector<NodeValue> result;
   for (const State& state : states) {
@@ -225,15 +232,15 @@ std::vector<NodeValue> NodeMemory::values(int node, double time) const {
   return result;
 }
 
-std::string NodeMemory::check(int node, double time, const NodeReading& reading) const {
-  const std::vector<NodeValue> candidates = values(node, time);
+std::string NodeMemory::check(int node, double from, double to, const NodeReading& reading) const {
+  const std::vector<NodeValue> candidates = values(node, from, to);
   std::string expected;
   for (const NodeValue& value : candidates) {
     const std::string problem = node_mismatch(value, reading);
     if (problem.empty()) return "";
     expected += (expected.empty() ? "" : " or ") + value.describe() + " [" + problem + "]";
   }
-  return format("node %d at %.6f s: read ", node, time) + reading.describe() + ", expected " + expected;
+  return format("node %d at %.6f: read ", node, from) + reading.describe() + ", expected " + expected;
 }
 
 void NodeMemory::defer(int node, double time, const NodeReading& reading, const std::string& what) {

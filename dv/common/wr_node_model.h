@@ -63,16 +63,21 @@ class NodeMemory {
 
   // A block update took place somewhere in [from, to] of air time, host actions at one time
   void update(double from, double to, int node, const NodeValue& value);
-  void write(double time, int node, const NodeValue& value);
+  void write(double time, int node, const NodeValue& value) { write(time, time, node, value); }
+  void write(double from, double to, int node, const NodeValue& value);
   void clear(double time);
   void set_update_enable(double time, bool enable);
   void reset(double time);
 
-  // Every value that the entry can hold at a time, given the events known so far
-  std::vector<NodeValue> values(int node, double time) const;
+  // Every value that the entry can hold at some time in [from, to], given the events known so far
+  std::vector<NodeValue> values(int node, double from, double to) const;
+  std::vector<NodeValue> values(int node, double time) const { return values(node, time, time); }
 
-  // Empty when the reading matches one of the values at that time
-  std::string check(int node, double time, const NodeReading& reading) const;
+  // Empty when the reading matches one of the values
+  std::string check(int node, double from, double to, const NodeReading& reading) const;
+  std::string check(int node, double time, const NodeReading& reading) const {
+    return check(node, time, time, reading);
+  }
 
   // Keep a reading for the end of the run, when every record before it is known
   void defer(int node, double time, const NodeReading& reading, const std::string& what);
@@ -108,7 +113,7 @@ class NodeMemory {
   }
   static void apply(const Event& event, State& state);
   static void add_state(std::vector<State>& states, const State& state);
-  std::vector<State> replay(const std::vector<const Event*>& events) const;
+  std::vector<State> replay(const std::vector<const Event*>& events, size_t keep_from) const;
 
   std::vector<Event> events_;
   std::vector<Deferred> deferred_;
