@@ -287,8 +287,8 @@ module wr_ctx_write
                   // Count the aided quiet time from the detection's window, in case the burst fails
                   hit_age = s2_frame - (word.due_frame - FRAME_W'(HIT_APPLY_FRAMES));
                   aid_span = aid_quiet_frames(word.rate, word.length_limit);
-                  word.count = (aid_span > COUNT_W'(hit_age)) ? aid_span - COUNT_W'(hit_age) - 1'b1 :
-                      '0;
+                  word.count = (aid_span > COUNT_W'(hit_age)) ?
+                      aid_span - COUNT_W'(hit_age) - 1'b1 : '0;
                 end else if (word.adopt_wait) begin
                   if (word.count == '0) begin
                     adopt_due = 1'b1;
