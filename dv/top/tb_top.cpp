@@ -166,6 +166,9 @@ class Env {
   void idle(uint64_t cycles);
   void service();
   double air() const { return source_.air_time(); }
+
+  // The node memory model runs on clock time, because host accesses follow each other within one sample
+  double clock_time() const { return static_cast<double>(cycle_) / wr::kClockHz; }
   void cover(const std::string& name, uint64_t count = 1) { covers_[name] += count; }
 
   // Report a failure, unless the run has already stopped and reads return nothing
@@ -297,7 +300,7 @@ class Env {
   bool window_after_reset_ = false;
   bool aid_all_ = false;
   int aid_all_range_ = 16;
-  std::map<uint64_t, double> header_air_;
+  std::map<uint64_t, double> header_time_;
   int node_reads_ = 0;
   int node_loads_ = 0;
 
@@ -632,7 +635,7 @@ void Env::release_reset(bool first) {
   if (b_live && source_b_.accept_cycle(index_b) == first_cycle) cover("stream_b_first_cycle_after_reset");
   if (window) {
     // The window read waits on the memory, and every entry is invalid after the reset
-    nodes_.reset(air());
+    nodes_.reset(clock_time());
     if (done && id.done_cycle <= first_cycle + 1 + wr::register_wait_limit(WR_NODE_FREQ, false))
       cover("node_window_first_cycle_after_reset");
     if (!done || id.error || id.data != 0 || id.done_cycle > first_cycle + 1 + wr::register_wait_limit(WR_NODE_FREQ, false))
@@ -1126,16 +1129,26 @@ void Env::mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts) 
   }
   if (writes_in_flight()) cover("reset_with_write_in_flight");
 
+  // DROPS restarts from 0, so the drops that the case expects are checked before the first reset
+  for (int ring = 0; ring < 4; ++ring) {
+    HostRing& host = rings_[ring];
+    if (host.drops_unknown || host.expected_drops == 0) continue;
+    const uint32_t drops = read(ring_register(ring, WR_RING_DROPS));
+    if (drops != host.expected_drops)
+      fail("ring %d: DROPS is %u before the reset, expected %" PRIu64, ring, drops, host.expected_drops);
+    host.expected_drops = 0;
+  }
+
   bench_.progress("reset for %" PRIu64 " cycles at %.6f s", cycles, air());
   cover("reset_in_traffic");
   scoreboard_.finish(air(), false);
   hold_reset(cycles);
   scoreboard_.reset();
-  nodes_.reset(air());
+  nodes_.reset(clock_time());
   max_age_ = 0;
   epoch_ = 0;
   header_done_.clear();
-  header_air_.clear();
+  header_time_.clear();
   header_written_.clear();
   header_responded_.clear();
   filled_.clear();
@@ -1576,8 +1589,8 @@ constexpr double kUpdateLead = 0.02;
 
 void Env::learn(const wr::Record& record, uint64_t slot) {
   if (record.status() != WR_RS_DECODED) return;
-  auto found = header_air_.find(slot);
-  const double done = found == header_air_.end() ? air() : found->second;
+  auto found = header_time_.find(slot);
+  const double done = found == header_time_.end() ? clock_time() : found->second;
   wr::NodeValue value;
   value.valid = true;
   value.frequency = record.frequency();
@@ -1593,7 +1606,7 @@ wr::NodeReading Env::read_entry(int node, const std::string& what) {
   write(WR_NODE_INDEX, static_cast<uint32_t>(node));
   const wr::ApbResult frequency = apb(false, WR_NODE_FREQ);
   const uint64_t capture = frequency.done_cycle;
-  const double when = air();
+  const double when = clock_time();
   const uint32_t time = read(WR_NODE_TIME);
   if (frequency.error) fail("read of NODE_FREQ returned PSLVERR");
   wr::NodeReading reading;
@@ -1647,7 +1660,7 @@ void Env::node_load(int channel, int node, const std::string& expected) {
                            (static_cast<uint32_t>(channel) << WR_NODE_LOAD_CHANNEL_SHIFT);
   const wr::ApbResult result = apb(true, WR_NODE_LOAD, command);
   const uint64_t done = result.done_cycle;
-  const double when = air();
+  const double when = clock_time();
   const uint32_t aid = read(shadow_register(channel, WR_CHAN_AID));
   const uint32_t frequency = read(shadow_register(channel, WR_CHAN_AID_FREQ));
   const uint32_t status = read(WR_NODE_STATUS);
@@ -1710,7 +1723,7 @@ void Env::node_write(int node, const wr::NodeValue& value) {
   wr::NodeValue stored = value;
   if (!stored.valid) stored = wr::NodeValue{};
   stored.source = format("NODE_WRITE at %.6f s", air());
-  nodes_.write(air(), node, stored);
+  nodes_.write(clock_time(), node, stored);
   cover(value.valid ? "node_write_valid" : "node_write_invalid");
   bench_.progress("NODE_WRITE of node %d at %.6f s: %s", node, air(), stored.describe().c_str());
 }
@@ -1720,8 +1733,8 @@ void Env::node_ctrl(int update, bool clear) {
   const uint32_t old = read(WR_NODE_CTRL);
   const bool enable = update < 0 ? (old & WR_NODE_CTRL_UPDATE) != 0 : update != 0;
   write(WR_NODE_CTRL, (enable ? WR_NODE_CTRL_UPDATE : 0u) | (clear ? WR_NODE_CTRL_CLEAR : 0u));
-  if (clear) nodes_.clear(air());
-  if (update >= 0) nodes_.set_update_enable(air(), enable);
+  if (clear) nodes_.clear(clock_time());
+  if (update >= 0) nodes_.set_update_enable(clock_time(), enable);
   const uint32_t back = read(WR_NODE_CTRL);
   if (back != (enable ? WR_NODE_CTRL_UPDATE : 0u)) fail("NODE_CTRL reads 0x%08x after a write of UPDATE %d", back, enable);
   if (clear) cover("node_clear");
@@ -1769,7 +1782,7 @@ void Env::node_race(int node, const wr::NodeValue& value) {
   wr::NodeValue stored = value;
   stored.valid = true;
   stored.source = format("NODE_WRITE at %.6f s after an update", air());
-  nodes_.write(air(), node, stored);
+  nodes_.write(clock_time(), node, stored);
   const wr::NodeReading after = read_entry(node, format("race read of node %d after NODE_WRITE", node));
   if (!after.valid || after.frequency != value.frequency || after.time != (value.time & wr::kNodeTimeMask))
     fail("node %d: reads %s after NODE_WRITE, expected the holding registers", node, after.describe().c_str());
@@ -2377,7 +2390,7 @@ void Env::check_response(const wr::AxiBurst& burst) {
   if (header_responded_[slot] == 0xF) {
     if (!header_done_.count(slot)) coalesce_record(region_of(burst.address, nullptr), burst.response_cycle);
     header_done_[slot] = burst.response_cycle;
-    header_air_[slot] = air();
+    header_time_[slot] = static_cast<double>(burst.response_cycle) / wr::kClockHz;
     filled_.insert(slot);
   }
 }
@@ -2447,7 +2460,7 @@ void Env::drain(int ring, const Region& region, uint16_t from, uint16_t to, uint
     if (host.moving) cover("record_drained_at_ring_switch");
     scoreboard_.observe(record, air());
     learn(record, slot);
-    header_air_.erase(slot);
+    header_time_.erase(slot);
     if (exact_ && record.status() != WR_RS_DECODED && record.status() != WR_RS_ABORTED)
       fail("%s record in a case that allows only decoded ones: %s", wr::status_name(record.status()),
            record.describe().c_str());
@@ -3023,7 +3036,9 @@ void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& b
   const int channel = burst.channel;
   const double start = burst.start;
   const double end = wr::BurstGenerator::end_time(burst);
-  add_event(end + 0.03, "dropped_update", false, [this, channel, start, end] {
+
+  // The event comes 30 ms after the end of the frame, and the record 10 ms before the end at the earliest
+  add_event(end + 0.03, "dropped_update", false, [this, channel, start] {
     for (const wr::ExpectedBurst& candidate : scoreboard_.bursts(channel)) {
       if (candidate.spec.start != start) continue;
       const double stamp = scoreboard_.stamp_of(candidate.stamp_sample);
@@ -3035,7 +3050,7 @@ void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& b
       value.time = wr::node_time(static_cast<uint64_t>(stamp));
       value.time_slack = std::fmod(stamp, unit) < 1.0e6 || std::fmod(stamp, unit) > unit - 1.0e6 ? 1 : 0;
       value.source = format("burst on channel %d at %.6f s, its record dropped", channel, start);
-      nodes_.update(end - 0.01, end + 0.03, candidate.spec.frame.node, value);
+      nodes_.update(clock_time() - 0.04, clock_time(), candidate.spec.frame.node, value);
       cover("node_update_dropped_record");
     }
   });
