@@ -12,6 +12,7 @@
 #include "wr_bfm.h"
 #include "wr_burst.h"
 #include "wr_model.h"
+#include "wr_node_model.h"
 #include "wr_rng.h"
 
 namespace {
@@ -926,15 +927,203 @@ void test_combined_records() {
   check(errors_for(antenna, wr::LaneB::kPresent) > 0, "ANTENNA A under a combined epoch caught");
 }
 
+// Aided bins, the Aided flag and bursts sent to fail
+void test_aided_records() {
+  std::printf("aided records\n");
+  check(wr::aided_centre_bin(wr::nco_word(300.0), 128) == 10 && wr::aided_centre_bin(wr::nco_word(-300.0), 128) == -10,
+        "aided centre bin at 128 points");
+  check(wr::aided_centre_bin(wr::nco_word(15.625), 128) == 1, "a half bin rounds up");
+  check(wr::aided_half_width(32, 128) == 2 && wr::aided_half_width(16, 2048) == 16 && wr::aided_half_width(15, 128) == 0,
+        "aided half width");
+
+  wr::Rng rng(43);
+  wr::BurstSpec burst;
+  burst.channel = 11;
+  burst.rate = 5;
+  burst.start = 0.05;
+  burst.frame = random_frame(rng, 8);
+  burst.esn0_db = 12.0;
+  burst.carrier_hz = 310.0;
+  const double sync_end = wr::BurstGenerator::sync_end_time(burst);
+  const auto sample = static_cast<uint64_t>(std::ceil(sync_end * wr::kSampleRate)) - 1;
+  auto record = [&](bool aided) {
+    wr::Record made;
+    made.ring = 1;
+    made.words[0] = 1u | (aided ? WR_REC_AIDED : 0) | (static_cast<uint64_t>(WR_RS_DECODED) << 4) | (11ULL << 8) |
+                    (1ULL << 16) | (static_cast<uint64_t>(burst.frame.node) << 48) | (8ULL << 56);
+    made.words[1] = static_cast<uint64_t>(static_cast<double>(sample) * 1.0e9 / wr::kSampleRate + 20000.0);
+    made.words[2] = wr::nco_word(312.0) | (static_cast<uint64_t>(256.0 * std::pow(10.0, 1.2)) << 32) |
+                    WR_REC_FLAG_HAS_PAYLOAD;
+    made.payload = burst.frame.payload;
+    return made;
+  };
+  auto errors_for = [&](bool aid_enable, double aid_hz, int expect_aided, bool aided) {
+    int count = 0;
+    wr::Scoreboard board([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    board.stamp_of = [](uint64_t at) { return static_cast<double>(at) * 1.0e9 / wr::kSampleRate; };
+    board.add_burst(burst, true);
+    board.bursts(11).front().aided = expect_aided;
+    wr::ChannelSettings settings;
+    settings.aid_enable = aid_enable;
+    settings.aid_range = 32;
+    settings.aid_frequency = wr::nco_word(aid_hz);
+    board.commit(11, 0.0, 1, false, true, wr::kAntennaA, &settings);
+    board.settle(0.12, 0.03);
+    board.observe(record(aided), 1.0);
+    board.finish(1.0, true);
+    return count;
+  };
+  check(errors_for(true, 300.0, 1, true) == 0, "Aided record within the aided bins passes");
+  check(errors_for(false, 300.0, -1, true) > 0, "Aided flag with AID_ENABLE clear caught");
+  check(errors_for(true, -300.0, -1, true) > 0, "Aided flag with the carrier outside the aided bins caught");
+  check(errors_for(true, 300.0, 1, false) > 0, "missing Aided flag caught");
+  check(errors_for(true, 300.0, 0, true) > 0, "unexpected Aided flag caught");
+
+  // An aided burst must be decoded even when a commit makes it uncertain
+  {
+    int count = 0;
+    wr::Scoreboard board([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    board.add_burst(burst, true);
+    board.bursts(11).front().aided = 1;
+    board.plan_disturbance(11, 0.04);
+    board.settle(0.12, 0.03);
+    board.finish(1.0, true);
+    check(count == 1, "aided burst without a record caught near a commit");
+  }
+
+  // An ABORTED record never carries the flag
+  {
+    int count = 0;
+    wr::Scoreboard board([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    wr::ChannelSettings settings;
+    settings.aid_enable = true;
+    board.commit(11, 0.0, 1, false, true, wr::kAntennaA, &settings);
+    board.commit(11, 0.5, 2, true, false, wr::kAntennaA, &settings);
+    wr::Record aborted;
+    aborted.ring = 1;
+    aborted.words[0] = 1u | WR_REC_AIDED | (static_cast<uint64_t>(WR_RS_ABORTED) << 4) | (11ULL << 8) | (1ULL << 16);
+    board.observe(aborted, 0.6);
+    check(count > 0, "Aided flag on an ABORTED record caught");
+  }
+
+  // A burst sent to fail gives exactly one NO_TIMING or NO_SYNC record
+  auto failures_for = [&](const std::vector<int>& statuses) {
+    int count = 0;
+    wr::Scoreboard board([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    board.add_burst(burst, true);
+    board.bursts(11).front().fails = true;
+    board.commit(11, 0.0, 1, false, true);
+    board.settle(0.12, 0.03);
+    uint16_t sequence = 0;
+    for (int status : statuses) {
+      wr::Record header;
+      header.ring = 1;
+      header.words[0] = 1u | (static_cast<uint64_t>(status) << 4) | (11ULL << 8) | (1ULL << 16) |
+                        (static_cast<uint64_t>(sequence++) << 32);
+      board.observe(header, 0.2);
+    }
+    board.finish(1.0, true);
+    return count;
+  };
+  check(failures_for({WR_RS_NO_SYNC}) == 0, "one NO_SYNC record of a failed burst passes");
+  check(failures_for({WR_RS_NO_TIMING, WR_RS_NO_SYNC}) > 0, "second record of a failed burst caught");
+  check(failures_for({}) > 0, "failed burst without a record caught");
+  check(failures_for({WR_RS_LOST_LOCK}) > 0, "LOST_LOCK for a failed burst caught");
+}
+
+// Node memory model: values over spans, CLEAR and UPDATE against updates, and the fresh rule
+void test_node_model() {
+  std::printf("node memory model\n");
+  check(wr::node_fresh(true, 100, 100, 0) && wr::node_fresh(true, 100, 103, 3) && !wr::node_fresh(true, 100, 104, 3),
+        "fresh by age");
+  check(!wr::node_fresh(true, 100, 90, 0x7FFFFF) && wr::node_fresh(true, 100, 90, 0) && !wr::node_fresh(false, 1, 1, 0),
+        "a TIME in the future is stale unless MAX_AGE is 0");
+  check(wr::node_time(0x1900000000ULL) == 100, "TIME is bits 53:30 of the stamp");
+
+  auto value = [](uint32_t frequency, uint32_t time) {
+    wr::NodeValue made;
+    made.valid = true;
+    made.frequency = frequency;
+    made.time = time;
+    return made;
+  };
+  auto reading = [](bool valid, uint32_t frequency, uint32_t time) {
+    wr::NodeReading made;
+    made.valid = valid;
+    made.frequency = valid ? frequency : 0;
+    made.has_time = true;
+    made.time = valid ? time : 0;
+    return made;
+  };
+
+  wr::NodeMemory memory;
+  memory.update(1.0, 1.0, 5, value(0x100, 7));
+  check(memory.check(5, 2.0, reading(true, 0x100, 7)).empty(), "update seen after it");
+  check(!memory.check(5, 0.5, reading(true, 0x100, 7)).empty(), "update not seen before it");
+  check(!memory.check(5, 2.0, reading(true, 0x101, 7)).empty(), "wrong frequency caught");
+  check(!memory.check(5, 2.0, reading(true, 0x100, 8)).empty(), "wrong TIME caught");
+
+  // An update whose span covers a CLEAR may fall on either side
+  memory.clear(3.0);
+  memory.update(2.9, 3.1, 6, value(0x200, 9));
+  check(memory.check(6, 4.0, reading(true, 0x200, 9)).empty() && memory.check(6, 4.0, reading(false, 0, 0)).empty(),
+        "update across CLEAR allows both");
+  check(memory.check(5, 4.0, reading(false, 0, 0)).empty() && !memory.check(5, 4.0, reading(true, 0x100, 7)).empty(),
+        "CLEAR empties an entry");
+
+  // A host write after an update stands, one before it is overwritten
+  memory.update(5.0, 5.0, 7, value(0x300, 1));
+  memory.write(5.5, 7, value(0x301, 2));
+  check(memory.values(7, 6.0).size() == 1 && memory.check(7, 6.0, reading(true, 0x301, 2)).empty(),
+        "host write after an update stands");
+
+  // Updates with UPDATE clear are lost
+  memory.set_update_enable(7.0, false);
+  memory.update(7.5, 7.5, 8, value(0x400, 3));
+  memory.set_update_enable(8.0, true);
+  check(memory.check(8, 9.0, reading(false, 0, 0)).empty(), "update with UPDATE clear lost");
+
+  // A read over a span sees every state within it
+  memory.update(10.0, 10.0, 9, value(0x500, 4));
+  memory.update(10.2, 10.2, 9, value(0x501, 4));
+  memory.update(10.4, 10.4, 9, value(0x502, 4));
+  check(memory.check(9, 9.9, 10.5, reading(true, 0x501, 4)).empty() &&
+            memory.check(9, 9.9, 10.5, reading(false, 0, 0)).empty() &&
+            !memory.check(9, 10.3, 10.5, reading(true, 0x500, 4)).empty(),
+        "a span admits every state within it and no earlier one");
+
+  // A value learned from the stimulus allows its tolerance
+  wr::NodeValue learned = value(wr::nco_word(150.0), 100);
+  learned.tolerance_hz = 12.0;
+  learned.time_slack = 1;
+  memory.update(11.0, 11.0, 10, learned);
+  check(memory.check(10, 12.0, reading(true, wr::nco_word(160.0), 101)).empty() &&
+            !memory.check(10, 12.0, reading(true, wr::nco_word(165.0), 100)).empty(),
+        "tolerance of a learned value");
+
+  memory.reset(13.0);
+  check(memory.check(7, 14.0, reading(false, 0, 0)).empty(), "reset empties the memory");
+}
+
 // Register map matches the header
 void test_register_map() {
   std::printf("register map\n");
   const std::vector<wr::RegisterSpec> map = wr::register_map();
-  check(map.size() == 28 + 4 * 14 + 32 * 9, "register count");
-  check(wr::register_mapped(wr::kRegBStatus) && !wr::register_mapped(0x0074), "antenna B registers mapped");
+  check(map.size() == 36 + 4 * 14 + 32 * 13, "register count");
+  check(wr::register_mapped(wr::kRegBStatus) && wr::register_mapped(WR_NODE_WRITE) && !wr::register_mapped(0x0094),
+        "antenna B and node registers mapped");
   check(wr::register_mapped(WR_CHAN_STATUS(31) + WR_CHAN_ACTIVE_LOOP), "last status register mapped");
-  check(!wr::register_mapped(0x001C) && !wr::register_mapped(0x1010) && !wr::register_mapped(0x2400),
+  check(!wr::register_mapped(0x001C) && !wr::register_mapped(0x1018) && !wr::register_mapped(0x201C) &&
+            !wr::register_mapped(0x2400),
         "holes unmapped");
+  check(wr::register_wait_limit(WR_NODE_FREQ, false) == 6 && wr::register_wait_limit(WR_NODE_FREQ, true) == 0 &&
+            wr::register_wait_limit(WR_NODE_LOAD, true) == 6 && wr::register_wait_limit(WR_NODE_TIME, false) == 0,
+        "wait states of the node memory accesses");
+  wr::ChannelSettings aid;
+  check(aid.aid_word() == WR_AID_RESET && aid.aid_freq() == WR_AID_FREQ_RESET, "AID words encode to the reset values");
+  aid.set_aid_word(0x12343F01u);
+  check(aid.aid_enable && aid.aid_range == 63 && aid.aid_threshold == 0x1234 && aid.aid_word() == 0x12343F01u,
+        "AID word round trip");
   wr::ChannelSettings settings;
   check(settings.cfg_word() == WR_CFG_RESET && settings.search_word() == WR_SEARCH_RESET &&
             settings.loop_word() == WR_LOOP_RESET,
@@ -970,6 +1159,8 @@ int main() {
   test_stream_shift();
   test_pairing();
   test_combined_records();
+  test_aided_records();
+  test_node_model();
   std::printf("%d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
