@@ -34,22 +34,22 @@ module tb_regs
     input  logic [   CHANNEL_W-1:0] unlock_channel,
 
     // Channel status
-    output logic                 status_req,
-    output logic [CHANNEL_W-1:0] status_channel,
-    input  logic                 status_valid,
-    input  logic [          2:0] status_state,
-    input  logic [  EPOCH_W-1:0] status_epoch,
-    input  logic                 status_pending,
-    input  logic [         31:0] status_sync_word,
-    input  logic [          9:0] status_search_range,
-    input  logic [         15:0] status_threshold,
-    input  logic [          2:0] status_rate,
-    input  logic [          1:0] status_antenna,
-    input  logic [          2:0] status_combine_span,
-    input  logic                 status_aid_enable,
+    output logic                   status_req,
+    output logic [  CHANNEL_W-1:0] status_channel,
+    input  logic                   status_valid,
+    input  logic [            2:0] status_state,
+    input  logic [    EPOCH_W-1:0] status_epoch,
+    input  logic                   status_pending,
+    input  logic [           31:0] status_sync_word,
+    input  logic [            9:0] status_search_range,
+    input  logic [           15:0] status_threshold,
+    input  logic [            2:0] status_rate,
+    input  logic [            1:0] status_antenna,
+    input  logic [            2:0] status_combine_span,
+    input  logic                   status_aid_enable,
     input  logic [AID_RANGE_W-1:0] status_aid_range,
-    input  logic [         15:0] status_aid_threshold,
-    input  logic [    NCO_W-1:0] status_aid_frequency,
+    input  logic [           15:0] status_aid_threshold,
+    input  logic [      NCO_W-1:0] status_aid_frequency,
 
     // Rings
     output logic [NUM_RINGS*64-1:0] ring_base,
@@ -227,10 +227,10 @@ module tb_regs
       .irq_events      (irq_events)
   );
 
-  assign node_update_enable = node_host.update_enable;
+  assign node_update_enable  = node_host.update_enable;
 
   // Node memory with no block updates
-  assign node_updates.valid = 1'b0;
+  assign node_updates.valid  = 1'b0;
   assign node_updates.update = '0;
 
   wr_node u_node (
