@@ -1519,6 +1519,35 @@ Tests
      - full
 
 ``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
+
+Results on the merged RTL of the node memory, the register block, the channel control and the aided search, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Result
+     - Cycles (processor time of the run)
+   * - ``node_arbiter``, ``node_order``, ``node_aging``, ``node_random``
+     - PASS. Worst update wait 1 cycle, worst ``done`` 3 cycles after the request. ``node_random`` took 8,332 updates (357 dropped with UPDATE clear), checked 4,564 reads and 2,195 writes against the model, with 138 clears and 4 resets.
+     - 1,593, 1,050, 1,175 and 29,126 (under 2 s each)
+   * - ``regs_node``, ``regs_node_load``
+     - PASS.
+     - 390 and 136 (under 1 s each)
+   * - ``top_selftest``
+     - PASS, 314 checks, among them every fault of the Aided flag and of a failed burst, and the spans of the node memory model.
+     - none
+   * - ``top_registers``
+     - PASS with the node registers and the six shadow and active words in the map.
+     - 5,520,681
+   * - ``top_node_window``
+     - PASS: 528 window reads and 4 loads (fresh, stale, invalid, refused) checked against the model.
+     - 7,921,668 (34 s)
+   * - ``top_node_memory``
+     - PASS: node 17's aided burst at 2 dB decoded with the Aided flag, the failed weak burst gave exactly one record, the dropped record and four others learned, 526 window reads and 5 loads checked against the model, DROPS 1 before the reset.
+     - 76,400,438 (about 340 s)
+
 ``top_node_memory`` cannot be shortened below two bursts of one node in a row, 0.73 s of air at 1,000 symbols/s, so it stays out of CI.
 THRESHOLD 100 on its aided channels keeps the full test from finding the 2 dB bursts, so their records must carry the Aided flag.
 
