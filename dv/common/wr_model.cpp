@@ -366,10 +366,10 @@ void Scoreboard::check_aided(const Record& record, const ExpectedBurst* burst,
                 burst->spec.carrier_hz, nco_hz(settings->aid_frequency), settings->aid_range));
 }
 
-// A burst sent to fail whose header-only records are due at this time
+// A burst sent to fail or hidden by the quiet time whose header-only records are due at this time
 ExpectedBurst* Scoreboard::failing_burst(int channel, double now) {
   for (ExpectedBurst& burst : bursts_[channel])
-    if (burst.fails && burst.stage == stage_ && now >= burst.spec.start &&
+    if ((burst.fails || burst.hidden) && burst.stage == stage_ && now >= burst.spec.start &&
         now <= drain_end(burst.spec.rate, burst.end) + 0.05)
       return &burst;
   return nullptr;
@@ -722,6 +722,12 @@ void Scoreboard::observe(const Record& record, double now) {
         const bool after_reset = burst.straddles_reset && burst.stage + 1 == stage_;
         if (burst.matched || burst.fails || (burst.stage != stage_ && !after_reset)) continue;
         if (burst.spec.frame.payload == record.payload && burst.spec.frame.node == record.node()) {
+          if (burst.hidden) {
+            fail(format("burst at %.6f s decoded, but its preamble lies in the aided quiet time of its channel",
+                        burst.spec.start));
+            burst.matched = true;
+            return;
+          }
           burst.matched = true;
           burst.decoded = true;
           ++decoded_;
@@ -747,7 +753,7 @@ void Scoreboard::observe(const Record& record, double now) {
                           action.time));
           return;
         }
-        if (burst.certain && !burst.dropped && burst.end < now) {
+        if (burst.certain && !burst.dropped && !burst.hidden && burst.end < now) {
           error_(format("channel %d burst at %.6f s (node %u) has no record before a later one",
                         channel, burst.spec.start, burst.spec.frame.node));
           burst.matched = true;
@@ -814,6 +820,11 @@ void Scoreboard::observe(const Record& record, double now) {
     default:
       check_aided(record, nullptr, fail);
       if (ExpectedBurst* burst = failing_burst(channel, now)) {
+        // The data of a hidden burst can still pass the aided test once the quiet time ends
+        if (burst->hidden) {
+          note_(format("header-only record during the hidden burst at %.6f s: ", burst->spec.start) + record.describe());
+          return;
+        }
         if (record.status() != WR_RS_NO_TIMING && record.status() != WR_RS_NO_SYNC)
           fail(format("%s record for the burst at %.6f s, expected NO_TIMING or NO_SYNC", status_name(record.status()),
                       burst->spec.start));
@@ -864,7 +875,7 @@ void Scoreboard::finish(double now, bool final_stage) {
       }
       // A burst that the case expects aided must be decoded even near a commit, which loads its channel
       const bool required = burst.certain || burst.aided == 1;
-      if (burst.matched || burst.fails || burst.dropped || burst.stage != stage_ || !required) continue;
+      if (burst.matched || burst.fails || burst.hidden || burst.dropped || burst.stage != stage_ || !required) continue;
       if (burst.end + 0.05 > now) continue;
       burst.matched = true;
       ++missed_;

@@ -212,6 +212,7 @@ struct ExpectedBurst {
   int aided = -1;  // 1: its record must carry the Aided flag, 0: must not, -1: either
   bool fails = false;  // sent to fail, with exactly one NO_TIMING or NO_SYNC record
   bool dropped = false;  // its record is dropped by a full ring
+  bool hidden = false;  // sent in the aided quiet time, so it must not be decoded
   int failure_records = 0;
 };
 

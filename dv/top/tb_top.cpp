@@ -3020,8 +3020,9 @@ bool Env::plan() {
 
 
 // Burst keys of the node memory cases: aided= for the Aided flag that its record must carry,
-// fails=1 for a burst with exactly one NO_TIMING or NO_SYNC record, and dropped=1 for a
-// burst whose DECODED record a full ring drops while the memory still learns it
+// fails=1 for a burst with exactly one NO_TIMING or NO_SYNC record, hidden=1 for a burst that
+// the aided quiet time must keep from being decoded, and dropped=1 for a burst whose DECODED
+// record a full ring drops while the memory still learns it
 void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& burst) {
   wr::ExpectedBurst* expected = nullptr;
   for (wr::ExpectedBurst& candidate : scoreboard_.bursts(burst.channel))
@@ -3030,6 +3031,7 @@ void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& b
   if (directive.has("aided")) expected->aided = static_cast<int>(directive.integer("aided", 0));
   expected->fails = directive.integer("fails", 0) != 0;
   expected->dropped = directive.integer("dropped", 0) != 0;
+  expected->hidden = directive.integer("hidden", 0) != 0;
   if (!expected->dropped) return;
 
   // The update is due once the frame is decoded; its stamp is known only once the sync word is in

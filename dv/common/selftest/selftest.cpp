@@ -991,6 +991,21 @@ void test_aided_records() {
     check(count == 1, "aided burst without a record caught near a commit");
   }
 
+  // A burst hidden by the quiet time must not be decoded
+  {
+    int count = 0;
+    wr::Scoreboard board([&count](const std::string&) { ++count; }, [](const std::string&) {});
+    board.stamp_of = [](uint64_t at) { return static_cast<double>(at) * 1.0e9 / wr::kSampleRate; };
+    board.add_burst(burst, true);
+    board.bursts(11).front().hidden = true;
+    board.commit(11, 0.0, 1, false, true);
+    board.settle(0.12, 0.03);
+    board.finish(1.0, true);
+    check(count == 0, "hidden burst without a record passes");
+    board.observe(record(false), 1.0);
+    check(count > 0, "decoded hidden burst caught");
+  }
+
   // An ABORTED record never carries the flag
   {
     int count = 0;
