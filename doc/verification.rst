@@ -1443,7 +1443,7 @@ Top-level checks
    * - Aided flag
      - Set only on a record whose epoch has AID_ENABLE set, never on an ABORTED record, and on a decoded record only when the burst's carrier lies within the aided bins of that epoch's AID_FREQ and AID_RANGE, with one bin of slack for the interpolation. A burst with ``aided=1`` must be decoded with the flag set, even near a commit, and one with ``aided=0`` must have it clear.
    * - Quiet time
-     - A burst with ``fails=1`` (a foreign sync word) must give exactly one NO_TIMING or NO_SYNC record on its channel from its start to the end of its DRAIN, and no other record.
+     - A burst with ``fails=1`` (a foreign sync word) must give exactly one NO_TIMING or NO_SYNC record on its channel from its start to the end of its DRAIN, and no other record. A burst with ``hidden=1``, whose preamble lies in the quiet time that the failed burst started, must not be decoded, and header-only records of its data are allowed once the quiet time has ended. This checks that the quiet time lasts at least until the end of that preamble, not its exact length.
    * - NODE_LOAD
      - PSLVERR exactly when STATE showed the channel pending, and then AID, AID_FREQ and NODE_STATUS unchanged. Otherwise AID_ENABLE equal to NODE_STATUS.FRESH, FRESH only with VALID, AID_RANGE and AID_THRESHOLD unchanged, AID_FREQ unchanged from an invalid entry, and the outcome against the model. The loaded words are then written with every later commit of the channel.
    * - Window
@@ -1463,8 +1463,8 @@ The new keys of the case files:
      - Effect
    * - ``channels``, ``commit`` and ``on_state`` with ``aid= aid_range= aid_threshold= aid_freq=``
      - AID_ENABLE, AID_RANGE, AID_THRESHOLD (ratio) and AID_FREQ (Hz) of the channel.
-   * - ``burst ... aided= fails= dropped=``
-     - The Aided flag that the burst's record must carry, a burst that must give exactly one NO_TIMING or NO_SYNC record, and a burst whose DECODED record a full ring drops.
+   * - ``burst ... aided= fails= hidden= dropped=``
+     - The Aided flag that the burst's record must carry, a burst that must give exactly one NO_TIMING or NO_SYNC record, a burst in the aided quiet time that must not be decoded, and a burst whose DECODED record a full ring drops.
    * - ``node_write at= node= freq= time= valid=``
      - NODE_FREQ, NODE_TIME and NODE_WRITE.
    * - ``node_load at= channel= node= expect=``
@@ -1512,7 +1512,7 @@ Tests
      - The host window, NODE_LOAD in its four outcomes, MAX_AGE with timebase loads forward and back, UPDATE, CLEAR and a reset with a window read in its first cycle, on two searching channels without bursts (0.08 s).
      - CI
    * - ``top_node_memory``
-     - The node memory case of the plan in one run of 0.95 s: node 17 heard unaided and then aided at 2 dB with its carrier 10 Hz higher after NODE_LOAD and a commit, a decode of node 17 aborted in FRAME on another channel, a weak aided burst with a foreign sync word, a dropped record, UPDATE clear, CLEAR as a decode ends, a host write and two-word read racing an update, stale and future entries, a load to a pending channel and a reset with a window read.
+     - The node memory case of the plan in one run of 0.95 s: node 17 heard unaided and then aided at 2 dB with its carrier 10 Hz higher after NODE_LOAD and a commit, a decode of node 17 aborted in FRAME on another channel, a weak aided burst with a foreign sync word and a second weak burst inside the quiet time that it starts, a dropped record, UPDATE clear, CLEAR as a decode ends, a host write and two-word read racing an update, stale and future entries, a load to a pending channel and a reset with a window read.
      - full
    * - ``top_aided_*``
      - ``back_to_back``, ``corners``, ``strong_bursts``, ``mixed_rates``, ``isolation_antenna`` and ``capacity_combined`` with ``+aid_all=1``.
