@@ -3034,12 +3034,11 @@ void Env::plan_node_burst(const wr::Directive& directive, const wr::BurstSpec& b
   expected->hidden = directive.integer("hidden", 0) != 0;
   if (!expected->dropped) return;
 
-  // The update is due once the frame is decoded; its stamp is known only once the sync word is in
+  // Learn the update 30 ms after the end of the frame, when the stamp is known. The span of the
+  // update starts 10 ms before the end of the frame.
   const int channel = burst.channel;
   const double start = burst.start;
   const double end = wr::BurstGenerator::end_time(burst);
-
-  // The event comes 30 ms after the end of the frame, and the record 10 ms before the end at the earliest
   add_event(end + 0.03, "dropped_update", false, [this, channel, start] {
     for (const wr::ExpectedBurst& candidate : scoreboard_.bursts(channel)) {
       if (candidate.spec.start != start) continue;
