@@ -1519,6 +1519,7 @@ Tests
      - full
 
 ``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
+``top_aided_back_to_back`` and ``top_aided_mixed_rates`` have not been run, and ``top_aided_capacity_combined`` has not been run either.
 
 Results on the merged RTL of the node memory, the register block, the channel control and the aided search, seed 1:
 
@@ -1543,10 +1544,13 @@ Results on the merged RTL of the node memory, the register block, the channel co
      - 5,520,681
    * - ``top_node_window``
      - PASS: 528 window reads and 4 loads (fresh, stale, invalid, refused) checked against the model.
-     - 7,921,668 (34 s)
+     - 7,921,668 (34 to 44 s)
    * - ``top_node_memory``
-     - PASS: node 17's aided burst at 2 dB decoded with the Aided flag, the failed weak burst gave exactly one record, the dropped record and four others learned, 526 window reads and 5 loads checked against the model, DROPS 1 before the reset.
-     - 76,400,438 (about 340 s)
+     - PASS: node 17's aided burst at 2 dB decoded with the Aided flag, the failed weak burst gave exactly one record and the hidden burst none, the dropped record and four others learned, 526 window reads and 5 loads checked against the model, DROPS 1 before the reset.
+     - 76,400,438 (340 to 420 s)
+   * - ``top_aided_corners``, ``top_aided_strong_bursts``
+     - PASS: all 12 and all 16 bursts decoded within tolerance with aiding on every channel, none of them by the aided test alone.
+     - 43,600,444 and 42,000,446 (about 170 s each)
 
 ``top_node_memory`` cannot be shortened below two bursts of one node in a row, 0.73 s of air at 1,000 symbols/s, so it stays out of CI.
 THRESHOLD 100 on its aided channels keeps the full test from finding the 2 dB bursts, so their records must carry the Aided flag.
