@@ -177,7 +177,7 @@ class NodeTest {
       if (has_access_ && cycle_ == access_start_) covers_["update_with_request"]++;
       has_update_ = false;
       waiting_before_access_ = false;
-    } else if (has_update_ && cycle_ - update_offered_ >= kUpdateWaitLimit) {
+    } else if (has_update_ && cycle_ - update_offered_ > kUpdateWaitLimit) {
       bench_.error("update of node %d offered at cycle %" PRIu64 " not taken within %" PRIu64 " cycles", update_.node,
                    update_offered_, kUpdateWaitLimit);
       has_update_ = false;
