@@ -1327,6 +1327,236 @@ int test_sched_combined(Harness& harness) {
   return bench.finish();
 }
 
+// Aided test: windows and results for the bit-exact check of check_aided.py
+class AidedRecord {
+ public:
+  AidedRecord() { file_ = std::fopen("fft_aided.txt", "w"); }
+  ~AidedRecord() {
+    if (file_) std::fclose(file_);
+  }
+  bool ok() const { return file_ != nullptr; }
+
+  void output(int id, const Request& request, const Result& result, const Bins& bins,
+              const char* kind) {
+    std::fprintf(file_, "J %d %d %d %d %d %d %d %d %d %u %d %d %s\n", id, request.channel,
+                 request.log2_points, request.search_range, request.threshold, request.end_frame,
+                 request.combined ? 1 : 0, request.lane1_present ? 1 : 0,
+                 request.aid_active ? 1 : 0, request.aid_frequency, request.aid_range,
+                 request.aid_threshold, kind);
+    std::fprintf(file_, "R %d %u %u %u %d %d %d %d %d %d %d %zu\n", result.hit ? 1 : 0,
+                 result.nco_word, result.peak, result.floor_level, result.exponent,
+                 result.lane_weighted, result.lane_shift[0], result.lane_shift[1],
+                 result.aided ? 1 : 0, bins.exponent, bins.exponent_lane1, bins.re.size());
+    for (size_t k = 0; k < bins.re.size(); ++k) {
+      std::fprintf(file_, "%d %d %d %d\n", bins.re[k], bins.im[k], bins.re_lane1[k],
+                   bins.im_lane1[k]);
+    }
+  }
+
+ private:
+  FILE* file_ = nullptr;
+};
+
+struct Tone {
+  double ratio = 0.0;  // peak to floor of the tone over a full window
+  double bins = 0.0;
+  double fill = 1.0;   // share of the window at its end that holds the tone
+};
+
+struct AidedJob {
+  Request request;
+  std::vector<Tone> tones;
+  bool lane1_tones = true;
+  std::string kind;
+};
+
+// Noise of 2 quantizer steps rms a rail plus tones, one window for each lane
+Window aided_window(wr::Rng& rng, int log2_points, const std::vector<Tone>& tones) {
+  const int points = 1 << log2_points;
+  const double noise = 2.0 * std::ldexp(1.0, 2 + kShiftBase);
+  std::vector<double> i, q, tone_i, tone_q;
+  make_signal(rng, points, 0.0, 0.0, noise, i, q);
+  for (const Tone& tone : tones) {
+    const double amplitude = noise * std::sqrt(2.0 * tone.ratio / points);
+    make_signal(rng, points, amplitude, tone.bins, 0.0, tone_i, tone_q);
+    const int first = points - static_cast<int>(tone.fill * points);
+    for (int k = std::max(0, first); k < points; ++k) {
+      i[k] += tone_i[k];
+      q[k] += tone_q[k];
+    }
+  }
+  Window window;
+  window.log2_points = log2_points;
+  window.quantize_from(i, q);
+  return window;
+}
+
+// NCO word of a frequency in bins of a window of 2^log2_points
+uint32_t aid_word(double bins, int log2_points) {
+  return static_cast<uint32_t>(
+      static_cast<int32_t>(std::llround(bins * std::ldexp(1.0, 28 - log2_points))));
+}
+
+int test_aided(Harness& harness) {
+  tb::Bench& bench = harness.bench();
+  AidedRecord record;
+  if (!record.ok()) {
+    bench.error("cannot write the record file");
+    return bench.finish();
+  }
+  wr::Rng rng(bench.seed() + 29);
+  std::vector<AidedJob> jobs;
+  auto add = [&](const char* kind, int channel, int log2_points, std::vector<Tone> tones,
+                 double centre, int aid_range, int gap = 0, bool combined = false) {
+    AidedJob job;
+    job.kind = kind;
+    job.tones = tones;
+    job.request.channel = channel;
+    job.request.log2_points = log2_points;
+    job.request.end_word = static_cast<int>(rng.range(0, kRingWords - 1));
+    job.request.search_range = 768;
+    job.request.threshold = combined ? 4096 : 6144;
+    job.request.combined = combined;
+    job.request.lane1_present = combined;
+    job.request.aid_active = true;
+    job.request.aid_frequency = aid_word(centre, log2_points);
+    job.request.aid_range = aid_range;
+    job.request.aid_threshold = 0x0E00;
+    job.request.frame_gap = gap;
+    jobs.push_back(job);
+    return &jobs.back();
+  };
+
+  // Weak tones near the expected carrier at every size, some past the full threshold
+  for (int index = 0; index < 20; ++index) {
+    const int log2_points = static_cast<int>(rng.range(7, 11));
+    const int points = 1 << log2_points;
+    const double bins = rng.uniform(-0.3, 0.3) * points;
+    const double ratio = rng.uniform(10.0, 30.0);
+    add("weak", index % kChannels, log2_points, {{ratio, bins, 1.0}},
+        bins + rng.uniform(-3.0, 3.0), static_cast<int>(rng.range(0, 63)));
+  }
+
+  // A full hit far from the expected carrier with a weak tone on it
+  add("full_elsewhere", 3, 11, {{80.0, -300.2, 1.0}, {18.0, 200.4, 1.0}}, 200.0, 16);
+  add("full_on_centre", 4, 11, {{80.0, 150.3, 1.0}}, 151.0, 16);
+
+  // A tone under the full threshold outside the aided bins, a weaker one inside them
+  add("other_peak", 5, 11, {{21.0, -300.4, 1.0}, {17.0, 150.2, 1.0}}, 152.0, 16);
+  add("other_peak", 6, 10, {{21.0, 100.1, 1.0}, {17.0, -60.3, 1.0}}, -61.0, 32);
+
+  // Centres at and past the edges of a range of 200 bins, and outside the window
+  for (double centre : {195.0, -195.0, 210.0, -214.0, 216.0, -217.0, 1200.0, -1500.0}) {
+    AidedJob* job = add("edge", 7, 11, {{18.0, centre > 0 ? 198.2 : -198.4, 1.0}}, centre, 32);
+    job->request.search_range = 200;
+  }
+  {
+    AidedJob* job = add("outside_window", 8, 11, {{18.0, 0.2, 1.0}}, 0.0, 16);
+    job->request.aid_frequency = 0x7FF00000u;
+  }
+  {
+    AidedJob* job = add("outside_window", 8, 7, {{18.0, -3.3, 1.0}}, 0.0, 63);
+    job->request.aid_frequency = 0x80000000u;
+  }
+
+  // Centres on half bins round up, and a range that shifts to nothing or one bin
+  for (int log2_points = 7; log2_points <= 11; ++log2_points) {
+    add("half_bin", 9, log2_points, {{17.0, 10.0, 1.0}}, 10.5, 1);
+    add("half_bin", 9, log2_points, {{17.0, -10.0, 1.0}}, -10.5, 1);
+  }
+
+  // Aided tests left off, with a weak tone on the expected carrier
+  {
+    AidedJob* job = add("inactive", 10, 11, {{18.0, 40.2, 1.0}}, 40.0, 16);
+    job->request.aid_active = false;
+  }
+
+  // Spread aided peaks: kept, then taken by a fuller window, by noise, passed on, or gone stale
+  add("kept_taken", 11, 11, {{300.0, 90.3, 0.25}}, 90.0, 16, 4096);
+  add("kept_taken", 11, 11, {{60.0, 90.3, 0.75}}, 90.0, 16, 1024);
+  add("kept_noise", 12, 11, {{300.0, -45.6, 0.25}}, -45.0, 16, 4096);
+  add("kept_noise", 12, 11, {}, -45.0, 16, 1024);
+  // The full threshold at its maximum keeps the first two windows to the aided test alone
+  add("kept_passed", 13, 11, {{1200.0, 12.5, 0.15}}, 12.0, 16, 4096)->request.threshold = 0xFFFF;
+  add("kept_passed", 13, 11, {{1200.0, 12.5, 0.3}}, 12.0, 16, 1024)->request.threshold = 0xFFFF;
+  add("kept_passed", 13, 11, {{1200.0, 12.5, 0.8}}, 12.0, 16, 1024);
+  add("kept_passed", 13, 10, {{1200.0, -7.3, 0.12}}, -7.0, 32, 4096)->request.threshold = 0xFFFF;
+  add("kept_passed", 13, 10, {{1200.0, -7.3, 0.25}}, -7.0, 32, 512)->request.threshold = 0xFFFF;
+  add("kept_passed", 13, 10, {}, -7.0, 32, 512);
+  add("kept_stale", 14, 11, {{300.0, 70.3, 0.25}}, 70.0, 16, 4096);
+  add("kept_stale", 14, 11, {}, 70.0, 16, 4096);
+  add("kept_full_weak_aided", 15, 11, {{3000.0, -200.7, 0.15}}, 100.0, 16, 4096);
+  add("kept_full_weak_aided", 15, 11, {{18.0, 100.2, 1.0}}, 100.0, 16, 1024);
+  add("kept_aided_full", 16, 11, {{300.0, 20.4, 0.25}}, 20.0, 16, 4096);
+  add("kept_aided_full", 16, 11, {{400.0, 20.4, 1.0}}, 20.0, 16, 1024);
+  for (int index = 0; index < 6; ++index) {
+    const double bins = rng.uniform(-300.0, 300.0);
+    const double fill = rng.uniform(0.1, 0.4);
+    add("kept_random", 17 + index, 11, {{rng.uniform(100.0, 400.0), bins, fill}},
+        bins + rng.uniform(-5.0, 5.0), 16, 4096);
+    add("kept_random", 17 + index, 11, {{rng.uniform(10.0, 40.0), bins, 1.0}},
+        bins + rng.uniform(-5.0, 5.0), 16, 1024);
+  }
+
+  // Combined jobs on P, with lane 1 present and absent
+  for (int index = 0; index < 12; ++index) {
+    const int log2_points = static_cast<int>(rng.range(9, 11));
+    const int points = 1 << log2_points;
+    const double bins = rng.uniform(-0.3, 0.3) * points;
+    AidedJob* job = add("combined", 24 + index % 4, log2_points,
+                        {{rng.uniform(12.0, 22.0), bins, 1.0}}, bins + rng.uniform(-2.0, 2.0), 32,
+                        0, true);
+    job->request.threshold = 6144;
+    job->request.lane1_present = index % 2 == 0;
+  }
+  add("combined_other_peak", 28, 11, {{11.0, -300.4, 1.0}, {9.0, 150.2, 1.0}}, 152.0, 16, 0,
+      true);
+  add("combined_kept", 29, 11, {{150.0, 60.3, 0.25}}, 60.0, 16, 4096, true);
+  add("combined_kept", 29, 11, {}, 60.0, 16, 1024, true);
+  {
+    AidedJob* job = add("combined_edge", 30, 11, {{9.0, 198.2, 1.0}}, 210.0, 32, 0, true);
+    job->request.search_range = 200;
+  }
+
+  bench.progress("aided: %zu windows, single and combined, every case of the aided test",
+                 jobs.size());
+  int id = 0;
+  int frame = 0;
+  for (AidedJob& job : jobs) {
+    Request& request = job.request;
+    frame += request.frame_gap ? request.frame_gap : 4096;
+    request.end_frame = frame & 0xFFFF;
+    const Window lane0 = aided_window(rng, request.log2_points, job.tones);
+    const Window lane1 = aided_window(rng, request.log2_points,
+                                      job.lane1_tones ? job.tones : std::vector<Tone>());
+    request.scale_first = request.scale_second = lane0.scale_first;
+    request.lane1_scale_first = request.lane1_scale_second = lane1.scale_first;
+    harness.store(request.channel, request.end_word, lane0, 0);
+    harness.store(request.channel, request.end_word, lane1, 1);
+    const size_t before = harness.results().size();
+    harness.post(request);
+    if (!harness.run_until_results(before + 1, 100000)) {
+      bench.error("window %d (%s) produced no result", id, job.kind.c_str());
+      return bench.finish();
+    }
+    const Result& result = harness.results().back();
+    if (harness.bins().size() != harness.results().size()) {
+      bench.error("window %d: %zu bin blocks for %zu results", id, harness.bins().size(),
+                  harness.results().size());
+      return bench.finish();
+    }
+    bench.expect(result.window_frame, request.end_frame, "result window frame");
+    bench.expect(result.channel, request.channel, "result channel");
+    record.output(id, request, result, harness.bins().back(), job.kind.c_str());
+    bench.progress("window %2d %-20s %4d points: hit %d, aided %d, frequency %9.3f bins", id,
+                   job.kind.c_str(), 1 << request.log2_points, result.hit ? 1 : 0,
+                   result.aided ? 1 : 0, result_bins(result, request.log2_points));
+    ++id;
+  }
+  bench.progress("recorded %d windows for the bit-exact check", id);
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1347,6 +1577,7 @@ int main(int argc, char** argv) {
   if (test == "kept_lanes") return test_kept_lanes(harness);
   if (test == "dead") return test_dead(harness);
   if (test == "sched_combined") return test_sched_combined(harness);
+  if (test == "aided") return test_aided(harness);
   harness.bench().error("unknown test '%s'", test.c_str());
   return harness.bench().finish();
 }

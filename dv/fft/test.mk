@@ -80,3 +80,13 @@ fft_sched_combined_aided_F       := dv/fft/tb_fft.f
 fft_sched_combined_aided_CPP     := dv/fft/fft_test.cpp
 fft_sched_combined_aided_ARGS    := +seed=1 +test=sched_combined +aid=1
 fft_sched_combined_aided_TIMEOUT := 300
+
+# The aided test against its bit-exact model: single and combined jobs, kept hits
+TESTS += fft_aided
+
+fft_aided_TOP     := tb_fft
+fft_aided_F       := dv/fft/tb_fft.f
+fft_aided_CPP     := dv/fft/fft_test.cpp
+fft_aided_ARGS    := +seed=1 +test=aided
+fft_aided_POST    := python3 dv/fft/check_aided.py $(RUN_DIR)
+fft_aided_TIMEOUT := 300
