@@ -49,6 +49,10 @@ struct Slot {
   int rate = 5;
   int search_range = 0;
   int threshold = 0;
+  bool aid_active = false;
+  uint32_t aid_frequency = 0;
+  int aid_range = 0;
+  int aid_threshold = 0;
   int antenna = 0;
   uint64_t stamp = 0;
   bool sample = false;
@@ -68,6 +72,10 @@ struct Request {
   uint64_t end_stamp = 0;
   int search_range = 0;
   int threshold = 0;
+  bool aid_active = false;
+  uint32_t aid_frequency = 0;
+  int aid_range = 0;
+  int aid_threshold = 0;
   bool combined = false;
   bool lane1_present = false;
   int lane1_scale_first = 0;
@@ -150,6 +158,10 @@ class Model {
       request.end_stamp = slot.stamp;
       request.search_range = slot.search_range;
       request.threshold = slot.threshold;
+      request.aid_active = slot.aid_active;
+      request.aid_frequency = slot.aid_frequency;
+      request.aid_range = slot.aid_range;
+      request.aid_threshold = slot.aid_threshold;
       if (combined) {
         request.combined = true;
         request.lane1_present = !(absent || context.absent_previous);

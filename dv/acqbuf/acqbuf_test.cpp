@@ -137,6 +137,13 @@ class Harness {
     uint64_t bits = Hash(bench_->seed(), frame_, channel, 1);
     slot.search_range = int(bits & 0x3ff);
     slot.threshold = int((bits >> 10) & 0xffff);
+
+    // Draw the aided settings from the same slot, so a request shows which slot they came from
+    uint64_t aid_bits = Hash(bench_->seed(), frame_, channel, 6);
+    slot.aid_active = (aid_bits & 1) != 0;
+    slot.aid_range = int((aid_bits >> 1) & 0x3f);
+    slot.aid_threshold = int((aid_bits >> 7) & 0xffff);
+    slot.aid_frequency = uint32_t(aid_bits >> 23);
     slot.antenna = plan.antenna;
     slot.stamp = 0x0000567800000000ULL + frame_ * 15625ULL;
     slot.sample = plan.sample;
@@ -159,6 +166,10 @@ class Harness {
     dut_->tap_rate = slot.rate;
     dut_->tap_search_range = slot.search_range;
     dut_->tap_threshold = slot.threshold;
+    dut_->tap_aid_active = slot.aid_active;
+    dut_->tap_aid_frequency = slot.aid_frequency;
+    dut_->tap_aid_range = slot.aid_range;
+    dut_->tap_aid_threshold = slot.aid_threshold;
     dut_->tap_antenna = slot.antenna;
     dut_->tap_stamp = slot.stamp;
     dut_->search_valid = slot.sample;
@@ -280,6 +291,10 @@ class Harness {
     Expect(dut_->req_end_stamp, expected.end_stamp, what, "end_stamp");
     Expect(dut_->req_search_range, expected.search_range, what, "search_range");
     Expect(dut_->req_threshold, expected.threshold, what, "threshold");
+    Expect(dut_->req_aid_active, expected.aid_active, what, "aid_active");
+    Expect(dut_->req_aid_frequency, expected.aid_frequency, what, "aid_frequency");
+    Expect(dut_->req_aid_range, expected.aid_range, what, "aid_range");
+    Expect(dut_->req_aid_threshold, expected.aid_threshold, what, "aid_threshold");
     Expect(dut_->req_combined, expected.combined, what, "combined");
     Expect(dut_->req_lane1_present, expected.lane1_present, what, "lane1_present");
     Expect(dut_->req_lane1_scale_first, expected.lane1_scale_first, what, "lane1_scale_first");

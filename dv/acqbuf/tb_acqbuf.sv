@@ -17,6 +17,10 @@ module tb_acqbuf
     input logic        [          9:0] tap_search_range,
     input logic        [         15:0] tap_threshold,
     input logic        [          1:0] tap_antenna,
+    input logic                        tap_aid_active,
+    input logic        [    NCO_W-1:0] tap_aid_frequency,
+    input logic        [AID_RANGE_W-1:0] tap_aid_range,
+    input logic        [         15:0] tap_aid_threshold,
     input logic        [  STAMP_W-1:0] tap_stamp,
     input logic                        search_valid,
     input logic signed [    TAP_W-1:0] search_i,
@@ -42,6 +46,10 @@ module tb_acqbuf
     output logic                   req_lane1_present,
     output logic [            2:0] req_lane1_scale_first,
     output logic [            2:0] req_lane1_scale_second,
+    output logic                   req_aid_active,
+    output logic [      NCO_W-1:0] req_aid_frequency,
+    output logic [AID_RANGE_W-1:0] req_aid_range,
+    output logic [           15:0] req_aid_threshold,
     output logic                   clear_valid,
     output logic [  CHANNEL_W-1:0] clear_channel,
 
@@ -70,6 +78,11 @@ module tb_acqbuf
     taps.token.cfg.search_range = tap_search_range;
     taps.token.cfg.threshold    = tap_threshold;
     taps.token.cfg.antenna      = tap_antenna;
+    taps.token.cfg.aid_enable   = 1'b1;
+    taps.token.cfg.aid_range    = tap_aid_range;
+    taps.token.cfg.aid_threshold = tap_aid_threshold;
+    taps.token.cfg.aid_frequency = tap_aid_frequency;
+    taps.token.aid_active       = tap_aid_active;
   end
 
   assign taps.valid          = tap_valid;
@@ -127,6 +140,10 @@ module tb_acqbuf
   assign req_lane1_present      = windows.req.lane1_present;
   assign req_lane1_scale_first  = windows.req.lane1_scale_first;
   assign req_lane1_scale_second = windows.req.lane1_scale_second;
+  assign req_aid_active         = windows.req.aid_active;
+  assign req_aid_frequency      = windows.req.aid_frequency;
+  assign req_aid_range          = windows.req.aid_range;
+  assign req_aid_threshold      = windows.req.aid_threshold;
   assign clear_valid            = windows.clear_valid;
   assign clear_channel          = windows.clear_channel;
 
