@@ -115,6 +115,8 @@ class Bench {
   int stall_max = 16;
   bool hold_records = false;
   bool status_on = false;
+  int update_stall_percent = 0;
+  uint64_t updates_seen = 0;
 
   uint64_t now() const { return run_.cycles(); }
   Model& model() { return model_; }
@@ -205,6 +207,7 @@ class Bench {
     pass_frame_valid_ = false;
     token_busy_until_ = 0;
     record_stall_until_ = 0;
+    update_waiting_.clear();
     took_token_ = false;
     took_detection_ = false;
     took_events_ = 0;
@@ -262,9 +265,13 @@ class Bench {
           for (auto& queue : model_.records) {
             empty = empty && queue.empty();
           }
-          return empty && model_.tokens.size() <= static_cast<size_t>(kChannels);
+          return empty && update_waiting_.empty() &&
+                 model_.tokens.size() <= static_cast<size_t>(kChannels);
         },
         limit);
+    if (!update_waiting_.empty()) {
+      run_.error("node memory update of %s never came", update_waiting_.front().text().c_str());
+    }
     for (int channel = 0; channel < kChannels; ++channel) {
       if (!model_.records[channel].empty()) {
         run_.error("channel %d: %zu expected records never came, first %s", channel,
@@ -335,6 +342,7 @@ class Bench {
     top_->detection_valid = 0;
     top_->event_valid = 0;
     top_->record_ready = 0;
+    top_->update_ready = 0;
     top_->commit_valid = 0;
     top_->commit_mask = 0;
     top_->commit_abort = 0;
@@ -365,6 +373,11 @@ class Bench {
       record_stall_until_ = now() + 1 + draw(stall_max);
     }
     top_->record_ready = !in_reset_ && !hold_records && now() >= record_stall_until_;
+
+    // Node memory update sink, stalled from its own stream so the traffic draws stay as they were
+    top_->update_ready = !in_reset_ &&
+        !(update_stall_percent > 0 &&
+          static_cast<int>(draw_field(100)) < update_stall_percent);
 
     // Detections and events
     top_->detection_valid = detections_.ready(now());
@@ -552,15 +565,50 @@ class Bench {
       if (token.first) {
         coverage_.add("first token");
       }
+      if (token.aid_active) {
+        coverage_.add("token aid_active");
+      } else if (token.cfg.aid_enable) {
+        coverage_.add("token in the aided quiet time");
+      }
       if (token.lane_weighted == 3 && token.lane_shift[0] != token.lane_shift[1]) {
         coverage_.add("token two lanes");
       }
+    }
+
+    // Node memory updates, in the order of their DECODED records
+    if (top_->update_valid && top_->update_ready) {
+      const uint64_t bits = static_cast<uint64_t>(top_->update);
+      const int node = static_cast<int>((bits >> 56) & 0xFF);
+      const uint32_t frequency = static_cast<uint32_t>(bits >> 24);
+      const uint32_t time = static_cast<uint32_t>(bits & 0xFFFFFF);
+      if (update_waiting_.empty()) {
+        run_.error("node memory update (node %d) without a DECODED record", node);
+      } else {
+        const Record& source = update_waiting_.front();
+        const uint32_t want_time = static_cast<uint32_t>((source.stamp >> 30) & 0xFFFFFF);
+        if (node != source.node || frequency != source.frequency || time != want_time) {
+          run_.error("node memory update node %d freq 0x%08x time 0x%06x, expected %d 0x%08x "
+                     "0x%06x", node, frequency, time, source.node, source.frequency, want_time);
+        }
+        update_waiting_.pop_front();
+      }
+      ++updates_seen;
+      coverage_.add("node update");
     }
 
     // Records
     if (top_->record_valid && top_->record_ready) {
       Record record = Record::unpack(read_port(top_->record, RECORD_W));
       int channel = record.channel;
+      if (record.valid && record.status == RS_DECODED && !record.discard) {
+        if (!update_waiting_.empty()) {
+          run_.error("DECODED record passed with the update of an earlier one still waiting");
+        }
+        update_waiting_.push_back(record);
+      }
+      if (record.aided) {
+        coverage_.add("record aided");
+      }
       if (channel >= kChannels || model_.records[channel].empty()) {
         run_.error("unexpected record %s", record.text().c_str());
       } else {
@@ -747,6 +795,7 @@ class Bench {
   uint16_t epoch_ = 0;
   uint64_t token_busy_until_ = 0;
   uint64_t record_stall_until_ = 0;
+  std::deque<Record> update_waiting_;
 
   InputQueue<Detection> detections_;
   InputQueue<Event> events_[4];

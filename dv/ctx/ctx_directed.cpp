@@ -615,6 +615,130 @@ void quiet_after_loss(Directed& d) {
   d.check(d.records(channel) == count, "no-timing record written after an abort inside a burst");
 }
 
+// Aided quiet time after a failed aided burst: its exact end by count, its end by adoption,
+// the Aided bit in records and node memory updates under stalls
+void aided_quiet(Directed& d) {
+  Bench& bench = d.bench();
+  const int channel = 9;
+  d.step("aided quiet time ends by count at the window frame plus Q");
+  d.short_frames(1u << channel, 8);
+  bench.update_stall_percent = 50;
+  Cfg cfg = Bench::enabled(5, 0);
+  cfg.aid_enable = 1;
+  cfg.aid_frequency = 0x00123456u;
+  d.set(1u << channel, cfg);
+  bench.run_frames(3);
+  Token before = d.token(channel);
+  d.check(before.aid_active == 1, "aid_active clear in SEARCH with AID_ENABLE set");
+
+  // Fail an aided burst in TRACK
+  const uint16_t window = d.frame(channel);
+  Detection detection = d.hit(channel, window);
+  detection.aided = 1;
+  bench.detection(detection, 8);
+  d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+  d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 2);
+  d.until_state(channel, TRACK, 4);
+  bench.run_frames(40);
+  d.send(SRC_FSYNC, EV_NO_SYNC, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(100);
+  d.check(d.last_record(channel).status == RS_NO_SYNC && d.last_record(channel).aided == 1,
+          "NO_SYNC record of an aided hit without the Aided bit");
+
+  // The token of frame window + Q is the first with aid_active set again
+  const int64_t frames = aid_quiet_frames(cfg);
+  const size_t start = bench.token_log[channel].size();
+  bench.run_until([&] { return bench.model().channel(channel).aid_quiet == 0; },
+                  static_cast<uint64_t>(frames + 10) * bench.frame_period);
+  bench.run_frames(4);
+  const auto& log = bench.token_log[channel];
+  bool found = false;
+  for (size_t index = start; index < log.size(); ++index) {
+    if (log[index].aid_active) {
+      const uint16_t want = static_cast<uint16_t>(window + frames);
+      d.check(log[index].frame == want, "quiet time ended at frame %u, expected %u",
+              log[index].frame, want);
+      d.check(index > start, "no token inside the quiet time");
+      found = true;
+      break;
+    }
+  }
+  d.check(found, "aid_active never set again after the quiet time");
+
+  d.step("aided quiet time ends when the channel adopts settings");
+  const uint16_t second = d.frame(channel);
+  detection = d.hit(channel, second);
+  detection.aided = 0;
+  bench.detection(detection, 8);
+  d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  bench.run(100);
+  d.check(d.last_record(channel).status == RS_NO_TIMING && d.last_record(channel).aided == 0,
+          "NO_TIMING record of a plain hit with the Aided bit");
+  Token quiet = d.token(channel);
+  d.check(quiet.aid_active == 0, "aid_active set inside the quiet time");
+  cfg.aid_frequency = 0x00654321u;
+  bench.write_shadow(channel, cfg);
+  bench.commit(1u << channel, false);
+  Token adopted = d.until_state(channel, SEARCH, 4);
+  for (int index = 0; index < HIT_APPLY_FRAMES + 8 && !adopted.first; ++index) {
+    adopted = d.token(channel);
+  }
+  d.check(adopted.first && adopted.aid_active == 1 && adopted.cfg.aid_frequency == 0x00654321u,
+          "first token after the adoption: first %d aid_active %d", adopted.first,
+          adopted.aid_active);
+  d.check(bench.model().aid_quiet_adopted >= 1, "no quiet time ended by adoption");
+
+  d.step("no quiet time with AID_ENABLE clear, and decodes update the node memory in order");
+  cfg.aid_enable = 0;
+  d.set(1u << channel, cfg);
+  detection = d.hit(channel, d.frame(channel));
+  detection.aided = 1;
+  bench.detection(detection, 8);
+  d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+  d.send(SRC_TSRCH, EV_NO_TIMING, channel);
+  d.until_state(channel, SEARCH, 4);
+  d.check(bench.model().channel(channel).aid_quiet == 0, "quiet time with AID_ENABLE clear");
+  const uint64_t updates = bench.updates_seen;
+  for (int burst = 0; burst < 3; ++burst) {
+    cfg.aid_enable = 1;
+    cfg.length_limit = 128;
+    d.set(1u << channel, cfg);
+    detection = d.hit(channel, d.frame(channel));
+    detection.aided = burst >= 1 ? 1 : 0;
+    bench.detection(detection, 8);
+    d.until_state(channel, TIMING, HIT_APPLY_FRAMES + 4);
+    d.send(SRC_TSRCH, EV_TIMING_DONE, channel, 0, 2);
+    d.until_state(channel, TRACK, 4);
+    d.send(SRC_FSYNC, EV_SYNC, channel, 0x0000001234567890ull * (burst + 1), 0);
+    d.until_state(channel, FRAME, 4);
+    d.send(SRC_VIT, EV_HEADER, channel, (static_cast<uint32_t>(0x40 + burst) << 8) | 8u);
+    bench.run_frames(HEADER_APPLY_FRAMES + 4);
+    d.send(SRC_TRK, EV_FRAME_COMPLETE, channel, 0x0ABC0000u + burst, 100);
+    d.until_state(channel, DRAIN, 4);
+    // The second burst is aborted before its decode, whose result is then discarded
+    if (burst == 1) {
+      bench.commit(1u << channel, true);
+      bench.run(200);
+      d.send(SRC_VIT, EV_DECODE_DONE, channel, (static_cast<uint32_t>(0x40 + burst) << 8) | 8u,
+             1 | 2);
+    } else {
+      d.send(SRC_VIT, EV_DECODE_DONE, channel, (static_cast<uint32_t>(0x40 + burst) << 8) | 8u, 1);
+      d.until_state(channel, SEARCH, DRAIN_FRAMES + 8);
+    }
+    bench.drain();
+    const Record last = d.last_record(channel);
+    d.check(last.status == (burst == 1 ? RS_ABORTED : RS_DECODED) &&
+                last.aided == (burst == 2 ? 1 : 0),
+            "burst %d's last record: status %d, Aided %d", burst, last.status, last.aided);
+  }
+  d.check(bench.updates_seen == updates + 2, "%llu node memory updates for 2 decodes",
+          static_cast<unsigned long long>(bench.updates_seen - updates));
+  bench.update_stall_percent = 0;
+}
+
 // An abort while the frame is decoded, and a burst result in the cycle of an abort
 void abort_cases(Directed& d) {
   Bench& bench = d.bench();
@@ -927,6 +1051,7 @@ int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
       {"limit", over_limit},
       {"quiet", quiet_after_loss},
       {"antenna", antenna_settings},
+      {"aided", aided_quiet},
   };
   std::string list = "," + only + ",";
   int ran = 0;

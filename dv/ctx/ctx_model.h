@@ -22,6 +22,12 @@ inline bool length_valid(int length) { return length >= 8 && length <= 128; }
 
 inline int coded_symbols(int length) { return 2 * (16 + 8 * length + 32 + 6); }
 
+// Frames of the aided quiet time: the longest burst that LENGTH_LIMIT allows
+inline int64_t aid_quiet_frames(const Cfg& cfg) {
+  const int64_t bytes = cfg.length_limit < 128 ? cfg.length_limit : 128;
+  return (236 + 16 * bytes) << symbol_shift(cfg.rate);
+}
+
 class Model {
  public:
   struct Channel {
@@ -74,6 +80,14 @@ class Model {
     int b_share = 0;
     int lane_weighted = 0;
     int lane_shift[2] = {0, 0};
+
+    // Aided search: the adopted AID_ENABLE, the quiet time and the burst's count towards it
+    bool aid_enable = false;
+    int64_t aid_quiet = 0;
+    int64_t aid_count = 0;
+    bool token_quiet = false;
+    int aided = 0;
+    uint16_t hit_window = 0;
   };
 
   struct Status {
@@ -175,6 +189,8 @@ class Model {
       c.lane_weighted = d.lane_weighted;
       c.lane_shift[0] = d.lane_shift[0];
       c.lane_shift[1] = d.lane_shift[1];
+      c.aided = d.aided;
+      c.hit_window = d.window_frame;
     }
     plain_adoption(d.channel, c, false, false);
   }
@@ -201,6 +217,10 @@ class Model {
           if (c.quiet == 0) {
             burst_record(e.channel, c, e.code == EV_NO_TIMING ? RS_NO_TIMING : RS_NO_SYNC, 0, 0,
                          false, false, 0);
+            if (c.aid_enable) {
+              c.aid_quiet = c.aid_count;
+              ++aid_quiet_starts;
+            }
           }
         }
         break;
@@ -278,12 +298,22 @@ class Model {
     if (c.state != OFF && c.quiet > 0) {
       --c.quiet;
     }
+    c.token_quiet = c.aid_quiet > 0;
+    if (c.aid_quiet > 0 && --c.aid_quiet == 0) {
+      ++aid_quiet_counted;
+    }
+    if ((c.state == TIMING || c.state == TRACK) && c.aid_count > 0) {
+      --c.aid_count;
+    }
     switch (c.state) {
       case SEARCH:
         if (c.hit_held && now >= c.hit_due) {
           move(c, TIMING);
           c.hit_held = false;
           c.burst_open = true;
+          const int64_t left = aid_quiet_frames(c.active) - 1 -
+                               static_cast<uint16_t>(frame - c.hit_window);
+          c.aid_count = left > 0 ? left : 0;
         } else if (c.adopt_wait) {
           due = (++c.adopt_tokens == HIT_APPLY_FRAMES);
         }
@@ -344,6 +374,7 @@ class Model {
         (c.state == TRACK || c.state == FRAME || c.state == DRAIN) ? c.timing_offset : 0;
     token.coded_length =
         (c.header_applied && (c.state == FRAME || c.state == DRAIN)) ? coded_symbols(c.length) : 0;
+    token.aid_active = c.aid_enable && !c.token_quiet ? 1 : 0;
     tokens.push_back(token);
     c.changed = false;
   }
@@ -372,6 +403,9 @@ class Model {
   int unlock_expected = -1;
   uint64_t adoptions = 0;
   uint64_t late_count = 0;
+  uint64_t aid_quiet_starts = 0;
+  uint64_t aid_quiet_counted = 0;
+  uint64_t aid_quiet_adopted = 0;
 
  private:
   void move(Channel& c, int state) {
@@ -442,6 +476,12 @@ class Model {
     c.adopt_wait = false;
     c.active = settings;
     c.cfg_valid = true;
+    if (c.aid_quiet > 0) {
+      ++aid_quiet_adopted;
+    }
+    c.aid_enable = settings.aid_enable != 0;
+    c.aid_quiet = 0;
+    c.token_quiet = false;
     c.state = settings.enable ? SEARCH : OFF;
     c.changed = true;
     c.burst_open = false;
@@ -492,6 +532,7 @@ class Model {
     record.floor_level = c.floor_level;
     record.has_payload = payload;
     record.buffer = buffer;
+    record.aided = c.aided;
     records[index].push_back(record);
     c.burst_open = false;
   }

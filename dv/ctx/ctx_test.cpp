@@ -124,6 +124,7 @@ void Bench::lane_token(const Token& token) {
     item.detection.lane_weighted = static_cast<int>(draw_field(4));
     item.detection.lane_shift[0] = static_cast<int>(draw_field(32));
     item.detection.lane_shift[1] = static_cast<int>(draw_field(32));
+    item.detection.aided = static_cast<int>(draw_field(2));
     lane.scheduled.push_back(item);
     lane.window_waiting = true;
   }
@@ -168,6 +169,10 @@ Cfg random_cfg(Bench& bench, int enable_percent) {
   cfg.lock_windows = static_cast<int>(bench.draw(16));
   cfg.antenna = static_cast<int>(bench.draw_field(4));
   cfg.combine_span = static_cast<int>(bench.draw_field(8));
+  cfg.aid_enable = static_cast<int>(bench.draw_field(2));
+  cfg.aid_range = static_cast<int>(bench.draw_field(64));
+  cfg.aid_threshold = static_cast<int>(bench.draw_field(65536));
+  cfg.aid_frequency = static_cast<uint32_t>(bench.draw_field(1ull << 32));
   return cfg;
 }
 
@@ -234,6 +239,7 @@ void print_coverage(Coverage& coverage) {
 // Random traffic on all channels at full rate, with a reset in the middle
 void test_random(Bench& bench, tb::Bench& run) {
   bench.lane_on = true;
+  bench.update_stall_percent = 30;
   bench.reset(20);
   start_all(bench);
   random_traffic(bench, run, 2500);
@@ -276,6 +282,14 @@ void test_random(Bench& bench, tb::Bench& run) {
   }
   require(run, coverage, "record b_share", 10);
   require(run, coverage, "token two lanes", 20);
+  require(run, coverage, "record aided", 5);
+  require(run, coverage, "node update", 20);
+  require(run, coverage, "token aid_active", 20);
+  require(run, coverage, "token in the aided quiet time", 1);
+  std::printf("aided quiet time: %llu started, %llu ended by adoption, %llu node updates\n",
+              static_cast<unsigned long long>(bench.model().aid_quiet_starts),
+              static_cast<unsigned long long>(bench.model().aid_quiet_adopted),
+              static_cast<unsigned long long>(bench.updates_seen));
 }
 
 }  // namespace

@@ -237,10 +237,10 @@ struct Token {
     char line[240];
     std::snprintf(line, sizeof line,
                   "ch %d epoch %u %s first %d frame %u bank %d nco 0x%08x offset %d coded %d "
-                  "rate %d en %d antenna %d span %d lanes %d shifts %d %d",
+                  "rate %d en %d antenna %d span %d lanes %d shifts %d %d aid %d/%d",
                   channel, epoch, state_name(state), first, frame, bank, nco_word, timing_offset,
                   coded_length, cfg.rate, cfg.enable, cfg.antenna, cfg.combine_span, lane_weighted,
-                  lane_shift[0], lane_shift[1]);
+                  lane_shift[0], lane_shift[1], cfg.aid_enable, aid_active);
     return line;
   }
 
@@ -325,6 +325,7 @@ struct Record {
   int channel = 0;
   int status = 0;
   int reserved_valid = 0;
+  int aided = 0;
   int valid = 0;
   int has_payload = 0;
   int discard = 0;
@@ -349,7 +350,8 @@ struct Record {
     record.antenna = static_cast<int>(reader.get(2));
     record.channel = static_cast<int>(reader.get(5));
     record.status = static_cast<int>(reader.get(4));
-    record.reserved_valid = static_cast<int>(reader.get(3));
+    record.reserved_valid = static_cast<int>(reader.get(2));
+    record.aided = static_cast<int>(reader.get(1));
     record.valid = static_cast<int>(reader.get(1));
     record.has_payload = static_cast<int>(reader.get(1));
     record.discard = static_cast<int>(reader.get(1));
@@ -362,10 +364,10 @@ struct Record {
     std::snprintf(line, sizeof line,
                   "ch %d status %d epoch %u seq %u node %d len %d stamp 0x%llx freq 0x%08x "
                   "esn0 %d flags %d exp %d peak 0x%x floor 0x%x valid %d payload %d discard %d "
-                  "buffer %d antenna %d b_share %d",
+                  "buffer %d antenna %d b_share %d aided %d",
                   channel, status, epoch, sequence_number, node, length,
                   static_cast<unsigned long long>(stamp), frequency, esn0, flags, exponent, peak,
-                  floor_level, valid, has_payload, discard, buffer, antenna, b_share);
+                  floor_level, valid, has_payload, discard, buffer, antenna, b_share, aided);
     return line;
   }
 
@@ -377,7 +379,8 @@ struct Record {
            epoch == other.epoch && reserved_low == other.reserved_low &&
            antenna == other.antenna &&
            channel == other.channel && status == other.status &&
-           reserved_valid == other.reserved_valid && valid == other.valid &&
+           reserved_valid == other.reserved_valid && aided == other.aided &&
+           valid == other.valid &&
            has_payload == other.has_payload && discard == other.discard &&
            buffer == other.buffer;
   }

@@ -34,6 +34,11 @@ module tb_ctx
     input  logic                           record_ready,
     output logic [$bits(record_req_t)-1:0] record,
 
+    // Node memory updates
+    output logic                            update_valid,
+    input  logic                            update_ready,
+    output logic [$bits(node_update_t)-1:0] update,
+
     // Commits and the shadow bank
     input  logic                         commit_valid,
     input  logic [         CHANNELS-1:0] commit_mask,
@@ -195,13 +200,15 @@ module tb_ctx
   assign op_frame = u_ctx.s2_frame;
   assign op_late = late_result;
 
-  // Take every node memory update at once
-  assign updates.ready = 1'b1;
+  // Node memory updates, taken as the testbench decides
+  assign update_valid = updates.valid;
+  assign updates.ready = update_ready;
+  assign update = updates.update;
 
   // Ports the unit does not drive or read
   logic unused_tb;
   assign unused_tb = ^{frames.rd_en, frames.rd_bank, frames.rd_channel, frames.rd_i, frames.rd_q,
       frames.gain, frames.gain_b, frames.b_present, frames.rd_i_b, frames.rd_q_b,
-      shadow_write_channel, updates.valid, updates.update};
+      shadow_write_channel};
 
 endmodule

@@ -60,3 +60,11 @@ ctx_antenna_F       := $(CTX_F)
 ctx_antenna_CPP     := $(CTX_CPP)
 ctx_antenna_ARGS    := +name=ctx_antenna +test=directed +cases=antenna +seed=1
 ctx_antenna_TIMEOUT := 120
+
+# The aided quiet time by count and by adoption, the Aided bit and node memory updates
+TESTS += ctx_aided
+ctx_aided_TOP     := tb_ctx
+ctx_aided_F       := $(CTX_F)
+ctx_aided_CPP     := $(CTX_CPP)
+ctx_aided_ARGS    := +name=ctx_aided +test=directed +cases=aided +seed=1
+ctx_aided_TIMEOUT := 300
