@@ -41,6 +41,10 @@ constexpr int kSearchRange = 768;
 constexpr double kNoiseRms = 60.0;
 constexpr int kBurstSymbols = 128;
 
+// Aided search: AID_THRESHOLD 14.0 at every rate and antenna setting
+constexpr int kAidThreshold = 0x0E00;
+constexpr double kNcoHz = 64000.0 / 4294967296.0;
+
 int window_log2(int rate) {
   static const int table[6] = {11, 11, 10, 9, 8, 7};
   return table[std::max(0, std::min(5, rate))];
@@ -61,6 +65,7 @@ struct Result {
   uint32_t floor_level = 0;
   int lane_weighted = 0;
   int lane_shift[2] = {0, 0};
+  bool aided = false;
 };
 
 struct Request {
@@ -71,6 +76,10 @@ struct Request {
   uint64_t window_end = 0;
   bool combined = false;
   bool lane1_present = false;
+  bool aid_active = false;
+  uint32_t aid_frequency = 0;
+  int aid_range = 0;
+  int aid_threshold = 0;
 };
 
 struct Channel {
@@ -81,6 +90,10 @@ struct Channel {
   int search_range = kSearchRange;
   int threshold = kDefaultThreshold;
   uint64_t restart = 0;  // frame of the last first slot in SEARCH
+  bool aid_active = false;
+  uint32_t aid_frequency = 0;
+  int aid_range = 0;
+  int aid_threshold = kAidThreshold;
   std::unique_ptr<search::TapSource> source;
 
   // Antenna B, sent on lane 0 in the B setting and on lane 1 with lane1_valid while b_present is
@@ -183,6 +196,10 @@ class Lane {
     dut_->lane1_valid = chan.antenna == kAntennaCombined && chan.b_present;
     dut_->lane1_search_i = static_cast<uint16_t>(b_i);
     dut_->lane1_search_q = static_cast<uint16_t>(b_q);
+    dut_->tap_aid_active = chan.aid_active;
+    dut_->tap_aid_frequency = chan.aid_frequency;
+    dut_->tap_aid_range = chan.aid_range;
+    dut_->tap_aid_threshold = chan.aid_threshold;
     if (chan.first && chan.state == kStateSearch) chan.restart = frame();
     chan.first = false;
     for (int k = 0; k < kSlotCycles && bench_.running(); ++k) {
@@ -215,6 +232,7 @@ class Lane {
       result.lane_weighted = dut_->det_lane_weighted;
       result.lane_shift[0] = dut_->det_lane_shift0;
       result.lane_shift[1] = dut_->det_lane_shift1;
+      result.aided = dut_->det_aided;
       if (result.arrival - result.window_end > kHitApplyFrames) {
         ++late_;
         bench_.error("channel %d: result %llu frames after its window end, limit %llu",
@@ -237,6 +255,10 @@ class Lane {
       request.window_end = unwrap(dut_->req_end_frame);
       request.combined = dut_->req_combined;
       request.lane1_present = dut_->req_lane1_present;
+      request.aid_active = dut_->req_aid_active;
+      request.aid_frequency = dut_->req_aid_frequency;
+      request.aid_range = dut_->req_aid_range;
+      request.aid_threshold = dut_->req_aid_threshold;
       requests_.push_back(request);
     }
     if (dut_->missed_window) ++missed_;
@@ -383,11 +405,14 @@ struct Trial {
   bool edge = false;
   bool middle = false;
   double esn0_db = 3.0;
+  uint32_t aid_frequency = 0;
 };
 
 struct Outcome {
   int trials = 0;
   int detected = 0;
+  int aided = 0;            // first hits from the aided test alone
+  int aid_mismatch = 0;     // requests whose aided fields differ from the channel's slot
   int early = 0;            // hit on a noise-only window before the burst
   int noise_windows = 0;
   int middle_trials = 0;
@@ -421,9 +446,22 @@ struct Antennas {
   int threshold = -1;        // 8.8, or the rate's own when negative
 };
 
+// Aided search of every channel in a run of trials: AID_FREQ within +/-offset_hz of the carrier
+struct Aiding {
+  bool on = false;
+  double offset_hz = 0.0;
+  int range = 16;
+  int threshold = kAidThreshold;
+};
+
+uint32_t nco_word_of(double hz) {
+  return static_cast<uint32_t>(static_cast<int32_t>(std::lround(hz / kNcoHz)));
+}
+
 // Bursts at a given Es/N0 on channels searching at one rate
 Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
-                   double edge_share, const Antennas& antennas = Antennas()) {
+                   double edge_share, const Antennas& antennas = Antennas(),
+                   const Aiding& aiding = Aiding()) {
   tb::Bench& bench = lane.bench();
   wr::Rng rng(bench.seed() * 7 + static_cast<uint64_t>(rate));
   const int log2_points = window_log2(rate);
@@ -447,6 +485,19 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
     trial.edge = rng.chance(edge_share);
     trial.carrier_hz = trial.edge ? (rng.chance(0.5) ? 1500.0 : -1500.0)
                                   : rng.uniform(-1500.0, 1500.0);
+    if (aiding.on) {
+      // Spread the carriers evenly over the bin, the expected carrier uniformly around them
+      const double bin_hz = search::kTapRate / static_cast<double>(points);
+      const double fraction = (static_cast<double>(trials.size() % 16) + rng.uniform(0.0, 1.0)) / 16.0;
+      trial.carrier_hz = bin_hz * (std::floor(rng.uniform(-1400.0, 1400.0) / bin_hz) + fraction);
+      trial.aid_frequency =
+          nco_word_of(trial.carrier_hz + rng.uniform(-aiding.offset_hz, aiding.offset_hz));
+      Channel& chan = lane.channel(index);
+      chan.aid_active = true;
+      chan.aid_frequency = trial.aid_frequency;
+      chan.aid_range = aiding.range;
+      chan.aid_threshold = aiding.threshold;
+    }
     trial.end = static_cast<uint64_t>(std::ceil(trial.burst_start + burst_length)) + points / 2;
     search::TapBurst burst;
     burst.start = trial.burst_start;
@@ -484,6 +535,10 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
                  "threshold %d/256",
                  trials_per_channel * kChannels, esn0_db, symbol_rate(rate),
                  (unsigned long long)points, threshold);
+  if (aiding.on) {
+    bench.progress("trials: aided, AID_FREQ within +/-%.0f Hz of the carrier, AID_RANGE %d, "
+                   "AID_THRESHOLD %d/256", aiding.offset_hz, aiding.range, aiding.threshold);
+  }
   if (antennas.combined) {
     bench.progress("trials: combined, antenna B %s at %.1f dB, its noise %+.1f dB against A's",
                    antennas.b_burst ? "with the burst" : "noise only", antennas.esn0_b_db,
@@ -544,6 +599,18 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
         }
       }
     }
+    if (aiding.on) {
+      for (const Request& request : lane.requests()) {
+        if (request.channel != trial.channel || request.window_end < trial.restart ||
+            request.window_end >= trial.end) {
+          continue;
+        }
+        if (!request.aid_active || request.aid_frequency != trial.aid_frequency ||
+            request.aid_range != aiding.range || request.aid_threshold != aiding.threshold) {
+          ++outcome.aid_mismatch;
+        }
+      }
+    }
     double best = 0.0;
     for (const Result* result : answered) {
       if (static_cast<double>(result->window_end) >= trial.burst_start && result->floor_level) {
@@ -565,6 +632,7 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
       ++outcome.position[start < -half ? 0 : start < 0.0 ? 1 : start < half ? 2
                                                           : start < 2.0 * half ? 3 : 4];
       ++outcome.detected;
+      if (result->aided) ++outcome.aided;
       if (trial.middle) ++outcome.middle_detected;
       outcome.error_sum += error * error;
       outcome.worst_error = std::max(outcome.worst_error, std::fabs(error));
@@ -1350,6 +1418,119 @@ int test_antenna_switch(Lane& lane) {
   return bench.finish();
 }
 
+// Aided detection at Es/N0 = 1.5 dB: 62.5 symbols/s with AID_FREQ within 20 Hz and AID_RANGE 16,
+// 1,000 symbols/s within 40 Hz and AID_RANGE 32
+int test_aided_detect(Lane& lane, int rate) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 8));
+  Aiding aiding;
+  aiding.on = true;
+  aiding.offset_hz = rate >= 5 ? 40.0 : 20.0;
+  aiding.range = rate >= 5 ? 32 : 16;
+  const Outcome outcome = run_trials(lane, rate, 1.5, per_channel, 0.0, Antennas(), aiding);
+  report(bench, outcome);
+  const double probability = static_cast<double>(outcome.detected) / std::max(1, outcome.trials);
+  const double rms = outcome.detected ? std::sqrt(outcome.error_sum / outcome.detected) : 1.0;
+  bench.progress("aided detect: %d of %d first hits from the aided test alone", outcome.aided,
+                 outcome.detected);
+  if (probability < 0.9) bench.error("detection probability %.3f, target at least 0.9", probability);
+  if (rms > 0.25) bench.error("frequency error %.3f bin rms, target at most 0.25", rms);
+  if (outcome.aid_mismatch) {
+    bench.error("%d window requests with aided fields other than the channel's",
+                outcome.aid_mismatch);
+  }
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
+// Noise-only windows with the aided test on at AID_RANGE 32 and AID_FREQ anywhere in the range.
+// The aided test alone must stay within 1e-4 a window, and both tests together within 1e-3.
+int test_aided_false(Lane& lane, int rate_code, bool both) {
+  tb::Bench& bench = lane.bench();
+  const uint64_t target = tb::plusarg(lane.context(), "windows", both ? 2000 : 20000);
+  const double aided_target = 1e-4;
+  const double total_target = 1e-3;
+  wr::Rng rng(bench.seed() + 11);
+
+  // Stagger the restarts over one hop, and give each channel its own expected carrier
+  std::vector<uint64_t> start(kChannels);
+  const uint64_t hop = 1ULL << (window_log2(rate_code) - 1);
+  for (int index = 0; index < kChannels; ++index) {
+    Channel& chan = lane.channel(index);
+    chan.rate = rate_code;
+    chan.threshold = threshold_for(rate_code);
+    chan.aid_active = true;
+    chan.aid_range = 32;
+    chan.aid_threshold = kAidThreshold;
+    chan.aid_frequency = nco_word_of(rng.uniform(-1500.0, 1500.0));
+    start[index] = static_cast<uint64_t>(rng.range(0, hop - 1));
+  }
+  bench.progress("aided false: %llu noise-only windows of %d points over 32 channels at %.2f "
+                 "symbols/s, threshold %d/256, AID_THRESHOLD %d/256, AID_RANGE 32",
+                 (unsigned long long)target, 1 << window_log2(rate_code), symbol_rate(rate_code),
+                 threshold_for(rate_code), kAidThreshold);
+  uint64_t next_report = 2000;
+  auto hook = [&](uint64_t frame) {
+    for (int index = 0; index < kChannels; ++index) {
+      if (frame == start[index]) lane.search(index);
+    }
+    if (lane.results().size() >= next_report) {
+      bench.progress("aided false: %zu windows, %lld hits",
+                     lane.results().size(),
+                     (long long)std::count_if(lane.results().begin(), lane.results().end(),
+                                              [](const Result& r) { return r.hit; }));
+      next_report += 2000;
+    }
+  };
+  while (lane.results().size() < target && bench.running()) lane.run_frames(256, hook);
+
+  // Stop every channel, and let the last windows finish
+  const uint64_t stop = lane.frame();
+  for (int index = 0; index < kChannels; ++index) lane.leave(index);
+  lane.run_frames(kHitApplyFrames + 8);
+
+  for (int index = 0; index < kChannels; ++index) {
+    check_schedule(lane, index, start[index], stop, false, results_of(lane, index, 0, stop + 1));
+  }
+  uint64_t windows = 0, hits = 0, aided = 0, unaided_requests = 0;
+  for (const Result& result : lane.results()) {
+    if (result.window_end >= stop) continue;
+    ++windows;
+    if (result.hit) ++hits;
+    if (result.aided) ++aided;
+    if (result.aided && !result.hit) bench.error("channel %d: aided result without a hit",
+                                                 result.channel);
+  }
+  for (const Request& request : lane.requests()) {
+    const Channel& chan = lane.channel(request.channel);
+    if (!request.aid_active || request.aid_range != 32 ||
+        request.aid_frequency != chan.aid_frequency || request.aid_threshold != kAidThreshold) {
+      ++unaided_requests;
+    }
+  }
+  const double count = static_cast<double>(std::max<uint64_t>(1, windows));
+  bench.progress("aided false: %llu windows, %llu hits of either test (%.2e a window, target at "
+                 "most %.0e), %llu from the aided test alone (%.2e a window, target at most %.0e)",
+                 (unsigned long long)windows, (unsigned long long)hits, hits / count, total_target,
+                 (unsigned long long)aided, aided / count, aided_target);
+  bench.progress("aided false: FFT clock enabled in %.1f%% of the cycles", 100.0 * lane.gate_share());
+  bench.expect(lane.missed(), 0, "missed windows");
+  if (unaided_requests) {
+    bench.error("%llu window requests without the channel's aided fields",
+                (unsigned long long)unaided_requests);
+  }
+  if (windows < target) bench.error("aided false: only %llu windows", (unsigned long long)windows);
+  if (!both && aided / count > aided_target) {
+    bench.error("aided false: %.2e aided detections a window, target at most %.0e",
+                aided / count, aided_target);
+  }
+  if (hits / count > total_target) {
+    bench.error("aided false: %.2e detections a window, target at most %.0e", hits / count,
+                total_target);
+  }
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1374,6 +1555,9 @@ int main(int argc, char** argv) {
   if (test == "combined_dead") return test_combined_dead(lane);
   if (test == "combined_absent") return test_combined_absent(lane);
   if (test == "antenna_switch") return test_antenna_switch(lane);
+  if (test == "aided_detect") return test_aided_detect(lane, rate);
+  if (test == "aided_false") return test_aided_false(lane, rate, false);
+  if (test == "aided_both") return test_aided_false(lane, rate, true);
   lane.bench().error("unknown test '%s'", test.c_str());
   return lane.bench().finish();
 }

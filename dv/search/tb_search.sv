@@ -24,6 +24,10 @@ module tb_search
     input logic                        lane1_valid,
     input logic signed [    TAP_W-1:0] lane1_search_i,
     input logic signed [    TAP_W-1:0] lane1_search_q,
+    input logic                        tap_aid_active,
+    input logic        [    NCO_W-1:0] tap_aid_frequency,
+    input logic        [AID_RANGE_W-1:0] tap_aid_range,
+    input logic        [         15:0] tap_aid_threshold,
 
     // Detection results
     output logic                    det_valid,
@@ -40,6 +44,7 @@ module tb_search
     output logic [       LANES-1:0] det_lane_weighted,
     output logic [LANE_SHIFT_W-1:0] det_lane_shift0,
     output logic [LANE_SHIFT_W-1:0] det_lane_shift1,
+    output logic                    det_aided,
     output logic                    missed_window,
 
     // Observation of the window requests, clears and the clock gate
@@ -54,6 +59,10 @@ module tb_search
     output logic                   req_lane1_present,
     output logic [            2:0] req_lane1_scale_first,
     output logic [            2:0] req_lane1_scale_second,
+    output logic                   req_aid_active,
+    output logic [      NCO_W-1:0] req_aid_frequency,
+    output logic [AID_RANGE_W-1:0] req_aid_range,
+    output logic [           15:0] req_aid_threshold,
     output logic                   clear_valid,
     output logic [  CHANNEL_W-1:0] clear_channel,
     output logic                   gate_enable
@@ -76,6 +85,11 @@ module tb_search
     taps.token.cfg.search_range = tap_search_range;
     taps.token.cfg.threshold    = tap_threshold;
     taps.token.cfg.antenna      = tap_antenna;
+    taps.token.cfg.aid_enable   = tap_aid_active;
+    taps.token.cfg.aid_range    = tap_aid_range;
+    taps.token.cfg.aid_threshold = tap_aid_threshold;
+    taps.token.cfg.aid_frequency = tap_aid_frequency;
+    taps.token.aid_active       = tap_aid_active;
   end
 
   assign taps.valid          = tap_valid;
@@ -141,6 +155,7 @@ module tb_search
   assign det_lane_weighted      = detections.result.lane_weighted;
   assign det_lane_shift0        = detections.result.lane_shift[0];
   assign det_lane_shift1        = detections.result.lane_shift[1];
+  assign det_aided              = detections.result.aided;
 
   assign req_valid              = windows.req_valid && windows.req_ready;
   assign req_channel            = windows.req.channel;
@@ -153,6 +168,10 @@ module tb_search
   assign req_lane1_present      = windows.req.lane1_present;
   assign req_lane1_scale_first  = windows.req.lane1_scale_first;
   assign req_lane1_scale_second = windows.req.lane1_scale_second;
+  assign req_aid_active         = windows.req.aid_active;
+  assign req_aid_frequency      = windows.req.aid_frequency;
+  assign req_aid_range          = windows.req.aid_range;
+  assign req_aid_threshold      = windows.req.aid_threshold;
   assign clear_valid            = windows.clear_valid;
   assign clear_channel          = windows.clear_channel;
   assign gate_enable            = u_fft.gate_enable;
