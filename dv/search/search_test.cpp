@@ -434,6 +434,14 @@ struct Outcome {
   int position[5] = {0, 0, 0, 0, 0};
   // Largest peak over floor of the windows that reach each burst
   std::vector<double> best_ratio;
+  // First hit of each trial: window end in burst symbols, frequency error in Hz, or none
+  struct FirstHit {
+    bool found = false;
+    bool aided = false;
+    double window_end_symbols = 0.0;
+    double error_hz = 0.0;
+  };
+  std::vector<FirstHit> first_hits;
 };
 
 // Antenna B of every channel in a run of trials
@@ -618,6 +626,7 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
       }
     }
     outcome.best_ratio.push_back(best);
+    outcome.first_hits.emplace_back();
     for (const Result* result : answered) {
       const bool noise_only = static_cast<double>(result->window_end) < trial.burst_start;
       if (noise_only) ++outcome.noise_windows;
@@ -633,6 +642,12 @@ Outcome run_trials(Lane& lane, int rate, double esn0_db, int trials_per_channel,
                                                           : start < 2.0 * half ? 3 : 4];
       ++outcome.detected;
       if (result->aided) ++outcome.aided;
+      Outcome::FirstHit& first_hit = outcome.first_hits.back();
+      first_hit.found = true;
+      first_hit.aided = result->aided;
+      first_hit.window_end_symbols =
+          (static_cast<double>(result->window_end + 1) - trial.burst_start) / samples_per_symbol;
+      first_hit.error_hz = error * search::kTapRate / static_cast<double>(points);
       if (trial.middle) ++outcome.middle_detected;
       outcome.error_sum += error * error;
       outcome.worst_error = std::max(outcome.worst_error, std::fabs(error));
@@ -1531,6 +1546,37 @@ int test_aided_false(Lane& lane, int rate_code, bool both) {
   return bench.finish();
 }
 
+// First hits of aided bursts at Es/N0 = 2 dB and 62.5 symbols/s, written for the lane harness's
+// decode test (aided_hits.txt: found, aided, window end in burst symbols, frequency error in Hz)
+int test_aided_hits(Lane& lane) {
+  tb::Bench& bench = lane.bench();
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 2));
+  Aiding aiding;
+  aiding.on = true;
+  aiding.offset_hz = 20.0;
+  aiding.range = 16;
+  const Outcome outcome = run_trials(lane, 1, 2.0, per_channel, 0.0, Antennas(), aiding);
+  report(bench, outcome);
+  FILE* file = std::fopen("aided_hits.txt", "w");
+  if (!file) {
+    bench.error("cannot write aided_hits.txt");
+    return bench.finish();
+  }
+  for (const Outcome::FirstHit& hit : outcome.first_hits) {
+    std::fprintf(file, "%d %d %.4f %.3f\n", hit.found ? 1 : 0, hit.aided ? 1 : 0,
+                 hit.window_end_symbols, hit.error_hz);
+  }
+  std::fclose(file);
+  bench.progress("aided hits: %zu bursts written, %d detected, %d by the aided test alone",
+                 outcome.first_hits.size(), outcome.detected, outcome.aided);
+  if (outcome.aid_mismatch) {
+    bench.error("%d window requests with aided fields other than the channel's",
+                outcome.aid_mismatch);
+  }
+  bench.expect(lane.missed(), 0, "missed windows");
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1558,6 +1604,7 @@ int main(int argc, char** argv) {
   if (test == "aided_detect") return test_aided_detect(lane, rate);
   if (test == "aided_false") return test_aided_false(lane, rate, false);
   if (test == "aided_both") return test_aided_false(lane, rate, true);
+  if (test == "aided_hits") return test_aided_hits(lane);
   lane.bench().error("unknown test '%s'", test.c_str());
   return lane.bench().finish();
 }

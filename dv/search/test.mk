@@ -112,10 +112,10 @@ search-combined-model:
 	python3 dv/search/combined_detect.py
 
 # Aided search at AID_THRESHOLD 14.0. Every run is longer than a CI test may take: FULL=1, AIDED=1
-# or a goal that names one declares them, and make test-search-aided runs all six. The false runs
+# or a goal that names one declares them, and make test-search-aided runs all seven. The false runs
 # at 62.5 symbols/s take about 700 million cycles for 20,000 windows of 2,048 points.
 SEARCH_AIDED_TESTS := search_aided_detect search_aided_detect_rate5 search_aided_false \
-	search_aided_false_rate5 search_aided_both search_aided_both_rate5
+	search_aided_false_rate5 search_aided_both search_aided_both_rate5 search_aided_hits
 
 ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(SEARCH_AIDED_TESTS)),$(MAKECMDGOALS)),)
 TESTS += $(SEARCH_AIDED_TESTS)
@@ -139,6 +139,10 @@ search_aided_both_ARGS          := +seed=1 +test=aided_both +rate=1 +windows=200
 search_aided_both_TIMEOUT       := 1800
 search_aided_both_rate5_ARGS    := +seed=1 +test=aided_both +rate=5 +windows=2000
 search_aided_both_rate5_TIMEOUT := 900
+
+# First hits of 64 aided bursts at 2 dB, which lane_aided_decode takes from aided_hits.txt
+search_aided_hits_ARGS          := +seed=1 +test=aided_hits +trials=2
+search_aided_hits_TIMEOUT       := 900
 
 .PHONY: test-search-aided
 test-search-aided:
