@@ -136,3 +136,31 @@ lane_combined_esn0_spread_TIMEOUT := 2400
 .PHONY: test-lane-combined
 test-lane-combined:
 	@$(MAKE) --no-print-directory test COMBINED=1 TEST_FILTER="$(LANE_COMBINED_TESTS)"
+
+# The aided detection phases: R1 from windows that hold a quarter to a half of the carrier
+# preamble, the same at the release's phases, and weak aided bursts from their search hits to the decoded frame. Both take longer
+# than a CI test may, so FULL=1, AIDED=1 or a goal that names one declares them, and
+# make test-lane-aided runs them after the search run whose hits the decode reads.
+LANE_AIDED_TESTS := lane_aided_r1 lane_aided_r1_3db lane_aided_r1_release lane_aided_decode
+
+ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(LANE_AIDED_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(LANE_AIDED_TESTS)
+endif
+
+$(foreach test,$(LANE_AIDED_TESTS),$(eval $(test)_TOP := tb_lane))
+$(foreach test,$(LANE_AIDED_TESTS),$(eval $(test)_BUILD := tb_lane_aided))
+$(foreach test,$(LANE_AIDED_TESTS),$(eval $(test)_F := dv/lane/tb_lane.f))
+$(foreach test,$(LANE_AIDED_TESTS),$(eval $(test)_CPP := dv/lane/aided_lane.cpp dv/common/wr_air.cpp))
+$(foreach test,$(LANE_AIDED_TESTS),$(eval $(test)_TIMEOUT := 1800))
+
+lane_aided_r1_ARGS     := +seed=1 +mode=r1_aided
+# The aided phases at the release's 3 dB, and 2 to 3 dB at the release's phases, to compare with
+lane_aided_r1_3db_ARGS := +seed=1 +mode=r1_aided +low_cdb=30 +high_cdb=30 +trials=18
+lane_aided_r1_release_ARGS := +seed=1 +mode=r1_aided +first_end=16 +last_end=65 +trials=3
+lane_aided_decode_ARGS := +seed=1 +mode=decode_aided \
+	+hits=$(ROOT)/$(RUN_ROOT)/search_aided_hits/aided_hits.txt
+
+.PHONY: test-lane-aided
+test-lane-aided:
+	@$(MAKE) --no-print-directory test AIDED=1 TEST_FILTER="search_aided_hits"
+	@$(MAKE) --no-print-directory test AIDED=1 TEST_FILTER="$(LANE_AIDED_TESTS)"
