@@ -1522,6 +1522,137 @@ Tests
 ``top_node_memory`` cannot be shortened below two bursts of one node in a row, 0.73 s of air at 1,000 symbols/s, so it stays out of CI.
 THRESHOLD 100 on its aided channels keeps the full test from finding the 2 dB bursts, so their records must carry the Aided flag.
 
+Unit and search-lane tests of the aided search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aided test of ``wr_fft`` is checked bit for bit by ``dv/fft/check_aided.py``, which takes the bins that the post pass reads and repeats the unit's integer rules from there: P (for a combined job the weighted P, with each lane's divisor, 24-bit reciprocal and shift), range, peak, neighbours, S, C, both threshold tests, the aided centre and bounds, the selection, the square roots, the fraction, ``nco_word``, the spread test and the kept-hit rules.
+It compares ``hit``, ``aided``, ``nco_word``, ``peak``, ``floor_level``, ``exponent`` and ``lane_weighted`` of every result exactly, and fails when a case of the list below is not reached.
+The ``wr_acqbuf`` bench draws ``aid_active`` and the three aided settings in every slot, with the token's AID_ENABLE held set, and compares them in every request.
+The ``wr_ctx`` model predicts ``aid_active`` in every token, the quiet time, the Aided bit of every record and one node memory update for every DECODED record with ``discard`` clear, and the bench stalls the update port at random (30 % of cycles in ``ctx_random``, 50 % in ``ctx_aided``).
+
+The search-lane tests run ``wr_acqbuf`` and ``wr_fft`` at AID_THRESHOLD 14.0 and the rate's THRESHOLD (24.0).
+Their bursts are placed as in ``search_detect``, with the carriers spread evenly over the fraction of a bin and AID_FREQ drawn uniformly within the given offset of the carrier.
+Every request is checked for the channel's aided fields.
+A detection is the first hit of either test on a window that holds part of the burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Stimulus and pass condition
+     - Set
+   * - ``fft_aided``
+     - 89 windows of 128 to 2,048 points: weak tones near the centre at every size, a full hit with a weak tone on the centre, a tone under THRESHOLD outside the aided bins with a weaker one inside, centres at, across and past the edges of a range of 200 bins and outside the window, centres on half bins, AID_RANGE 0, 1 and 63, a request without ``aid_active``, spread aided peaks kept and then taken, passed on, reported by noise or gone stale, a kept full hit against a newer aided hit, and combined jobs with lane 1 present and absent. Every field above must match.
+     - CI
+   * - ``acqbuf_*``
+     - The existing traffic, with the aided fields random in every slot.
+     - CI
+   * - ``ctx_random``
+     - The existing traffic, with AID_ENABLE and the aided settings random in every commit and ``aided`` random in every hit. Needs at least 5 records with the Aided bit, 20 updates, 20 tokens with ``aid_active`` and 1 token in a quiet time.
+     - CI
+   * - ``ctx_aided``
+     - An aided burst that ends in NO_SYNC at rate 5 with LENGTH_LIMIT 0, whose quiet time must end exactly at the token of frame ``window_frame`` + 15,104; a NO_TIMING whose quiet time a plain commit ends, whose first token must carry ``aid_active``; a NO_TIMING with AID_ENABLE clear, which starts none; and three bursts to DRAIN, the second aborted before its decode, which must give two updates and an ABORTED record without the Aided bit.
+     - CI
+   * - ``search_aided_detect``, ``search_aided_detect_rate5``
+     - 256 bursts at Es/N0 = 1.5 dB, at 62.5 symbols/s with AID_FREQ within 20 Hz and AID_RANGE 16, and at 1,000 symbols/s within 40 Hz and AID_RANGE 32. Detection probability at least 0.9, frequency error of the first hit at most 0.25 bin RMS.
+     - full
+   * - ``search_aided_false``, ``search_aided_false_rate5``
+     - 20,000 noise-only windows with AID_RANGE 32 and each channel's AID_FREQ drawn over +/-1.5 kHz. At most 1e-4 results with the Aided bit a window, and at most 1e-3 hits a window.
+     - full
+   * - ``search_aided_both``, ``search_aided_both_rate5``
+     - As ``search_aided_false`` over 2,000 windows. At most 1e-3 hits of either test a window.
+     - full
+   * - ``search_aided_hits``
+     - 64 aided bursts at Es/N0 = 2.0 dB and 62.5 symbols/s, as in ``search_aided_detect``. Writes each burst's first hit (window end in burst symbols, frequency error) to ``aided_hits.txt`` for ``lane_aided_decode``.
+     - full
+   * - ``lane_aided_r1``
+     - The tracking lane (``wr_tsrch`` and ``wr_trk``) at 62.5 and 1,000 symbols/s with every block length, Es/N0 uniform over 2 to 3 dB and TOLERANCE 4, with the detecting window ending 8 to 16 symbols after the preamble's start (a quarter to a half of it carrier), 12 bursts a phase and cell, the search's frequency error 0.25 bin RMS. Pass at 0.95 of bursts in TRACK at least 4 symbols before the sync word with the sync word then found, as ``lane_r1``.
+     - full
+   * - ``lane_aided_r1_3db``, ``lane_aided_r1_release``
+     - ``lane_aided_r1`` at exactly 3 dB (18 bursts a phase), and at 2 to 3 dB over the release's phases (window ends 16 to 64 symbols, 3 a phase), for comparison.
+     - full
+   * - ``lane_aided_decode``
+     - Each burst of ``aided_hits.txt`` in the tracking lane from its own window end and frequency error, at 2.0 dB with TOLERANCE 4 and a block of 32 symbols, with a random frame of 8 to 32 bytes, then the sync word, the soft-decision decoder and the CRC of ``dv/common/wr_air``. A burst without a hit counts as lost. Pass at 0.9 of the bursts decoded with a good CRC, and the losses are reported by stage.
+     - full
+
+``make test-search-aided`` runs the seven search-lane tests, ``make test-lane-aided`` runs ``search_aided_hits`` and then the four lane tests, and ``make FULL=1`` or ``AIDED=1`` declares them all.
+``lane_aided_decode`` reads the hits of the last ``search_aided_hits`` run in ``build/run`` and fails when there are none.
+The lane tests run the RTL of the search lane and of the tracking lane in two steps, so the sync word, the decoder and the CRC come from the testbench's models, not from ``wr_fsync`` and ``wr_vit``.
+The results are in the table below, with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured
+   * - Detection at 1.5 dB, 62.5 symbols/s (``make run-search_aided_detect``)
+     - 0.9
+     - 256 of 256, 112 of them by the aided test alone, 0.172 bin RMS
+   * - Detection at 1.5 dB, 1,000 symbols/s (``make run-search_aided_detect_rate5``)
+     - 0.9
+     - 256 of 256, 109 by the aided test alone, 0.176 bin RMS
+   * - False detections at 1,000 symbols/s (``make run-search_aided_false_rate5``)
+     - 1e-4 aided, 1e-3 in all
+     - 0 in 20,019 windows
+   * - Both tests at 62.5 and 1,000 symbols/s (``make run-search_aided_both``, ``make run-search_aided_both_rate5``)
+     - 1e-3
+     - 0 in 2,000 or more windows at each rate
+   * - False detections at 62.5 symbols/s (``make run-search_aided_false``)
+     - 1e-4 aided, 1e-3 in all
+     - 1 in 20,009 windows (5.0e-5), from the aided test alone
+   * - Decode of aided bursts at 2.0 dB, 62.5 symbols/s, TOLERANCE 4 (``make test-lane-aided``, ``lane_aided_decode``)
+     - 0.9 of 64
+     - 58 of 64 (0.906), 21 first hits from the aided test alone. Lost: 3 in TRACK late, 2 without the sync word, 1 with a bad CRC, none without a hit or a boundary
+
+Of the first hits at 62.5 symbols/s, 9 of 256 came from a window that starts before the window that half overlaps the preamble, against 3 of 1,024 for the full test alone at 3 dB (``search_detect``).
+The table gives R1 over those earlier phases, as the fraction in TRACK at least 4 symbols before the sync word with the sync word found, and in brackets the fraction in TRACK that early whether the sync word was found or not.
+
+.. list-table:: R1 at the aided detection phases (target 0.95)
+   :header-rows: 1
+
+   * - Block length
+     - 62.5, phases 8 to 16, 2 to 3 dB
+     - 1,000, phases 8 to 16, 2 to 3 dB
+     - 62.5, phases 8 to 16, 3 dB
+     - 1,000, phases 8 to 16, 3 dB
+     - 62.5, phases 16 to 64, 2 to 3 dB
+     - 1,000, phases 16 to 64, 2 to 3 dB
+   * - 8
+     - 0.906 (1.000)
+     - 0.938 (1.000)
+     - 0.986 (1.000)
+     - 0.993 (1.000)
+     - 0.959 (1.000)
+     - 0.946 (1.000)
+   * - 16
+     - 0.990 (1.000)
+     - 0.990 (1.000)
+     - 1.000 (1.000)
+     - 1.000 (1.000)
+     - 0.993 (1.000)
+     - 0.980 (1.000)
+   * - 24
+     - 0.938 (1.000)
+     - 0.990 (1.000)
+     - 0.986 (0.993)
+     - 0.993 (1.000)
+     - 0.980 (1.000)
+     - 0.986 (1.000)
+   * - 32
+     - 0.927 (0.958)
+     - 0.969 (0.969)
+     - 0.965 (0.972)
+     - 0.979 (1.000)
+     - 0.952 (0.973)
+     - 0.946 (0.959)
+
+The columns come from ``make run-lane_aided_r1``, ``make run-lane_aided_r1_3db`` and ``make run-lane_aided_r1_release`` with seed 1, 96, 144 and 147 bursts a cell.
+At 3 dB the aided phases meet the release's target in every cell, as the release's own table does.
+At 2 to 3 dB most of the losses are bursts that reached TRACK in time and then missed the sync word, at the aided and at the release's phases alike, and only blocks of 32 symbols reach TRACK late more often than at 3 dB.
+
 Open points in the specification
 --------------------------------
 
