@@ -1427,7 +1427,7 @@ int test_aided(Harness& harness) {
     return &jobs.back();
   };
 
-  // Weak tones near the expected carrier at every size, some past the full threshold
+  // Send weak tones near the expected carrier at every size
   for (int index = 0; index < 20; ++index) {
     const int log2_points = static_cast<int>(rng.range(7, 11));
     const int points = 1 << log2_points;
@@ -1437,15 +1437,15 @@ int test_aided(Harness& harness) {
         bins + rng.uniform(-3.0, 3.0), static_cast<int>(rng.range(0, 63)));
   }
 
-  // A full hit far from the expected carrier with a weak tone on it
+  // Pass the full test away from the centre, and on it
   add("full_elsewhere", 3, 11, {{80.0, -300.2, 1.0}, {18.0, 200.4, 1.0}}, 200.0, 16);
   add("full_on_centre", 4, 11, {{80.0, 150.3, 1.0}}, 151.0, 16);
 
-  // A tone under the full threshold outside the aided bins, a weaker one inside them
+  // Put a tone under THRESHOLD outside the aided bins and a weaker one inside
   add("other_peak", 5, 11, {{21.0, -300.4, 1.0}, {17.0, 150.2, 1.0}}, 152.0, 16);
   add("other_peak", 6, 10, {{21.0, 100.1, 1.0}, {17.0, -60.3, 1.0}}, -61.0, 32);
 
-  // Centres at and past the edges of a range of 200 bins, and outside the window
+  // Move the centre across the range's edges and out of the window
   for (double centre : {195.0, -195.0, 210.0, -214.0, 216.0, -217.0, 1200.0, -1500.0}) {
     AidedJob* job = add("edge", 7, 11, {{18.0, centre > 0 ? 198.2 : -198.4, 1.0}}, centre, 32);
     job->request.search_range = 200;
@@ -1459,24 +1459,24 @@ int test_aided(Harness& harness) {
     job->request.aid_frequency = 0x80000000u;
   }
 
-  // Centres on half bins round up, and a range that shifts to nothing or one bin
+  // Round centres on half bins, with one aided bin or three
   for (int log2_points = 7; log2_points <= 11; ++log2_points) {
     add("half_bin", 9, log2_points, {{17.0, 10.0, 1.0}}, 10.5, 1);
     add("half_bin", 9, log2_points, {{17.0, -10.0, 1.0}}, -10.5, 1);
   }
 
-  // Aided tests left off, with a weak tone on the expected carrier
+  // Leave aid_active clear with a weak tone on the centre
   {
     AidedJob* job = add("inactive", 10, 11, {{18.0, 40.2, 1.0}}, 40.0, 16);
     job->request.aid_active = false;
   }
 
-  // Spread aided peaks: kept, then taken by a fuller window, by noise, passed on, or gone stale
+  // Keep spread aided peaks, then take, pass on or drop them
   add("kept_taken", 11, 11, {{300.0, 90.3, 0.25}}, 90.0, 16, 4096);
   add("kept_taken", 11, 11, {{60.0, 90.3, 0.75}}, 90.0, 16, 1024);
   add("kept_noise", 12, 11, {{300.0, -45.6, 0.25}}, -45.0, 16, 4096);
   add("kept_noise", 12, 11, {}, -45.0, 16, 1024);
-  // The full threshold at its maximum keeps the first two windows to the aided test alone
+  // Hold THRESHOLD at its maximum so that only the aided test passes the first two windows
   add("kept_passed", 13, 11, {{1200.0, 12.5, 0.15}}, 12.0, 16, 4096)->request.threshold = 0xFFFF;
   add("kept_passed", 13, 11, {{1200.0, 12.5, 0.3}}, 12.0, 16, 1024)->request.threshold = 0xFFFF;
   add("kept_passed", 13, 11, {{1200.0, 12.5, 0.8}}, 12.0, 16, 1024);
@@ -1498,7 +1498,7 @@ int test_aided(Harness& harness) {
         bins + rng.uniform(-5.0, 5.0), 16, 1024);
   }
 
-  // Combined jobs on P, with lane 1 present and absent
+  // Run combined jobs with lane 1 present and absent
   for (int index = 0; index < 12; ++index) {
     const int log2_points = static_cast<int>(rng.range(9, 11));
     const int points = 1 << log2_points;

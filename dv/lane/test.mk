@@ -138,9 +138,9 @@ test-lane-combined:
 	@$(MAKE) --no-print-directory test COMBINED=1 TEST_FILTER="$(LANE_COMBINED_TESTS)"
 
 # The aided detection phases: R1 from windows that hold a quarter to a half of the carrier
-# preamble, the same at the release's phases, and weak aided bursts from their search hits to the decoded frame. Both take longer
-# than a CI test may, so FULL=1, AIDED=1 or a goal that names one declares them, and
-# make test-lane-aided runs them after the search run whose hits the decode reads.
+# preamble, two runs to compare it with, and weak aided bursts from their search hits to the
+# decoded frame. Each takes longer than a CI test may, so FULL=1, AIDED=1 or a goal that names one
+# declares them, and make test-lane-aided runs them after the search run whose hits the decode reads.
 LANE_AIDED_TESTS := lane_aided_r1 lane_aided_r1_3db lane_aided_r1_release lane_aided_decode
 
 ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(LANE_AIDED_TESTS)),$(MAKECMDGOALS)),)
