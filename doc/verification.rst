@@ -1556,15 +1556,15 @@ A detection is the first hit of either test on a window that holds part of the b
      - CI
    * - ``search_aided_detect``, ``search_aided_detect_rate5``
      - 256 bursts at Es/N0 = 1.5 dB, at 62.5 symbols/s with AID_FREQ within 20 Hz and AID_RANGE 16, and at 1,000 symbols/s within 40 Hz and AID_RANGE 32. Detection probability at least 0.9, frequency error of the first hit at most 0.25 bin RMS.
-     - full
+     - full, CI at 1,000 symbols/s
    * - ``search_aided_false``, ``search_aided_false_rate5``
      - 20,000 noise-only windows with AID_RANGE 32 and each channel's AID_FREQ drawn over +/-1.5 kHz. At most 1e-4 results with the Aided bit a window, and at most 1e-3 hits a window.
-     - full
+     - full, CI at 1,000 symbols/s
    * - ``search_aided_both``, ``search_aided_both_rate5``
      - As ``search_aided_false`` over 2,000 windows. At most 1e-3 hits of either test a window.
-     - full
+     - full, CI at 1,000 symbols/s
    * - ``search_aided_hits``
-     - 64 aided bursts at Es/N0 = 2.0 dB and 62.5 symbols/s, as in ``search_aided_detect``. Writes each burst's first hit (window end in burst symbols, frequency error) to ``aided_hits.txt`` for ``lane_aided_decode``.
+     - 192 aided bursts at Es/N0 = 2.0 dB and 62.5 symbols/s, as in ``search_aided_detect``. Writes each burst's first hit (window end in burst symbols, frequency error) to ``aided_hits.txt`` for ``lane_aided_decode``.
      - full
    * - ``lane_aided_r1``
      - The tracking lane (``wr_tsrch`` and ``wr_trk``) at 62.5 and 1,000 symbols/s with every block length, Es/N0 uniform over 2 to 3 dB and TOLERANCE 4, with the detecting window ending 8 to 16 symbols after the preamble's start (a quarter to a half of it carrier), 12 bursts a phase and cell, the search's frequency error 0.25 bin RMS. Pass at 0.95 of bursts in TRACK at least 4 symbols before the sync word with the sync word then found, as ``lane_r1``.
@@ -1573,10 +1573,11 @@ A detection is the first hit of either test on a window that holds part of the b
      - ``lane_aided_r1`` at exactly 3 dB (18 bursts a phase), and at 2 to 3 dB over the release's phases (window ends 16 to 64 symbols, 3 a phase), for comparison.
      - full
    * - ``lane_aided_decode``
-     - Each burst of ``aided_hits.txt`` in the tracking lane from its own window end and frequency error, at 2.0 dB with TOLERANCE 4 and a block of 32 symbols, with a random frame of 8 to 32 bytes, then the sync word, the soft-decision decoder and the CRC of ``dv/common/wr_air``. A burst without a hit counts as lost. Pass at 0.9 of the bursts decoded with a good CRC, and the losses are reported by stage.
+     - Each burst of ``aided_hits.txt`` in the tracking lane from its own window end and frequency error, at 2.0 dB with TOLERANCE 4 and TIMING_BLOCK at its reset value (16 symbols, ``+block=`` gives another code), with a random frame of 8 to 32 bytes, then the sync word, the soft-decision decoder and the CRC of ``dv/common/wr_air``. A burst without a hit counts as lost. Pass at 0.9 of the bursts decoded with a good CRC, and the losses are reported by stage, with the wrong hard decisions of each frame and the longest run of them.
      - full
 
-``make test-search-aided`` runs the seven search-lane tests, ``make test-lane-aided`` runs ``search_aided_hits`` and then the four lane tests, and ``make FULL=1`` or ``AIDED=1`` declares them all.
+The three search-lane tests at 1,000 symbols/s are in CI.
+``make test-search-aided`` runs all seven search-lane tests, ``make test-lane-aided`` runs ``search_aided_hits`` and then the four lane tests, and ``make FULL=1`` or ``AIDED=1`` declares them all.
 ``lane_aided_decode`` reads the hits of the last ``search_aided_hits`` run in ``build/run`` and fails when there are none.
 The lane tests run the RTL of the search lane and of the tracking lane in two steps, so the sync word, the decoder and the CRC come from the testbench's models, not from ``wr_fsync`` and ``wr_vit``.
 The results are in the table below, with seed 1.
@@ -1603,9 +1604,12 @@ The results are in the table below, with seed 1.
    * - False detections at 62.5 symbols/s (``make run-search_aided_false``)
      - 1e-4 aided, 1e-3 in all
      - 1 in 20,009 windows (5.0e-5), from the aided test alone
-   * - Decode of aided bursts at 2.0 dB, 62.5 symbols/s, TOLERANCE 4 (``make test-lane-aided``, ``lane_aided_decode``)
-     - 0.9 of 64
-     - 58 of 64 (0.906), 21 first hits from the aided test alone. Lost: 3 in TRACK late, 2 without the sync word, 1 with a bad CRC, none without a hit or a boundary
+   * - Decode of aided bursts at 2.0 dB, 62.5 symbols/s, TOLERANCE 4, blocks of 16 symbols (``make test-lane-aided``, ``lane_aided_decode``)
+     - 0.9 of 192
+     - 173 of 192 (0.901), 74 first hits from the aided test alone. Lost: 8 without the sync word, 9 with a bad CRC, 2 by loss of lock, none without a hit, without a boundary or in TRACK late
+   * - The same with seeds 2 and 3 (``search_aided_hits_ARGS`` and ``lane_aided_decode_ARGS`` with ``+seed=N``), and seed 1 with blocks of 32 symbols (``+block=3``)
+     - 0.9 of 192
+     - 0.896 and 0.911 (15 and 10 with a bad CRC, 4 and 6 without the sync word), and 0.880 (7 in TRACK late)
 
 Of the first hits at 62.5 symbols/s, 9 of 256 came from a window that starts before the window that half overlaps the preamble, against 3 of 1,024 for the full test alone at 3 dB (``search_detect``).
 The table gives R1 over those earlier phases, as the fraction in TRACK at least 4 symbols before the sync word with the sync word found, and in brackets the fraction in TRACK that early whether the sync word was found or not.
@@ -1652,6 +1656,9 @@ The table gives R1 over those earlier phases, as the fraction in TRACK at least 
 The columns come from ``make run-lane_aided_r1``, ``make run-lane_aided_r1_3db`` and ``make run-lane_aided_r1_release`` with seed 1, 96, 144 and 147 bursts a cell.
 At 3 dB the aided phases meet the release's target in every cell, as the release's own table does.
 At 2 to 3 dB most of the losses are bursts that reached TRACK in time and then missed the sync word, at the aided and at the release's phases alike, and only blocks of 32 symbols reach TRACK late more often than at 3 dB.
+
+The decode at 2 dB loses its bursts in the tracker and the sync search, not in the search or the timing search.
+Of the 9 frames with a bad CRC in seed 1, 7 hold a run of 11 to 39 wrong decisions, the mark of a slip of the carrier loop, and the decoded frames have an uncoded symbol error rate of 5.5e-2 against 3.8e-2 for BPSK at 2 dB.
 
 Open points in the specification
 --------------------------------

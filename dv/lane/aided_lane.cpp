@@ -1,5 +1,6 @@
 // Tracking lane at the aided detection phases
 
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
@@ -62,6 +63,9 @@ struct Channel {
   wr::Frame frame;
   std::vector<uint8_t> coded;
   std::vector<int> soft;
+  int errors = 0;        // hard decisions of the frame against the coded symbols
+  int error_run = 0;
+  int longest_run = 0;
   uint64_t stream = 0;
   int timing_offset = 0;
   double track_symbol = -1.0;
@@ -179,8 +183,10 @@ class AidedLane {
     }
   }
 
-  // Weak aided bursts from their search hits to the decoded frame, at 2 dB and 62.5 symbols/s
+  // Weak aided bursts from their search hits to the decoded frame, at 2 dB and 62.5 symbols/s.
+  // TIMING_BLOCK keeps its reset value (16 symbols) unless +block gives its code.
   void run_decode() {
+    const int block = int(plusarg(context_, "block", 1));
     const std::string path = plusarg_text("hits");
     FILE* file = path.empty() ? nullptr : std::fopen(path.c_str(), "r");
     if (file == nullptr) {
@@ -203,7 +209,7 @@ class AidedLane {
       aided += is_aided;
       Job job;
       job.rate = 1;
-      job.timing_block = 3;
+      job.timing_block = block;
       job.window_end = end;
       job.esn0_db = 2.0;
       job.given_error = true;
@@ -214,18 +220,24 @@ class AidedLane {
       jobs.push_back(job);
     }
     std::fclose(file);
-    bench_.progress("decode aided: %d bursts at 2.0 dB, 62.5 symbols/s, TOLERANCE 4: %d without "
-                    "a hit, %d hits, %d of them from the aided test alone",
-                    bursts, no_hit, int(jobs.size()), aided);
+    bench_.progress("decode aided: %d bursts at 2.0 dB, 62.5 symbols/s, TOLERANCE 4, blocks of %d "
+                    "symbols: %d without a hit, %d hits, %d of them from the aided test alone",
+                    bursts, 8 * (block + 1), no_hit, int(jobs.size()), aided);
     if (bursts < kDecodeBursts) {
       bench_.error("only %d bursts in %s, at least %d needed", bursts, path.c_str(),
                    kDecodeBursts);
     }
     Tally tally;
+    long decoded_errors = 0;
+    long decoded_symbols = 0;
     run_jobs(jobs, [&](Channel& ch) {
       tally.add(ch);
-      bench_.progress("burst: window end %.2f symbols, error %+.2f Hz, %d bytes: %s",
-                      ch.job.window_end, ch.job.error_hz, ch.job.payload, outcome_name(ch.outcome));
+      bench_.progress("burst: window end %.2f symbols, error %+.2f Hz, %d bytes: %s, %d of %zu "
+                      "decisions wrong, at most %d in a row",
+                      ch.job.window_end, ch.job.error_hz, ch.job.payload, outcome_name(ch.outcome),
+                      ch.errors, ch.soft.size(), ch.longest_run);
+      if (ch.outcome == Outcome::kGood) decoded_errors += ch.errors;
+      if (ch.outcome == Outcome::kGood) decoded_symbols += long(ch.soft.size());
     });
     const double fraction = double(tally.good) / std::max(1, bursts);
     bench_.progress("decode aided: %d of %d bursts decoded with a good CRC (%.3f); lost without "
@@ -233,6 +245,9 @@ class AidedLane {
                     "wrong sync %d, by loss of lock %d, with a bad CRC %d",
                     tally.good, bursts, fraction, no_hit, tally.no_timing, tally.late,
                     tally.no_sync, tally.wrong, tally.lost, tally.crc);
+    bench_.progress("decode aided: uncoded symbol error rate of the decoded frames %.2e over %ld "
+                    "symbols", double(decoded_errors) / std::max(1L, decoded_symbols),
+                    decoded_symbols);
     bench_.check(fraction >= kDecodeTarget, "%.3f of bursts decoded, >= %.2f", fraction,
                  kDecodeTarget);
   }
@@ -286,6 +301,9 @@ class AidedLane {
     ch.track_count = 0;
     ch.polarity = 0;
     ch.soft.clear();
+    ch.errors = 0;
+    ch.error_run = 0;
+    ch.longest_run = 0;
     ch.outcome = Outcome::kPending;
 
     // Encode a real frame for the decode, or random symbols after the sync word otherwise
@@ -445,6 +463,10 @@ class AidedLane {
       }
     } else if (ch.state == kFrame) {
       ch.soft.push_back(ch.polarity > 0 ? soft : -soft);
+      const bool wrong = (ch.soft.back() < 0) != (ch.coded[ch.soft.size() - 1] != 0);
+      ch.error_run = wrong ? ch.error_run + 1 : 0;
+      ch.errors += wrong ? 1 : 0;
+      ch.longest_run = std::max(ch.longest_run, ch.error_run);
       if (ch.soft.size() == ch.coded.size()) {
         wr::Frame decoded;
         const bool good = wr::parse_info_bits(wr::viterbi_decode(ch.soft), decoded) &&

@@ -1550,7 +1550,7 @@ int test_aided_false(Lane& lane, int rate_code, bool both) {
 // decode test (aided_hits.txt: found, aided, window end in burst symbols, frequency error in Hz)
 int test_aided_hits(Lane& lane) {
   tb::Bench& bench = lane.bench();
-  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 2));
+  const int per_channel = static_cast<int>(tb::plusarg(lane.context(), "trials", 6));
   Aiding aiding;
   aiding.on = true;
   aiding.offset_hz = 20.0;

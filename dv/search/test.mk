@@ -111,14 +111,17 @@ test-search-combined:
 search-combined-model:
 	python3 dv/search/combined_detect.py
 
-# Aided search at AID_THRESHOLD 14.0. Every run is longer than a CI test may take: FULL=1, AIDED=1
-# or a goal that names one declares them, and make test-search-aided runs all seven. The false runs
-# at 62.5 symbols/s take about 700 million cycles for 20,000 windows of 2,048 points.
-SEARCH_AIDED_TESTS := search_aided_detect search_aided_detect_rate5 search_aided_false \
-	search_aided_false_rate5 search_aided_both search_aided_both_rate5 search_aided_hits
+# Aided search at AID_THRESHOLD 14.0. The runs at 1,000 symbols/s take under 30 processor seconds
+# each and join CI. The others are longer: FULL=1, AIDED=1 or a goal that names one declares them,
+# and make test-search-aided runs all seven. The false run at 62.5 symbols/s takes about 700
+# million cycles for 20,000 windows of 2,048 points.
+SEARCH_AIDED_CI   := search_aided_detect_rate5 search_aided_false_rate5 search_aided_both_rate5
+SEARCH_AIDED_LONG := search_aided_detect search_aided_false search_aided_both search_aided_hits
+SEARCH_AIDED_TESTS := $(SEARCH_AIDED_CI) $(SEARCH_AIDED_LONG)
 
-ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(SEARCH_AIDED_TESTS)),$(MAKECMDGOALS)),)
-TESTS += $(SEARCH_AIDED_TESTS)
+TESTS += $(SEARCH_AIDED_CI)
+ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(SEARCH_AIDED_LONG)),$(MAKECMDGOALS)),)
+TESTS += $(SEARCH_AIDED_LONG)
 endif
 
 $(foreach test,$(SEARCH_AIDED_TESTS),$(eval $(test)_TOP := tb_search))
@@ -129,19 +132,19 @@ $(foreach test,$(SEARCH_AIDED_TESTS),$(eval $(test)_CPP := $(SEARCH_CPP)))
 search_aided_detect_ARGS        := +seed=1 +test=aided_detect +rate=1 +trials=8
 search_aided_detect_TIMEOUT     := 1800
 search_aided_detect_rate5_ARGS  := +seed=1 +test=aided_detect +rate=5 +trials=8
-search_aided_detect_rate5_TIMEOUT := 900
+search_aided_detect_rate5_TIMEOUT := 300
 search_aided_false_ARGS         := +seed=1 +test=aided_false +rate=1 +windows=20000 \
 	+max_cycles=900000000
 search_aided_false_TIMEOUT      := 7200
 search_aided_false_rate5_ARGS   := +seed=1 +test=aided_false +rate=5 +windows=20000
-search_aided_false_rate5_TIMEOUT := 1800
+search_aided_false_rate5_TIMEOUT := 600
 search_aided_both_ARGS          := +seed=1 +test=aided_both +rate=1 +windows=2000
 search_aided_both_TIMEOUT       := 1800
 search_aided_both_rate5_ARGS    := +seed=1 +test=aided_both +rate=5 +windows=2000
-search_aided_both_rate5_TIMEOUT := 900
+search_aided_both_rate5_TIMEOUT := 300
 
-# First hits of 64 aided bursts at 2 dB, which lane_aided_decode takes from aided_hits.txt
-search_aided_hits_ARGS          := +seed=1 +test=aided_hits +trials=2
+# First hits of 192 aided bursts at 2 dB, which lane_aided_decode takes from aided_hits.txt
+search_aided_hits_ARGS          := +seed=1 +test=aided_hits +trials=6
 search_aided_hits_TIMEOUT       := 900
 
 .PHONY: test-search-aided
