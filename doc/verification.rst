@@ -1543,7 +1543,7 @@ A detection is the first hit of either test on a window that holds part of the b
      - Stimulus and pass condition
      - Set
    * - ``fft_aided``
-     - 89 windows of 128 to 2,048 points: weak tones near the centre at every size, a full hit with a weak tone on the centre, a tone under THRESHOLD outside the aided bins with a weaker one inside, centres at, across and past the edges of a range of 200 bins and outside the window, centres on half bins, AID_RANGE 0, 1 and 63, a request without ``aid_active``, spread aided peaks kept and then taken, passed on, reported by noise or gone stale, a kept full hit against a newer aided hit, and combined jobs with lane 1 present and absent. Every field above must match.
+     - 89 windows of 128 to 2,048 points: weak tones near the centre at every size, a full hit with a weak tone on the centre, a tone under THRESHOLD outside the aided bins with a weaker one inside, centres at, across and past the edges of a range of 200 bins and outside the window, centres on half bins with AID_RANGE 1, AID_RANGE drawn from 0 to 63 elsewhere, a request without ``aid_active``, spread aided peaks kept and then taken, passed on, reported by noise or gone stale, a kept full hit against a newer aided hit, and combined jobs with lane 1 present and absent. Every field above must match.
      - CI
    * - ``acqbuf_*``
      - The existing traffic, with the aided fields random in every slot.
