@@ -131,6 +131,7 @@ module tb_ddc
   assign tokens.token.cfg.combine_span = token_combine_span;
   assign tokens.token.lane_weighted = token_lane_weighted;
   assign tokens.token.lane_shift = token_lane_shift;
+  assign tokens.token.aid_active = 1'b0;
 
   // Taps
   assign taps_valid = taps.valid;
@@ -161,6 +162,10 @@ module tb_ddc
   assign taps_combine_span = taps.token.cfg.combine_span;
   assign taps_lane_weighted = taps.token.lane_weighted;
   assign taps_lane_shift = taps.token.lane_shift;
+
+  // Take the aided flag, which the DDC passes on untouched
+  logic unused_aid_active;
+  assign unused_aid_active = taps.token.aid_active;
   assign taps_stamp = taps.stamp;
   assign taps_gain = taps.gain;
   assign search_valid = taps.search_valid;
