@@ -1519,7 +1519,7 @@ Tests
      - full
 
 ``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
-``top_aided_back_to_back``, ``top_aided_mixed_rates`` and ``top_aided_capacity_combined`` have not been run.
+``top_aided_back_to_back`` and ``top_aided_mixed_rates`` have not been run.
 
 Results on the merged RTL of the node memory, the register block, the channel control and the aided search, seed 1:
 
@@ -1554,6 +1554,9 @@ Results on the merged RTL of the node memory, the register block, the channel co
    * - ``top_aided_isolation_antenna``
      - PASS: 31 decoded and 3 aborted records with aiding on every channel, and the 8 records of the 8 quiet channels bit-identical to the reference run without the commits and aborts.
      - 42,401,144 (about 650 s with its reference run)
+   * - ``top_aided_capacity_combined``
+     - PASS: all 32 bursts decoded within tolerance on channels in all three antenna settings with aiding on, AID_THRESHOLD 14.0 on the combined channels.
+     - 50,401,136 (about 260 s)
 
 ``top_node_memory`` cannot be shortened below two bursts of one node in a row, 0.73 s of air at 1,000 symbols/s, so it stays out of CI.
 THRESHOLD 100 on its aided channels keeps the full test from finding the 2 dB bursts, so their records must carry the Aided flag.
