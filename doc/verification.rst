@@ -1519,7 +1519,7 @@ Tests
      - full
 
 ``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
-``top_aided_back_to_back`` and ``top_aided_mixed_rates`` have not been run.
+``top_aided_mixed_rates`` has not been run.
 
 Results on the merged RTL of the node memory, the register block, the channel control and the aided search, seed 1:
 
@@ -1548,6 +1548,9 @@ Results on the merged RTL of the node memory, the register block, the channel co
    * - ``top_node_memory``
      - PASS: node 17's aided burst at 2 dB decoded with the Aided flag, the failed weak burst gave exactly one record and the hidden burst none, the dropped record and four others learned, 526 window reads and 5 loads checked against the model, DROPS 1 before the reset.
      - 76,400,438 (340 to 420 s)
+   * - ``top_aided_back_to_back``
+     - PASS: all 4 bursts decoded within tolerance with aiding on, the second burst of each channel with AID_FREQ at the first one's carrier.
+     - 69,200,447 (about 280 s)
    * - ``top_aided_corners``, ``top_aided_strong_bursts``
      - PASS: all 12 and all 16 bursts decoded within tolerance with aiding on every channel, none of them by the aided test alone.
      - 43,600,444 and 42,000,446 (about 170 s each)
