@@ -1708,12 +1708,12 @@ Tests
      - CI
    * - ``top_node_memory``
      - The node memory case of the plan in one run of 0.95 s: node 17 heard unaided and then aided at 2 dB with its carrier 10 Hz higher after NODE_LOAD and a commit, a decode of node 17 aborted in FRAME on another channel, a weak aided burst with a foreign sync word and a second weak burst inside the quiet time that it starts, a dropped record, UPDATE clear, CLEAR as a decode ends, a host write and two-word read racing an update, stale and future entries, a load to a pending channel and a reset with a window read.
-     - full
+     - CI
    * - ``top_aided_*``
      - ``back_to_back``, ``corners``, ``strong_bursts``, ``mixed_rates``, ``isolation_antenna`` and ``capacity_combined`` with ``+aid_all=1``.
      - full
 
-``make test-top-aided`` runs ``top_node_memory`` and the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
+``make test-top-aided`` runs the ``top_aided_*`` runs, and ``make FULL=1`` declares them too.
 ``top_aided_mixed_rates`` has not been run.
 
 Results on the merged RTL of the node memory, the register block, the channel control and the aided search, seed 1:

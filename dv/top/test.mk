@@ -39,7 +39,8 @@ TOP_CI_CASES := registers:300 back_to_back:750 corners:500 \
                 ring_full_pps:570 ring_move:440 axi_error:300 capacity:580 reset_traffic:860 \
                 global_settings:700 agc_interferer:600 mixed_rates:1260 \
                 combined:500 pairing:520 antenna_commits:500 reset_two_streams:560 \
-                isolation_antenna:460 capacity_combined:600 antenna_levels:480 node_window:200
+                isolation_antenna:460 capacity_combined:600 antenna_levels:480 node_window:200 \
+                node_memory:1100
 
 # Cases whose every feature and corner a CI case also runs, kept out of CI for its time on 2 cores
 # and run by make test-top-regress on the CI build: one burst (every case with bursts), a burst on
@@ -75,13 +76,10 @@ $(foreach item,$(TOP_FULL_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(i
 $(foreach item,$(TOP_FULL_CASES),$(eval $(call top_full_build,$(word 1,$(subst :, ,$(item))))))
 endif
 
-# The node memory case needs two bursts of one node in a row, 0.95 s of air, so it runs with
-# FULL=1 or when a goal names it. The aided runs take release cases with aiding on every channel
-# and AID_FREQ at the carrier of each channel's first burst (+aid_all=1); make test-top-aided runs them.
-TOP_NODE_CASES := node_memory:1100
+# The aided runs take release cases with aiding on every channel and AID_FREQ at the carrier of
+# each channel's first burst (+aid_all=1); make test-top-aided runs them.
 TOP_AIDED_CASES := back_to_back:750 corners:500 strong_bursts:480 mixed_rates:1260 isolation_antenna:460 \
                    capacity_combined:600
-TOP_NODE_NAMES := $(foreach item,$(TOP_NODE_CASES),top_$(word 1,$(subst :, ,$(item))))
 TOP_AIDED_NAMES := $(foreach item,$(TOP_AIDED_CASES),top_aided_$(word 1,$(subst :, ,$(item))))
 
 # $(1): case name, $(2): time limit in seconds
@@ -97,16 +95,13 @@ top_aided_$(1)_ARGS    := +seed=1 +aid_all=1 +case=$(ROOT)/dv/tests/cases/$(1).c
 top_aided_$(1)_TIMEOUT := $(shell echo $$(( $(2) * 2 )))
 endef
 
-ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(TOP_NODE_NAMES)),$(MAKECMDGOALS)),)
-$(foreach item,$(TOP_NODE_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
-endif
 ifneq ($(filter 1,$(FULL) $(AIDED))$(filter $(addprefix %,$(TOP_AIDED_NAMES)),$(MAKECMDGOALS)),)
 $(foreach item,$(TOP_AIDED_CASES),$(eval $(call top_aided_test,$(word 1,$(subst :, ,$(item))),$(word 2,$(subst :, ,$(item))))))
 endif
 
 .PHONY: test-top-aided
 test-top-aided:
-	@$(MAKE) --no-print-directory test AIDED=1 TEST_FILTER="$(TOP_NODE_NAMES) $(TOP_AIDED_NAMES)"
+	@$(MAKE) --no-print-directory test AIDED=1 TEST_FILTER="$(TOP_AIDED_NAMES)"
 
 .PHONY: test-top-regress
 test-top-regress:
