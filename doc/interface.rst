@@ -545,6 +545,7 @@ Every DECODED record writes the entry of its node with the record's frequency an
 No other record writes the memory, and neither does a decode that an abort discarded.
 A DECODED record that its ring drops, because the ring is full, halted or not applied, still writes the entry.
 Entries are written in the order of the records, so when two channels decode the same node, the later record's values stand.
+A record's update reaches the memory before its ring's PRODUCER index passes the record.
 Clear NODE_CTRL.UPDATE to stop the block from writing the memory; updates that arrive while it is clear are lost.
 
 An entry is fresh when it is valid and MAX_AGE is 0, or when it is valid and its age is at most MAX_AGE.
@@ -839,7 +840,7 @@ Global registers:
      - NODE_STATUS
      - RO
      - 0
-     - Outcome of the last NODE_LOAD that changed a shadow word. 0: FRESH, the entry was fresh and AID_ENABLE was set. 1: VALID, the entry was valid.
+     - Outcome of the last NODE_LOAD that was accepted (not one that returned PSLVERR). 0: FRESH, the entry was fresh and AID_ENABLE was set. 1: VALID, the entry was valid.
    * - 0x084
      - NODE_INDEX
      - RW
