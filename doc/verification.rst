@@ -1912,6 +1912,5 @@ Each is a place where the specification should say more.
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.
 * Bursts use rectangular symbols, because the air format names no pulse shape. With rectangular symbols a 1,000 symbols/s channel 40 dB stronger puts about as much power into its neighbour as the wanted burst has, so the adjacent-channel test uses carriers as the strong neighbours.
 * The AXI memory is reset together with the block, so a write response outstanding at reset is dropped with it.
-* NODE_STATUS gives the outcome of the last NODE_LOAD "that changed a shadow word". The model reads this as every NODE_LOAD that was not refused, including a load of an invalid entry into a channel whose AID_ENABLE was already clear, which changes no bit of the shadow words.
-* A DECODED record's update of the node memory may be offered after the record's handshake without a stated bound. The model places it at most 20 ms before the response to the record's header.
+* The specification bounds a record's update of the node memory only by its ring's PRODUCER index, and a dropped record moves no index. The model places every update at most 20 ms before the response to the record's header, or before the drop.
 * A change of COALESCE_COUNT or COALESCE_TIMEOUT is in force from the next cycle, so when the new count is at or below the number of records not yet signalled, or the new timeout has already passed since the first of them, the model raises the record bit in that cycle.
