@@ -6,6 +6,7 @@ They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements later added the cases D1 to D6.
 The plan for two-antenna combining got the same review, which found C1 to C4 and c1 to c3.
 Probes and a reading of the combining RTL after its release found the weaknesses W1 to W11, which are in the table with their fixes or, where the fix is not done, the known issue that describes them.
+The plan for the frequency memory got the same review as the combining plan, which found F1 to F5.
 Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it.
 The test names are the names that ``make test`` prints, and the names ending in ``_prove`` are proofs of ``make formal``.
 
@@ -208,3 +209,28 @@ The test names are the names that ``make test`` prints, and the names ending in 
      - Minor
      - The limit of +/-(2^21 - 1) on the amplitude average is specified, and a test drives the weighted sums past both limits.
      - ``trk_combine_saturation``
+   * - F1
+     - An aided hit can come one window before the first hit of the full test, from a window that holds only part of the preamble, so an aided channel cannot give records identical to an unaided one, and its timing search starts from earlier detection phases.
+     - Serious
+     - Aiding promises that every burst the full test finds is still found and decoded within every tolerance, not identical records. R1 is measured again over the aided detection phases.
+     - ``lane_aided_r1``, ``lane_aided_r1_3db``, ``lane_aided_r1_release`` (``make test-lane-aided``), the ``top_aided_*`` runs (``make test-top-aided``)
+   * - F2
+     - The aided threshold's gain was overstated, and an aided false rate of 1e-3 a window loses 1 to 2 % of the expected node's bursts to false hits.
+     - Serious
+     - AID_THRESHOLD is designed for at most 1e-4 false detections a window for an AID_RANGE of up to 32 units, 14.0 for one antenna and for a combined channel, whose P holds A alone while B is absent.
+     - ``search_aided_false``, ``search_aided_false_rate5``, ``search_aided_both``, ``search_aided_detect``, ``search_aided_detect_rate5``
+   * - F3
+     - An aided channel detects the rest of its own failed weak burst again and again, with about five more NO_TIMING or NO_SYNC records for one burst.
+     - Serious
+     - After a NO_TIMING or NO_SYNC record of an aided channel the aided test stays off for the longest burst that LENGTH_LIMIT allows, counted from the detection, or until the channel adopts settings.
+     - ``ctx_aided``, ``top_node_memory``
+   * - F4
+     - A lookup of the shared memory by the search made one channel's detection depend on another channel's abort or commit.
+     - Serious
+     - A channel's aided search uses only its own AID settings, which belong to its epoch. The host copies an entry into them with NODE_LOAD and commits as usual.
+     - ``top_node_memory``, ``top_aided_isolation_antenna``
+   * - F5
+     - An entry is wider than an APB word, so an update between two transfers of a host write or read tears the entry.
+     - Serious
+     - A read of NODE_FREQ captures the whole entry for NODE_TIME, and writes fill holding registers that NODE_WRITE stores in one cycle. The outcome of an update in the same cycle is specified.
+     - ``node_order``, ``node_random``, ``regs_node``, ``top_node_memory``
