@@ -210,11 +210,20 @@ The receiver also accepts a burst received with inverted phase, which it recogni
 A channel demodulates one burst at a time.
 A burst that starts while an earlier burst on the same channel is still on the air, including the rest of a burst cut short by a reset or an abort, can be missed.
 
-The coded block carries these info bits, most significant bit first: node ID (8 bits), payload length L (8 bits, 8 to 128), L payload bytes, the CRC-32 and six zero tail bits.
-The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) over the two header bytes and the payload, sent as a 32-bit value most significant bit first.
-The info bits are encoded with the K = 7, rate-1/2 convolutional code with generators 171 and 133 (octal), starting in state 0, sending the 171 symbol before the 133 symbol for every info bit.
-The encoder's shift register holds the new bit in its most significant position, which the octal ``1`` in ``171`` taps.
-A burst with L payload bytes therefore has 2 x (16 + 8L + 32 + 6) coded symbols.
+Carrier tracking
+~~~~~~~~~~~~~~~~
+
+Each channel follows its burst's carrier with a second-order Costas loop, whose gains you set with LOOP_KP and LOOP_KI.
+From the start of tracking up to the sync word the loop runs at those gains, which must be wide enough to pull in the search's frequency error within the preamble.
+From the first symbol after the sync word to the end of the frame the loop runs at LOOP_KP + 1 and LOOP_KI + 2, each limited to 15.
+This halves the loop's noise bandwidth and keeps its damping, so the loop slips by half a cycle less often at low Es/N0, where a slip inverts the decisions until the loop slips back.
+At the recommended gains (LOOP_KP 5, LOOP_KI 9) the noise bandwidth is about 0.065 of the symbol rate before the sync word and 0.033 in the frame.
+
+The frame's gains also set how far the loop lags a drifting carrier.
+A carrier that drifts by D Hz/s at Rs symbols/s leaves the loop's phase about D x 2^(LOOP_KI + 2) / Rs^2 rad behind, and the record's frequency about D x 2^(LOOP_KI - LOOP_KP + 1) / Rs Hz behind the carrier at the end of the frame.
+At the recommended gains and 100 Hz/s this is 0.2 rad and 3.2 Hz at 1,000 symbols/s, and at 1 Hz/s it is 0.52 rad and 0.51 Hz at 62.5 symbols/s.
+A phase lag of 0.3 rad costs about 0.4 dB of Es/N0, which at the recommended gains is reached at 146 Hz/s at 1,000 symbols/s, 0.57 Hz/s at 62.5 symbols/s and 0.14 Hz/s at 31.25 symbols/s.
+For a faster drift you can lower LOOP_KI, which widens the loop before the sync word as well.
 
 Detection threshold
 ~~~~~~~~~~~~~~~~~~~
@@ -813,7 +822,7 @@ Channel shadow bank, at 0x1000 + 0x20 x c for channel c:
      - LOOP
      - RW
      - 0x00004495
-     - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off. 18:16: COMBINE_SPAN, the combiner's averaging span of 2^(n+4) symbols.
+     - 3:0: LOOP_KP, proportional gain 2 pi 2^-KP. 7:4: LOOP_KI, integral gain 2 pi 2^-KI rad/symbol. In the frame the loop takes KP + 1 and KI + 2, each limited to 15 (Carrier tracking). 11:8: TIMING_GAIN, slip threshold 2^(n+4). 15:12: LOCK_WINDOWS, 32-symbol windows, 0 turns loss of lock off. 18:16: COMBINE_SPAN, the combiner's averaging span of 2^(n+4) symbols.
 
 The shadow words of a pending channel are locked.
 Channel status, at 0x2000 + 0x20 x c for channel c, read-only.

@@ -22,7 +22,7 @@ Burst life
    * - ``first`` in TRACK
      - Adopt ``timing_offset``. The symbol in progress ends at the next sample whose n mod 16 equals the offset and is dropped. The timing accumulator, the lock windows, the loss-of-lock report and the Es/N0 moments restart. The carrier loop and the amplitude carry on.
    * - ``first`` in FRAME
-     - Nothing changes.
+     - Nothing restarts. Every symbol that ends in a FRAME slot runs the carrier loop at the frame's gains (Per symbol).
    * - ``first`` in OFF, SEARCH or DRAIN
      - Stop the channel. Later slots are ignored until the next ``first`` in TIMING.
 
@@ -32,9 +32,16 @@ Symbols are sent in TRACK and FRAME only.
 Per sample
 ----------
 
-The rotated sample is r = (x (c - j s)) >> 15, rounded down, where c and s are the cosine and sine of the loop phase.
+The rotated sample is r = x (c - j s) / 2^15, rounded to nearest with halves rounded up, where c and s are the cosine and sine of the loop phase.
+Each rail is formed as (Re (x (c - j s)) + 2^14) >> 15 and (Im (x (c - j s)) + 2^14) >> 15, with arithmetic shifts, in both lanes.
 They come from a 257-entry quarter-wave table of round(32767 cos(2 pi j / 1,024)) addressed by the top ten phase bits.
 The phase then advances by the loop frequency w.
+
+Rounding down would add -1/2 step to each rail of every sample and -8 steps to each rail of a prompt.
+That bias is small against the noise at the usual tap levels, but the DDC's budget allows a tap noise of 25 steps RMS, and a -20 dB AGC dip takes it to 2.5 steps.
+In a copy of the tracker's model outside the project, fed 100 bursts of 32 bytes at 7.8 dB and 1,000 symbols/s at a steady tap noise of 2.5 steps, rounding down gave an uncoded BER of 2.4e-3 and a mean Es/N0 error of -2.46 dB, and rounding to nearest 5.0e-4 and -0.37 dB (4.4e-4 and -0.11 dB at 25 steps).
+A tie needs the low 15 bits of the sum to equal 2^14 exactly, so the half-up rule leaves no bias worth counting.
+The rounding constant is added in the same adder as the two products, so the rotator keeps its two multiply stages.
 
 A symbol normally ends at its 16th sample.
 The prompt sum P is the sum of its rotated samples.
@@ -59,7 +66,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Carrier error
      - e_c = Im P_n, negated for bit 1 (256 sin of the phase error, near lock).
    * - Loop filter
-     - Phase += (e_c x 2^24) >> ``loop_kp``. Frequency w += (e_c x 2^20) >> ``loop_ki``, saturating at 32 bits. Phase and w are in 2^-32 cycles (w per tap sample). Per symbol this is a proportional gain of 2 pi 2^-kp and an integral gain of 2 pi 2^-ki rad/symbol per radian.
+     - Phase += (e_c x 2^24) >> kp. Frequency w += (e_c x 2^20) >> ki, saturating at 32 bits. Phase and w are in 2^-32 cycles (w per tap sample). Per symbol this is a proportional gain of 2 pi 2^-kp and an integral gain of 2 pi 2^-ki rad/symbol per radian. A symbol that ends in a TIMING or TRACK slot takes kp = ``loop_kp`` and ki = ``loop_ki``. A symbol that ends in a FRAME slot takes the frame's gains kp = min(``loop_kp`` + 1, 15) and ki = min(``loop_ki`` + 2, 15).
    * - Timing error
      - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
    * - Slip
@@ -427,7 +434,7 @@ Channel settings
      - Effect
    * - ``loop_kp``
      - 5
-     - Proportional gain 0.196. With ``loop_ki`` = 9 the loop has a noise bandwidth of about 0.065 of the symbol rate and a damping of 0.9, and pulls in the residual carrier of the search (0.25 bin RMS, up to 0.03 cycles per symbol) within the preamble.
+     - Proportional gain 0.196. With ``loop_ki`` = 9 the loop has a noise bandwidth of about 0.065 of the symbol rate and a damping of 0.9, and pulls in the residual carrier of the search (0.25 bin RMS, up to 0.03 cycles per symbol) within the preamble. In FRAME the frame's gains halve the bandwidth.
    * - ``loop_ki``
      - 9
      - Integral gain 0.0123. Each step down doubles the integral gain.
@@ -438,9 +445,16 @@ Channel settings
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
 
-Near 3 dB the carrier loop at the recommended gains slips by half a cycle now and then, and the decisions stay inverted until it slips back.
-The figures below come from ``lane_combined_low`` with A alone at 3.0 dB beside the combined bursts at 0 dB on each antenna, seeds 2 to 4, in a copy of the test outside the project.
-The narrowed loop takes ``loop_kp`` + 1 and ``loop_ki`` + 2 from the bench once the sync word has been found, which halves the loop's bandwidth in FRAME and keeps its damping.
+Narrow loop in FRAME
+~~~~~~~~~~~~~~~~~~~~
+
+Near 3 dB a loop with a noise bandwidth of about 0.065 of the symbol rate slips by half a cycle now and then, and the decisions stay inverted until it slips back.
+The preamble's pull-in needs that bandwidth, but the frame does not, because the loop has settled by the sync word.
+A symbol that ends in a FRAME slot therefore runs the loop at ``loop_kp`` + 1 and ``loop_ki`` + 2, which halves the bandwidth and keeps the damping.
+The slot's state decides, so a symbol in progress when the channel enters FRAME takes the frame's gains at its end, and the first symbol after the sync word is the first one to use them.
+
+The table compares the loop at the recommended gains throughout with the loop narrowed in FRAME, both taken from the bench before the tracker narrowed the loop itself.
+It comes from ``lane_combined_low`` with A alone at 3.0 dB beside the combined bursts at 0 dB on each antenna, seeds 2 to 4, in a copy of the test outside the project.
 
 .. list-table::
    :header-rows: 1
@@ -463,8 +477,11 @@ The narrowed loop takes ``loop_kp`` + 1 and ``loop_ki`` + 2 from the bench once 
 
 The combined frames slip no more often than a single antenna at the same Es/N0.
 Their stretches began 40 to 1,090 symbols into the frame, long after the weights had settled, and the frame of seed 2 that failed the test saw no change of reference, so neither the combiner's error on the weighted sum nor its early weights cause them.
-The slips come from the loop's bandwidth of about 0.065 of the symbol rate, which the preamble's pull-in needs but the frame does not.
-The interface specification gives ``LOOP_KP`` and ``LOOP_KI`` for the whole burst, so the tracker keeps them in FRAME, and a narrower loop in FRAME needs a change to the specification first.
+
+The narrow loop follows a drifting carrier less closely.
+A drift of R rad/symbol^2 leaves the phase R / (2 pi 2^-ki) behind and w lagging the carrier by 2^(ki - kp) R rad/symbol, since w alone goes into the loop word.
+With the frame's gains the phase lag grows fourfold and the frequency lag doubles, and the interface specification (Carrier tracking) gives both in Hz/s.
+The lane tests run no carrier drift.
 
 Measured results
 ----------------
@@ -702,8 +719,7 @@ Verification
 
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
-The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still step the moments by 2^-e alone, so ``trk_unit``, ``trk_long`` and the combiner's seven tests fail on the Es/N0 of the symbols until they follow the two-term weights (known issues).
-With the two models changed to the step table under Es/N0 estimate in a copy outside the project, all nine passed with seed 1 (``trk_long`` with its own arguments).
+The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still round the rotated samples down and run the loop at ``loop_kp`` and ``loop_ki`` in FRAME, so ``trk_unit``, ``trk_long`` and the combiner's tests fail on the symbols until they follow this page (known issues).
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
