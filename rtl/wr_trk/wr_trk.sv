@@ -73,6 +73,8 @@ module wr_trk
   logic         [       GAIN_W-1:0] s6_gain1;
   logic         [       GAIN_W-1:0] s8_gain1;
   logic                             frame_stage          [1:6];
+  logic         [  LOOP_GAIN_W-1:0] tap_loop_kp;
+  logic         [  LOOP_GAIN_W-1:0] tap_loop_ki;
   logic                             s9_rotate;
   logic         [      ANGLE_W-1:0] s9_delta;
   logic         [      SHARE_W-1:0] s10_b_share;
@@ -171,6 +173,16 @@ module wr_trk
   assign tap_accept = taps.valid && taps.track_valid && tap_lane_state && tap_armed;
   assign tap_combined = (taps.token.cfg.antenna == ANTENNA_COMBINED);
 
+  // Halve the loop bandwidth in FRAME
+  always_comb begin
+    tap_loop_kp = taps.token.cfg.loop_kp;
+    tap_loop_ki = taps.token.cfg.loop_ki;
+    if (taps.token.state == ST_FRAME) begin
+      tap_loop_kp = loop_gain_plus(taps.token.cfg.loop_kp, FRAME_KP_STEP);
+      tap_loop_ki = loop_gain_plus(taps.token.cfg.loop_ki, FRAME_KI_STEP);
+    end
+  end
+
   // Track the flags of each channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,8 +230,8 @@ module wr_trk
       s1_tag.stamp <= taps.stamp;
       s1_tag.tracking <= (taps.token.state != ST_TIMING);
       s1_tag.word_shift <= 3'd7 - ((taps.token.cfg.rate > 3'd5) ? 3'd5 : taps.token.cfg.rate);
-      s1_tag.loop_kp <= taps.token.cfg.loop_kp;
-      s1_tag.loop_ki <= taps.token.cfg.loop_ki;
+      s1_tag.loop_kp <= tap_loop_kp;
+      s1_tag.loop_ki <= tap_loop_ki;
       s1_tag.timing_gain <= taps.token.cfg.timing_gain;
       s1_tag.lock_windows <= taps.token.cfg.lock_windows;
       s1_tag.nco_word <= taps.token.nco_word;

@@ -4,19 +4,19 @@ module wr_trk_loop
   import wr_pkg::*;
   import wr_trk_pkg::*;
 (
-    input  logic                     tracking,
-    input  logic        [       3:0] loop_kp,
-    input  logic        [       3:0] loop_ki,
-    input  logic        [       3:0] timing_gain,
-    input  late_work_t               s9_work,
-    input  symbol_ctx_t              s9_ctx,
-    input  oscillator_t              s9_oscillator,
-    input  logic signed [NORM_W-1:0] s9_norm_i,
-    input  logic signed [NORM_W-1:0] s9_norm_q,
-    input  logic signed [NORM_W-1:0] s9_norm_boundary,
-    output oscillator_t              s9_oscillator_next,
-    output symbol_ctx_t              s9_ctx_next,
-    output logic        [SOFT_W-1:0] s9_soft
+    input  logic                          tracking,
+    input  logic        [LOOP_GAIN_W-1:0] loop_kp,
+    input  logic        [LOOP_GAIN_W-1:0] loop_ki,
+    input  logic        [            3:0] timing_gain,
+    input  late_work_t                    s9_work,
+    input  symbol_ctx_t                   s9_ctx,
+    input  oscillator_t                   s9_oscillator,
+    input  logic signed [     NORM_W-1:0] s9_norm_i,
+    input  logic signed [     NORM_W-1:0] s9_norm_q,
+    input  logic signed [     NORM_W-1:0] s9_norm_boundary,
+    output oscillator_t                   s9_oscillator_next,
+    output symbol_ctx_t                   s9_ctx_next,
+    output logic        [     SOFT_W-1:0] s9_soft
 );
 
   logic                           s9_negative;

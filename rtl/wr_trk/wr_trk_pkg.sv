@@ -20,6 +20,11 @@ package wr_trk_pkg;
   localparam int unsigned TIMING_SHIFT = 4;
   localparam int unsigned TIMING_DEAD_BAND = 4;
 
+  // Carrier loop gains, narrowed in FRAME
+  localparam int unsigned LOOP_GAIN_W = 4;
+  localparam logic [LOOP_GAIN_W-1:0] FRAME_KP_STEP = 1;
+  localparam logic [LOOP_GAIN_W-1:0] FRAME_KI_STEP = 2;
+
   // Word widths
   localparam int unsigned ROTATED_W = TAP_W + 1;
   localparam int unsigned PROMPT_W = 22;
@@ -89,20 +94,20 @@ package wr_trk_pkg;
 
   // Slot tag
   typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [FRAME_W-1:0]   frame;
-    logic [STAMP_W-1:0]   stamp;
-    logic                 tracking;
-    logic [2:0]           word_shift;
-    logic [3:0]           loop_kp;
-    logic [3:0]           loop_ki;
-    logic [3:0]           timing_gain;
-    logic [3:0]           lock_windows;
-    logic [NCO_W-1:0]     nco_word;
-    logic                 combined;
-    logic                 antenna_b;
-    logic [2:0]           span;
+    logic [CHANNEL_W-1:0]   channel;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [FRAME_W-1:0]     frame;
+    logic [STAMP_W-1:0]     stamp;
+    logic                   tracking;
+    logic [2:0]             word_shift;
+    logic [LOOP_GAIN_W-1:0] loop_kp;
+    logic [LOOP_GAIN_W-1:0] loop_ki;
+    logic [3:0]             timing_gain;
+    logic [3:0]             lock_windows;
+    logic [NCO_W-1:0]       nco_word;
+    logic                   combined;
+    logic                   antenna_b;
+    logic [2:0]             span;
   } tag_t;
 
   // Combination of a symbol end, carried to the output
@@ -327,6 +332,14 @@ package wr_trk_pkg;
         leading_one = COMBINE_EXP_W'(bit_index);
       end
     end
+  endfunction
+
+  // Loop gain shift plus a step, saturating at the largest shift
+  function automatic logic [LOOP_GAIN_W-1:0] loop_gain_plus(input logic [LOOP_GAIN_W-1:0] gain,
+                                                            input logic [LOOP_GAIN_W-1:0] step);
+    logic [LOOP_GAIN_W:0] sum;
+    sum = {1'b0, gain} + {1'b0, step};
+    loop_gain_plus = sum[LOOP_GAIN_W] ? '1 : sum[LOOP_GAIN_W-1:0];
   endfunction
 
   localparam int unsigned OSCILLATOR_W = $bits(oscillator_t);

@@ -17,6 +17,7 @@ module wr_trk_rotator
   localparam int unsigned TRIG_W = 16;
   localparam int unsigned PRODUCT_W = TAP_W + TRIG_W;
   localparam int unsigned TRIG_SHIFT = 15;
+  localparam logic signed [PRODUCT_W:0] ROUND_HALF = (PRODUCT_W + 1)'(1) <<< (TRIG_SHIFT - 1);
 
   logic        [ROM_INDEX_W-1:0] cosine_index;
   logic        [ROM_INDEX_W-1:0] sine_index;
@@ -123,8 +124,9 @@ module wr_trk_rotator
       .product(product_is)
   );
 
-  assign sum_i = (PRODUCT_W + 1)'(product_ic) + (PRODUCT_W + 1)'(product_qs);
-  assign sum_q = (PRODUCT_W + 1)'(product_qc) - (PRODUCT_W + 1)'(product_is);
+  // Round to nearest, halves up
+  assign sum_i = (PRODUCT_W + 1)'(product_ic) + (PRODUCT_W + 1)'(product_qs) + ROUND_HALF;
+  assign sum_q = (PRODUCT_W + 1)'(product_qc) - (PRODUCT_W + 1)'(product_is) + ROUND_HALF;
   assign rotated_i = OUT_W'(sum_i >>> TRIG_SHIFT);
   assign rotated_q = OUT_W'(sum_q >>> TRIG_SHIFT);
 
