@@ -212,23 +212,27 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - 62.5 symbols/s: mean, standard deviation, worst
      - 1,000 symbols/s: mean, standard deviation, worst
    * - 3 dB
-     - +0.23, 0.35, +1.07 dB
-     - +0.17, 0.30, +0.74 dB
+     - +0.33, 0.34, +1.18 dB
+     - +0.27, 0.32, +0.83 dB
    * - 7.8 dB
-     - -0.07, 0.32, +0.85 dB
-     - -0.15, 0.28, -0.77 dB
+     - -0.03, 0.32, +0.85 dB
+     - -0.11, 0.28, -0.74 dB
    * - 12 dB
-     - -0.05, 0.31, -0.81 dB
-     - -0.09, 0.27, -0.70 dB
+     - -0.04, 0.31, -0.81 dB
+     - -0.07, 0.27, -0.75 dB
    * - 15 dB
-     - +0.02, 0.21, -0.48 dB
-     - +0.03, 0.28, +0.86 dB
+     - +0.03, 0.20, -0.46 dB
+     - +0.04, 0.28, +0.86 dB
    * - 20 dB
-     - -0.02, 0.28, +0.63 dB
-     - -0.04, 0.26, -0.68 dB
+     - -0.02, 0.27, +0.57 dB
+     - -0.04, 0.26, -0.72 dB
+
+With the rotated samples rounded down and the loop at the recommended gains in FRAME, the same run read +0.23 and +0.17 dB at 3 dB and between -0.15 and +0.03 dB at the other points.
+Both changes take noise out of \|Re P\|, the narrower loop through its smaller phase jitter and the rounding by dropping a bias of 8 steps whose sign follows the bit, and the 3 dB point now reads about 0.1 dB higher, with the mean plus three standard deviations at 1.34 dB.
+The two changes were not measured apart.
 
 The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
-Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
+On the earlier RTL, two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
@@ -310,6 +314,7 @@ Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
 The table was measured before the slip loop's leak and the learned transition losses.
 With them and the two-term moment weights, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.41 and -0.81 dB at 62.5 symbols/s and +0.43, +0.33, -0.24 and -0.42 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays at or below 7.4e-4 (``make run-lane_gain_steps``).
+With the narrow loop in FRAME and the rounded rotated samples the same figures are -0.50, -0.31, -0.41 and -0.77 dB and +0.43, +0.38, -0.24 and -0.41 dB, again with every burst decoded, no loss of lock and a BER at or below 7.4e-4.
 
 Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
 They run with ``FULL=1`` and are outside CI.
@@ -478,15 +483,23 @@ It comes from ``lane_combined_low`` with A alone at 3.0 dB beside the combined b
 The combined frames slip no more often than a single antenna at the same Es/N0.
 Their stretches began 40 to 1,090 symbols into the frame, long after the weights had settled, and the frame of seed 2 that failed the test saw no change of reference, so neither the combiner's error on the weighted sum nor its early weights cause them.
 
+On the tracker, ``make run-lane_combined_low`` with seeds 1 and 2 gave no frame with an inverted stretch in any cell, and no run of more than 3 wrong decisions.
+With seed 1 and the loop at the recommended gains, one combined frame at 1,000 symbols/s had held a stretch of 132.
+At 0 dB on each antenna the combined uncoded BER was 2.9e-2 at both rates with seed 1, and 2.6e-2 and 2.8e-2 with seed 2, where the earlier RTL gave 2.8e-2 and 3.1e-2 with seed 2.
+The test still fails on bursts lost before FRAME (known issue ``lane_combined_low``).
+``lane_ber``, ``lane_lock`` and the estimate tests pass with the figures under Measured results.
+
 The narrow loop follows a drifting carrier less closely.
 A drift of R rad/symbol^2 leaves the phase R / (2 pi 2^-ki) behind and w lagging the carrier by 2^(ki - kp) R rad/symbol, since w alone goes into the loop word.
 With the frame's gains the phase lag grows fourfold and the frequency lag doubles, and the interface specification (Carrier tracking) gives both in Hz/s.
-The lane tests run no carrier drift.
+The lane tests run no carrier drift, so a copy of ``lane_estimates`` outside the project added one, with a phase lag of about 0.2 rad at both rates (100 Hz/s at 1,000 symbols/s and 0.39 Hz/s at 62.5 symbols/s, seed 1).
+Every frequency at the end of the frame stayed within the record's tolerance, the worst 3.8 Hz at 1,000 symbols/s and 0.28 Hz at 62.5 symbols/s, against 2.1 and 0.11 Hz without drift.
+Every Es/N0 stayed within 1.5 dB, with the mean error 0.1 to 0.3 dB lower than without drift, and 319 of the 320 bursts decoded.
 
 Measured results
 ----------------
 
-All figures come from the tracking-lane tests with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm, tap noise from 60 to 3,000 steps RMS and payloads of 8 to 64 bytes.
+All figures come from the tracking-lane tests on the narrow loop in FRAME and the rounded rotated samples, with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm, tap noise from 60 to 3,000 steps RMS and payloads of 8 to 64 bytes.
 Each figure was measured by ``make run-NAME`` for the test named beside it, with the test's own arguments unless the row gives others.
 
 .. list-table::
@@ -499,18 +512,18 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
    * - ``lane_ber``
      - Uncoded BER at Es/N0 = 7.8 dB, over 50,000 symbols (theory at 7.8 dB: 2.6e-4, target 1e-3)
      - 2.8e-4
-     - 2.8e-4
+     - 2.4e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
-     - 1.10 dB
-     - 0.90 dB
+     - 1.17 dB
+     - 0.92 dB
    * - ``lane_estimates``
      - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
-     - 0.31 Hz
-     - 4.8 Hz
+     - 0.11 Hz
+     - 2.1 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
-     - 1.07 dB
+     - 1.18 dB
      - 0.86 dB
    * - ``lane_estimates_strong``
      - Readings more than 1.5 dB from the true value or full scale, whichever is lower, at 20 to 40 dB, 16 bursts per point
@@ -518,7 +531,7 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 0 of 144
    * - ``lane_lock``
      - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
-     - 16 of 16, 16 of 16 (both rates together)
+     - 16 of 16 (worst 151 symbols), 16 of 16 (both rates together)
      -
 
 Pipeline and cycle budget
@@ -720,6 +733,7 @@ Verification
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
 The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still round the rotated samples down and run the loop at ``loop_kp`` and ``loop_ki`` in FRAME, so ``trk_unit``, ``trk_long`` and the combiner's tests fail on the symbols until they follow this page (known issues).
+With both rules put into a copy of the two models outside the project, ``trk_unit``, ``trk_long`` and the combiner's seven tests passed with their own arguments.
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
