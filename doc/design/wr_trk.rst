@@ -495,6 +495,8 @@ With the frame's gains the phase lag grows fourfold and the frequency lag double
 The lane tests run no carrier drift, so a copy of ``lane_estimates`` outside the project added one, with a phase lag of about 0.2 rad at both rates (100 Hz/s at 1,000 symbols/s and 0.39 Hz/s at 62.5 symbols/s, seed 1).
 Every frequency at the end of the frame stayed within the record's tolerance, the worst 3.8 Hz at 1,000 symbols/s and 0.28 Hz at 62.5 symbols/s, against 2.1 and 0.11 Hz without drift.
 Every Es/N0 stayed within 1.5 dB, with the mean error 0.1 to 0.3 dB lower than without drift, and 319 of the 320 bursts decoded.
+With a lag of about 0.55 rad at both rates (256 Hz/s and 1 Hz/s) the frequencies still met the tolerance, the worst 8.9 Hz and 0.56 Hz as the lag formula gives, but every point read 1.05 to 1.20 dB low on average, 17 of the run's checks failed, and only 3 of 32 bursts at 3 dB decoded at each rate.
+The recommended gains would leave a lag of about 0.13 rad at that drift, but the earlier RTL was not run on it (known issue ``trk_frame_loop_drift``).
 
 Measured results
 ----------------
