@@ -228,7 +228,8 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - -0.04, 0.26, -0.72 dB
 
 With the rotated samples rounded down and the loop at the recommended gains in FRAME, the same run read +0.23 and +0.17 dB at 3 dB and between -0.15 and +0.03 dB at the other points.
-Both changes take noise out of \|Re P\|, the narrower loop through its smaller phase jitter and the rounding by dropping a bias of 8 steps whose sign follows the bit, and the 3 dB point now reads about 0.1 dB higher, with the mean plus three standard deviations at 1.34 dB.
+The 3 dB point now reads about 0.1 dB higher, with the mean plus three standard deviations at 1.34 dB.
+The narrower loop leaves less phase jitter on P and so less spread in \|Re P\|, which is the likely cause, because at these tap levels the rounding moves a prompt by 8 steps against several thousand.
 The two changes were not measured apart.
 
 The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
@@ -727,6 +728,7 @@ Most of the added registers are the combiner word's 3,456 flops, which took five
 Synthesis keeps no register of the Es/N0 product below bit 8, because those bits are shifted out before the shift by the variance's exponent.
 The single-antenna tracker had 58,776 cells, 12,364 registers and 7 macros.
 The layout and the equivalence check have not been run on this RTL.
+Rounding the rotated samples to nearest adds a constant to both adders of the rotator, on the path that sets the timing estimate above, and synthesis has not been run on it.
 The two-term moment weights add a second shifter and adder to the step of each moment and carry a 2-bit weight code through stages 10 and 11, with no change to the memory, and synthesis has not been run on them either.
 
 Verification
