@@ -229,13 +229,14 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
 
 With the rotated samples rounded down and the loop at the recommended gains in FRAME, the same run read +0.23 and +0.17 dB at 3 dB and between -0.15 and +0.03 dB at the other points.
 The 3 dB point now reads about 0.1 dB higher, with the mean plus three standard deviations at 1.34 dB.
-The narrower loop leaves less phase jitter on P and so less spread in \|Re P\|, which is the likely cause, because at these tap levels the rounding moves a prompt by 8 steps against several thousand.
-The two changes were not measured apart.
+With the rounding alone, in a copy of the RTL outside the project that kept ``loop_kp`` and ``loop_ki`` in FRAME, the run read +0.24 and +0.19 dB at 3 dB and within 0.01 dB of the earlier figures at the other points.
+The narrower loop therefore raises the low reading, most likely because its smaller phase jitter leaves less spread in \|Re P\|, which had masked part of the estimate's high reading at 3 dB.
 
 The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
 On the earlier RTL, two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
+On this RTL the seed 2 run fails at that point, with one burst read 1.51 dB high, the mean 0.30 dB high and the mean plus three standard deviations at 1.52 dB over 59 bursts, while its other points stay at or below 1.33 dB (known issue ``esn0_low_narrow_loop``).
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
 
 ``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
