@@ -208,6 +208,12 @@ The receiver also accepts a burst received with inverted phase, which it recogni
 A channel demodulates one burst at a time.
 A burst that starts while an earlier burst on the same channel is still on the air, including the rest of a burst cut short by a reset or an abort, can be missed.
 
+The coded block carries these info bits, most significant bit first: node ID (8 bits), payload length L (8 bits, 8 to 128), L payload bytes, the CRC-32 and six zero tail bits.
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) over the two header bytes and the payload, sent as a 32-bit value most significant bit first.
+The info bits are encoded with the K = 7, rate-1/2 convolutional code with generators 171 and 133 (octal), starting in state 0, sending the 171 symbol before the 133 symbol for every info bit.
+The encoder's shift register holds the new bit in its most significant position, which the octal ``1`` in ``171`` taps.
+A burst with L payload bytes therefore has 2 x (16 + 8L + 32 + 6) coded symbols.
+
 Carrier tracking
 ~~~~~~~~~~~~~~~~
 
