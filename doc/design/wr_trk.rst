@@ -486,9 +486,28 @@ The combined frames slip no more often than a single antenna at the same Es/N0.
 Their stretches began 40 to 1,090 symbols into the frame, long after the weights had settled, and the frame of seed 2 that failed the test saw no change of reference, so neither the combiner's error on the weighted sum nor its early weights cause them.
 
 On the tracker, ``make run-lane_combined_low`` with seeds 1 and 2 gave no frame with an inverted stretch in any cell, and no run of more than 3 wrong decisions.
-With seed 1 and the loop at the recommended gains, one combined frame at 1,000 symbols/s had held a stretch of 132.
-At 0 dB on each antenna the combined uncoded BER was 2.9e-2 at both rates with seed 1, and 2.6e-2 and 2.8e-2 with seed 2, where the earlier RTL gave 2.8e-2 and 3.1e-2 with seed 2.
-The test still fails on bursts lost before FRAME (known issue ``lane_combined_low``).
+On the same stimulus, the tracker with the recommended gains in FRAME and the rotated samples rounded down held a stretch of 132 in one combined frame at 1,000 symbols/s with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Combined at 0 dB on each antenna, seed
+     - Uncoded BER, earlier RTL
+     - Uncoded BER, this RTL
+   * - 62.5 symbols/s, 1
+     - 3.1e-2
+     - 2.9e-2
+   * - 1,000 symbols/s, 1
+     - 5.5e-2
+     - 2.9e-2
+   * - 62.5 symbols/s, 2
+     - 2.8e-2
+     - 2.6e-2
+   * - 1,000 symbols/s, 2
+     - 3.0e-2
+     - 2.8e-2
+
+Both designs lose the same five bursts before FRAME, so the test still fails on them (known issue ``lane_combined_low``).
 ``lane_ber``, ``lane_lock`` and the estimate tests pass with the figures under Measured results.
 
 The narrow loop follows a drifting carrier less closely.
