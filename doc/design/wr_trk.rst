@@ -237,6 +237,7 @@ On the earlier RTL, two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
 On this RTL the seed 2 run fails at that point, with one burst read 1.51 dB high, the mean 0.30 dB high and the mean plus three standard deviations at 1.52 dB over 59 bursts, while its other points stay at or below 1.33 dB (known issue ``esn0_low_narrow_loop``).
+The seed 3 run passes on this RTL, with the 3 dB point 0.28 dB high and the mean plus three standard deviations at most 1.31 dB.
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
 
 ``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
