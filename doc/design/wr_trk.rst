@@ -22,7 +22,7 @@ Burst life
    * - ``first`` in TRACK
      - Adopt ``timing_offset``. The symbol in progress ends at the next sample whose n mod 16 equals the offset and is dropped. The timing accumulator, the lock windows, the loss-of-lock report and the Es/N0 moments restart. The carrier loop and the amplitude carry on.
    * - ``first`` in FRAME
-     - Nothing changes.
+     - Nothing restarts. Every symbol that ends in a FRAME slot runs the carrier loop at the frame's gains (Per symbol).
    * - ``first`` in OFF, SEARCH or DRAIN
      - Stop the channel. Later slots are ignored until the next ``first`` in TIMING.
 
@@ -32,9 +32,16 @@ Symbols are sent in TRACK and FRAME only.
 Per sample
 ----------
 
-The rotated sample is r = (x (c - j s)) >> 15, rounded down, where c and s are the cosine and sine of the loop phase.
+The rotated sample is r = x (c - j s) / 2^15, rounded to nearest with halves rounded up, where c and s are the cosine and sine of the loop phase.
+Each rail is formed as (Re (x (c - j s)) + 2^14) >> 15 and (Im (x (c - j s)) + 2^14) >> 15, with arithmetic shifts, in both lanes.
 They come from a 257-entry quarter-wave table of round(32767 cos(2 pi j / 1,024)) addressed by the top ten phase bits.
 The phase then advances by the loop frequency w.
+
+Rounding down would add -1/2 step to each rail of every sample and -8 steps to each rail of a prompt.
+That bias is small against the noise at the usual tap levels, but the DDC's budget allows a tap noise of 25 steps RMS, and a -20 dB AGC dip takes it to 2.5 steps.
+In a copy of the tracker's model outside the project, fed 100 bursts of 32 bytes at 7.8 dB and 1,000 symbols/s at a steady tap noise of 2.5 steps, rounding down gave an uncoded BER of 2.4e-3 and a mean Es/N0 error of -2.46 dB, and rounding to nearest 5.0e-4 and -0.37 dB (4.4e-4 and -0.11 dB at 25 steps).
+A tie needs the low 15 bits of the sum to equal 2^14 exactly, so the half-up rule leaves no bias worth counting.
+The rounding constant is added in the same adder as the two products, so the rotator keeps its two multiply stages.
 
 A symbol normally ends at its 16th sample.
 The prompt sum P is the sum of its rotated samples.
@@ -59,7 +66,7 @@ The symbol uses a as it stood before the symbol, or, for the channel's first sym
    * - Carrier error
      - e_c = Im P_n, negated for bit 1 (256 sin of the phase error, near lock).
    * - Loop filter
-     - Phase += (e_c x 2^24) >> ``loop_kp``. Frequency w += (e_c x 2^20) >> ``loop_ki``, saturating at 32 bits. Phase and w are in 2^-32 cycles (w per tap sample). Per symbol this is a proportional gain of 2 pi 2^-kp and an integral gain of 2 pi 2^-ki rad/symbol per radian.
+     - Phase += (e_c x 2^24) >> kp. Frequency w += (e_c x 2^20) >> ki, saturating at 32 bits. Phase and w are in 2^-32 cycles (w per tap sample). Per symbol this is a proportional gain of 2 pi 2^-kp and an integral gain of 2 pi 2^-ki rad/symbol per radian. A symbol that ends in a TIMING or TRACK slot takes kp = ``loop_kp`` and ki = ``loop_ki``. A symbol that ends in a FRAME slot takes the frame's gains kp = min(``loop_kp`` + 1, 15) and ki = min(``loop_ki`` + 2, 15).
    * - Timing error
      - In TRACK and FRAME, at a change of decision with a boundary sum available: e_t = z_n, negated when the previous bit was 1, where z_n is the normalised boundary sum (a sample at the mean amplitude reads 16). e_t > 0 means the boundary is early.
    * - Slip
@@ -205,25 +212,32 @@ The table gives the error of the Es/N0 in the record, which is the last frame sy
      - 62.5 symbols/s: mean, standard deviation, worst
      - 1,000 symbols/s: mean, standard deviation, worst
    * - 3 dB
-     - +0.23, 0.35, +1.07 dB
-     - +0.17, 0.30, +0.74 dB
+     - +0.33, 0.34, +1.18 dB
+     - +0.27, 0.32, +0.83 dB
    * - 7.8 dB
-     - -0.07, 0.32, +0.85 dB
-     - -0.15, 0.28, -0.77 dB
+     - -0.03, 0.32, +0.85 dB
+     - -0.11, 0.28, -0.74 dB
    * - 12 dB
-     - -0.05, 0.31, -0.81 dB
-     - -0.09, 0.27, -0.70 dB
+     - -0.04, 0.31, -0.81 dB
+     - -0.07, 0.27, -0.75 dB
    * - 15 dB
-     - +0.02, 0.21, -0.48 dB
-     - +0.03, 0.28, +0.86 dB
+     - +0.03, 0.20, -0.46 dB
+     - +0.04, 0.28, +0.86 dB
    * - 20 dB
-     - -0.02, 0.28, +0.63 dB
-     - -0.04, 0.26, -0.68 dB
+     - -0.02, 0.27, +0.57 dB
+     - -0.04, 0.26, -0.72 dB
+
+With the rotated samples rounded down and the loop at the recommended gains in FRAME, the same run read +0.23 and +0.17 dB at 3 dB and between -0.15 and +0.03 dB at the other points.
+The 3 dB point now reads about 0.1 dB higher, with the mean plus three standard deviations at 1.34 dB.
+With the rounding alone, in a copy of the RTL outside the project that kept ``loop_kp`` and ``loop_ki`` in FRAME, the run read +0.24 and +0.19 dB at 3 dB and within 0.01 dB of the earlier figures at the other points.
+The narrower loop therefore raises the low reading, most likely because its smaller phase jitter leaves less spread in \|Re P\|, which had masked part of the estimate's high reading at 3 dB.
 
 The spread comes from the number of symbols in the average, 220 to 290 for an 8-byte payload and about 1,100 for 64 bytes.
-Two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
+On the earlier RTL, two more runs, ``+seed=2 +bursts=60`` and ``+seed=3 +bursts=100`` with ``+max_cycles=3000000000`` and a longer time limit (for example ``make run-lane_estimates_ddc lane_estimates_ddc_TIMEOUT=3000 lane_estimates_ddc_ARGS="+seed=3 +mode=estimates +ddc=1 +bursts=100 +max_cycles=3000000000"``), bring the total to 1,920 bursts, none of them outside 1.5 dB.
 At 20 dB their mean error is -0.09 to 0.00 dB and the worst 0.79 dB over 384 bursts.
 The tightest point is 3 dB, which reads 0.15 to 0.23 dB high, with the mean plus three standard deviations up to 1.40 dB (62.5 symbols/s, seed 2).
+On this RTL the seed 2 run fails at that point, with one burst read 1.51 dB high, the mean 0.30 dB high and the mean plus three standard deviations at 1.52 dB over 59 bursts, while its other points stay at or below 1.33 dB (known issue ``esn0_low_narrow_loop``).
+The seed 3 run passes on this RTL, with the 3 dB point 0.28 dB high and the mean plus three standard deviations at most 1.31 dB.
 With a fixed 4.5 added for each transition and a slip loop without a leak, the same test read 0.45 dB low at 20 dB, and the error grew with the Es/N0 above it.
 
 ``make run-lane_estimates_strong`` sends bursts at 20 to 40 dB through the halfbands (Verification plan, Es/N0 of strong bursts).
@@ -303,6 +317,7 @@ Before the correction the dip also failed at 1,000 symbols/s and 7.8 and 12 dB (
 After it every cell passes, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays between 1.3e-4 and 8e-4.
 The table was measured before the slip loop's leak and the learned transition losses.
 With them and the two-term moment weights, the worst error at 20 dB for no steps, +6 dB, -6 dB and the dip is -0.50, -0.35, -0.41 and -0.81 dB at 62.5 symbols/s and +0.43, +0.33, -0.24 and -0.42 dB at 1,000 symbols/s, every burst decodes with no loss of lock, and the uncoded BER at 7.8 dB stays at or below 7.4e-4 (``make run-lane_gain_steps``).
+With the narrow loop in FRAME and the rounded rotated samples the same figures are -0.50, -0.31, -0.41 and -0.77 dB and +0.43, +0.38, -0.24 and -0.41 dB, again with every burst decoded, no loss of lock and a BER at or below 7.4e-4.
 
 Two more lane tests take the tap gain from a copy of the DDC's gain history (``wr_ddc_gain``) for each channel, fed with the channel's own channelizer frames, so the gain reaches the tracker as the chain delivers it.
 They run with ``FULL=1`` and are outside CI.
@@ -427,7 +442,7 @@ Channel settings
      - Effect
    * - ``loop_kp``
      - 5
-     - Proportional gain 0.196. With ``loop_ki`` = 9 the loop has a noise bandwidth of about 0.065 of the symbol rate and a damping of 0.9, and pulls in the residual carrier of the search (0.25 bin RMS, up to 0.03 cycles per symbol) within the preamble.
+     - Proportional gain 0.196. With ``loop_ki`` = 9 the loop has a noise bandwidth of about 0.065 of the symbol rate and a damping of 0.9, and pulls in the residual carrier of the search (0.25 bin RMS, up to 0.03 cycles per symbol) within the preamble. In FRAME the frame's gains halve the bandwidth.
    * - ``loop_ki``
      - 9
      - Integral gain 0.0123. Each step down doubles the integral gain.
@@ -438,9 +453,16 @@ Channel settings
      - 4
      - Loss of lock four to five windows (128 to 160 symbols) after the carrier is lost, later if a window of noise passes by chance. Fewer windows report sooner but raise the chance of a false report near 3 dB.
 
-Near 3 dB the carrier loop at the recommended gains slips by half a cycle now and then, and the decisions stay inverted until it slips back.
-The figures below come from ``lane_combined_low`` with A alone at 3.0 dB beside the combined bursts at 0 dB on each antenna, seeds 2 to 4, in a copy of the test outside the project.
-The narrowed loop takes ``loop_kp`` + 1 and ``loop_ki`` + 2 from the bench once the sync word has been found, which halves the loop's bandwidth in FRAME and keeps its damping.
+Narrow loop in FRAME
+~~~~~~~~~~~~~~~~~~~~
+
+Near 3 dB a loop with a noise bandwidth of about 0.065 of the symbol rate slips by half a cycle now and then, and the decisions stay inverted until it slips back.
+The preamble's pull-in needs that bandwidth, but the frame does not, because the loop has settled by the sync word.
+A symbol that ends in a FRAME slot therefore runs the loop at ``loop_kp`` + 1 and ``loop_ki`` + 2, which halves the bandwidth and keeps the damping.
+The slot's state decides, so a symbol in progress when the channel enters FRAME takes the frame's gains at its end, and the first symbol after the sync word is the first one to use them.
+
+The table compares the loop at the recommended gains throughout with the loop narrowed in FRAME, both taken from the bench before the tracker narrowed the loop itself.
+It comes from ``lane_combined_low`` with A alone at 3.0 dB beside the combined bursts at 0 dB on each antenna, seeds 2 to 4, in a copy of the test outside the project.
 
 .. list-table::
    :header-rows: 1
@@ -463,13 +485,45 @@ The narrowed loop takes ``loop_kp`` + 1 and ``loop_ki`` + 2 from the bench once 
 
 The combined frames slip no more often than a single antenna at the same Es/N0.
 Their stretches began 40 to 1,090 symbols into the frame, long after the weights had settled, and the frame of seed 2 that failed the test saw no change of reference, so neither the combiner's error on the weighted sum nor its early weights cause them.
-The slips come from the loop's bandwidth of about 0.065 of the symbol rate, which the preamble's pull-in needs but the frame does not.
-The interface specification gives ``LOOP_KP`` and ``LOOP_KI`` for the whole burst, so the tracker keeps them in FRAME, and a narrower loop in FRAME needs a change to the specification first.
+
+On the tracker, ``make run-lane_combined_low`` with seeds 1 and 2 gave no frame with an inverted stretch in any cell, and no run of more than 3 wrong decisions.
+On the same stimulus, the tracker with the recommended gains in FRAME and the rotated samples rounded down held a stretch of 132 in one combined frame at 1,000 symbols/s with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Combined at 0 dB on each antenna, seed
+     - Uncoded BER, earlier RTL
+     - Uncoded BER, this RTL
+   * - 62.5 symbols/s, 1
+     - 3.1e-2
+     - 2.9e-2
+   * - 1,000 symbols/s, 1
+     - 5.5e-2
+     - 2.9e-2
+   * - 62.5 symbols/s, 2
+     - 2.8e-2
+     - 2.6e-2
+   * - 1,000 symbols/s, 2
+     - 3.0e-2
+     - 2.8e-2
+
+Both designs lose the same five bursts before FRAME, so the test still fails on them (known issue ``lane_combined_low``).
+``lane_ber``, ``lane_lock`` and the estimate tests pass with the figures under Measured results.
+
+The narrow loop follows a drifting carrier less closely.
+A drift of R rad/symbol^2 leaves the phase R / (2 pi 2^-ki) behind and w lagging the carrier by 2^(ki - kp) R rad/symbol, since w alone goes into the loop word.
+With the frame's gains the phase lag grows fourfold and the frequency lag doubles, and the interface specification (Carrier tracking) gives both in Hz/s.
+The lane tests run no carrier drift, so a copy of ``lane_estimates`` outside the project added one, with a phase lag of about 0.2 rad at both rates (100 Hz/s at 1,000 symbols/s and 0.39 Hz/s at 62.5 symbols/s, seed 1).
+Every frequency at the end of the frame stayed within the record's tolerance, the worst 3.8 Hz at 1,000 symbols/s and 0.28 Hz at 62.5 symbols/s, against 2.1 and 0.11 Hz without drift.
+Every Es/N0 stayed within 1.5 dB, with the mean error 0.1 to 0.3 dB lower than without drift, and 319 of the 320 bursts decoded.
+With a lag of about 0.55 rad at both rates (256 Hz/s and 1 Hz/s) the frequencies still met the tolerance, the worst 8.9 Hz and 0.56 Hz as the lag formula gives, but every point read 1.05 to 1.20 dB low on average, 17 of the run's checks failed, and only 3 of 32 bursts at 3 dB decoded at each rate.
+The recommended gains would leave a lag of about 0.13 rad at that drift, but the earlier RTL was not run on it (known issue ``trk_frame_loop_drift``).
 
 Measured results
 ----------------
 
-All figures come from the tracking-lane tests with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm, tap noise from 60 to 3,000 steps RMS and payloads of 8 to 64 bytes.
+All figures come from the tracking-lane tests on the narrow loop in FRAME and the rounded rotated samples, with the recommended settings, a residual carrier of 0.25 bin RMS, a random phase, a symbol clock within +/-20 ppm, tap noise from 60 to 3,000 steps RMS and payloads of 8 to 64 bytes.
 Each figure was measured by ``make run-NAME`` for the test named beside it, with the test's own arguments unless the row gives others.
 
 .. list-table::
@@ -482,18 +536,18 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
    * - ``lane_ber``
      - Uncoded BER at Es/N0 = 7.8 dB, over 50,000 symbols (theory at 7.8 dB: 2.6e-4, target 1e-3)
      - 2.8e-4
-     - 2.8e-4
+     - 2.4e-4
    * - ``lane_estimates``
      - Worst Es/N0 error at 3, 7.8, 12, 15 and 20 dB, 32 bursts per point (tolerance 1.5 dB)
-     - 1.10 dB
-     - 0.90 dB
+     - 1.17 dB
+     - 0.92 dB
    * - ``lane_estimates``
      - Worst loop frequency error at the end of the frame, same run (tolerance 2 Hz + 1 % of the symbol rate)
-     - 0.31 Hz
-     - 4.8 Hz
+     - 0.11 Hz
+     - 2.1 Hz
    * - ``lane_estimates_ddc``
      - Worst Es/N0 error as above, bursts through the DDC's halfbands
-     - 1.07 dB
+     - 1.18 dB
      - 0.86 dB
    * - ``lane_estimates_strong``
      - Readings more than 1.5 dB from the true value or full scale, whichever is lower, at 20 to 40 dB, 16 bursts per point
@@ -501,7 +555,7 @@ Each figure was measured by ``make run-NAME`` for the test named beside it, with
      - 0 of 144
    * - ``lane_lock``
      - Faded bursts reporting loss of lock within 192 symbols, steady bursts with no report
-     - 16 of 16, 16 of 16 (both rates together)
+     - 16 of 16 (worst 151 symbols), 16 of 16 (both rates together)
      -
 
 Pipeline and cycle budget
@@ -695,6 +749,7 @@ Most of the added registers are the combiner word's 3,456 flops, which took five
 Synthesis keeps no register of the Es/N0 product below bit 8, because those bits are shifted out before the shift by the variance's exponent.
 The single-antenna tracker had 58,776 cells, 12,364 registers and 7 macros.
 The layout and the equivalence check have not been run on this RTL.
+Rounding the rotated samples to nearest adds a constant to both adders of the rotator, on the path that sets the timing estimate above, and synthesis has not been run on it.
 The two-term moment weights add a second shifter and adder to the step of each moment and carry a 2-bit weight code through stages 10 and 11, with no change to the memory, and synthesis has not been run on them either.
 
 Verification
@@ -702,8 +757,8 @@ Verification
 
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
-The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still step the moments by 2^-e alone, so ``trk_unit``, ``trk_long`` and the combiner's seven tests fail on the Es/N0 of the symbols until they follow the two-term weights (known issues).
-With the two models changed to the step table under Es/N0 estimate in a copy outside the project, all nine passed with seed 1 (``trk_long`` with its own arguments).
+The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still round the rotated samples down and run the loop at ``loop_kp`` and ``loop_ki`` in FRAME, so ``trk_unit``, ``trk_long`` and the combiner's tests fail on the symbols until they follow this page (known issues).
+With both rules put into a copy of the two models outside the project, ``trk_unit``, ``trk_long`` and the combiner's seven tests passed with their own arguments.
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
