@@ -81,6 +81,20 @@ inline int64_t floor_shift(int64_t value, int shift) {
   return value >= 0 ? value >> shift : -((-value + (int64_t(1) << shift) - 1) >> shift);
 }
 
+// Round to nearest, halves up
+inline int64_t round_shift(int64_t value, int shift) {
+  return floor_shift(value + (int64_t(1) << (shift - 1)), shift);
+}
+
+// Carrier loop gains of a symbol, narrowed in FRAME
+inline int frame_loop_kp(const Tap& tap) {
+  return tap.state == kFrame ? std::min(tap.loop_kp + 1, 15) : tap.loop_kp;
+}
+
+inline int frame_loop_ki(const Tap& tap) {
+  return tap.state == kFrame ? std::min(tap.loop_ki + 2, 15) : tap.loop_ki;
+}
+
 inline int leading_one(uint64_t value) {
   int position = 0;
   while (value >> (position + 1)) {
@@ -396,8 +410,8 @@ class TrkModel {
       case 2: c = -c0; s = -s0; break;
       default: c = s0; s = -c0; break;
     }
-    ri = floor_shift(int64_t(xi) * c + int64_t(xq) * s, 15);
-    rq = floor_shift(int64_t(xq) * c - int64_t(xi) * s, 15);
+    ri = round_shift(int64_t(xi) * c + int64_t(xq) * s, 15);
+    rq = round_shift(int64_t(xq) * c - int64_t(xi) * s, 15);
   }
 
  private:
@@ -519,8 +533,8 @@ class TrkModel {
 
       // Carrier loop
       const int64_t carrier_error = negative ? -im_n : im_n;
-      const int64_t phase_step = (carrier_error << 24) >> tap.loop_kp;
-      const int64_t freq_step = (carrier_error << 20) >> tap.loop_ki;
+      const int64_t phase_step = (carrier_error << 24) >> frame_loop_kp(tap);
+      const int64_t freq_step = (carrier_error << 20) >> frame_loop_ki(tap);
       phase_next += uint32_t(phase_step);
       freq_next = int32_t(saturate(int64_t(c.freq) + freq_step, 32));
 

@@ -243,6 +243,15 @@ class CombModel {
     rq = floor_shift(xq * c - xi * s, 15);
   }
 
+  // Derotate a tap sample, rounded to nearest
+  void rotate_sample(uint32_t index, int64_t xi, int64_t xq, int64_t& ri, int64_t& rq) const {
+    int c = 0;
+    int s = 0;
+    phasor(index, c, s);
+    ri = lane::round_shift(xi * c + xq * s, 15);
+    rq = lane::round_shift(xq * c - xi * s, 15);
+  }
+
   static int64_t magnitude(int64_t a, int64_t b) {
     const int64_t x = std::llabs(a);
     const int64_t y = std::llabs(b);
@@ -505,11 +514,11 @@ class CombModel {
 
     int64_t ri = 0;
     int64_t rq = 0;
-    rotate_by(c.phase >> 22, tap.xi, tap.xq, ri, rq);
+    rotate_sample(c.phase >> 22, tap.xi, tap.xq, ri, rq);
     int64_t r1i = 0;
     int64_t r1q = 0;
     if (combined && in.lane1_valid) {
-      rotate_by(c.phase >> 22, in.x1i, in.x1q, r1i, r1q);
+      rotate_sample(c.phase >> 22, in.x1i, in.x1q, r1i, r1q);
     }
 
     // Prompt, early and late sums of both lanes
@@ -639,8 +648,8 @@ class CombModel {
       }
 
       const int64_t carrier_error = negative ? -im_n : im_n;
-      const int64_t phase_step = (carrier_error << 24) >> tap.loop_kp;
-      const int64_t freq_step = (carrier_error << 20) >> tap.loop_ki;
+      const int64_t phase_step = (carrier_error << 24) >> lane::frame_loop_kp(tap);
+      const int64_t freq_step = (carrier_error << 20) >> lane::frame_loop_ki(tap);
       phase_next += uint32_t(phase_step);
       freq_next = int32_t(saturate(int64_t(c.freq) + freq_step, 32));
 
