@@ -73,6 +73,7 @@ struct Channel {
   std::vector<uint8_t> coded;
   Correlator correlator;
   int polarity = 0;
+  bool framed_at_sync = false;
   int coded_index = 0;
   int window_errors = 0;
   int window_count = 0;
@@ -283,6 +284,14 @@ class CombineTest {
     }
     if (ch.polarity == 0) {
       ch.polarity = ch.correlator.push(bit, kSyncWord, kTolerance);
+
+      // Enter FRAME at the sync word, so that the frame runs at the frame's loop gains
+      if (ch.polarity != 0 && ch.state == lane::kTrack) {
+        ch.state = lane::kFrame;
+        ch.first = true;
+        ch.remaining += 8 * kSamplesPerSymbol;
+        ch.framed_at_sync = true;
+      }
       return;
     }
     if (ch.coded_index >= int(ch.coded.size())) {
@@ -315,6 +324,9 @@ class CombineTest {
     if (ch.polarity == 0) {
       ++missed_sync_;
       return;
+    }
+    if (!ch.framed_at_sync) {
+      ++unframed_bursts_;
     }
     errors_ += ch.errors;
     compared_ += ch.compared;
@@ -409,6 +421,8 @@ class CombineTest {
                     share, worst_esn0_, worst_share_);
     bench_.check(scored_bursts_ >= kChannels && missed_sync_ == 0, "every burst found its sync word");
     bench_.check(inverted_windows_ == 0, "no inverted stretch after the sync word");
+    bench_.check(unframed_bursts_ == 0, "every burst with its sync word entered FRAME there (%d did not)",
+                 unframed_bursts_);
     switch (mode_) {
       case Mode::kSwitch:
         bench_.check(bursts_with_change_ == scored_bursts_, "%d of %d bursts changed their reference",
@@ -604,6 +618,7 @@ class CombineTest {
     ch.esn0_lane[1] = std::pow(10.0, link1.esn0_db / 10.0);
     ch.correlator.reset();
     ch.polarity = 0;
+    ch.framed_at_sync = false;
     ch.coded_index = 0;
     ch.window_errors = 0;
     ch.window_count = 0;
@@ -817,6 +832,7 @@ class CombineTest {
   uint64_t resets_ = 0;
   int scored_bursts_ = 0;
   int missed_sync_ = 0;
+  int unframed_bursts_ = 0;
   long errors_ = 0;
   long compared_ = 0;
   int inverted_windows_ = 0;
