@@ -958,13 +958,26 @@ The runs at the six POWER_LOG2 values draw the same bursts and noise, because th
      - 4.3e-4, 3.8e-4
      - 5.0e-4, 3.2e-4
      - 10 in 13,272
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 250 steps RMS, samples rounded to nearest
+     - 3.1e-4, 2.9e-4
+     - 3.2e-4, 4.3e-4
+     - 5.0e-4, 2.7e-4
+     - 2 in 13,272
+   * - POWER_LOG2 = 15, 24 bursts, tap noise 25 steps RMS, samples rounded to nearest
+     - 3.1e-4, 3.4e-4
+     - 3.2e-4, 3.8e-4
+     - 4.4e-4, 3.8e-4
+     - 3 in 13,272
 
 So the dip does not raise the BER at the harness's tap levels, and the misses come from the cells' size: six bursts hold too few symbols to tell 1e-3 from the 2e-4 to 5e-4 that every cell measures with more bursts.
 The two 25-step and 250-step studies take the same bursts and noise at two levels.
 At 25 steps, the budget's weakest tracking-tap noise (design of wr_ddc, Dynamic range), the dip takes the tap noise down to 2.5 steps, and the dip cells' mean Es/N0 error falls to -0.48 to -0.75 dB against -0.00 to -0.07 dB at 250 steps, with 10 wrong decisions in the dip stretches against 6.
 The cells without steps read -0.13 to -0.18 dB at 25 steps and -0.08 to -0.14 dB at 250 steps, so the loss belongs to the low level in the dip.
-The tracker rounds each rotated sample down (design of wr_trk, Per sample), which adds -1/2 step to each rail of every sample and -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls.
-A copy of the tracker's model outside the project, fed bursts at 7.8 dB and a steady tap noise, read -2.46 dB low at 2.5 steps with an uncoded BER of 2.4e-3, and -0.37 dB with 5.0e-4 when its rotated samples were rounded to nearest, so the rounding is the cause (figures for other levels in the known issues).
+The first three studies ran on a tracker that rounded each rotated sample down, which adds -1/2 step to each rail of every sample and -8 steps to each rail of a prompt sum, and this bias grows against the signal as the level falls.
+A copy of the tracker's model outside the project, fed bursts at 7.8 dB and a steady tap noise, read -2.46 dB low at 2.5 steps with an uncoded BER of 2.4e-3, and -0.37 dB with 5.0e-4 when its rotated samples were rounded to nearest.
+The tracker now rounds to nearest (design of wr_trk, Per sample), and the last two rows repeat the studies at POWER_LOG2 = 15 on it, for example ``make run-lane_gain_blocks_p15_s1 lane_gain_blocks_p15_s1_ARGS="+seed=1 +mode=gain +ddc=1 +steps=short +power_log2=15 +bursts=24 +profile_mask=5 +point_mask=2 +noise_rms=25"`` (120 s of processor time).
+At 25 steps the dip cells now read -0.36, -0.31 and -0.26 dB at 125, 62.5 and 31.25 symbols/s, against -0.75, -0.55 and -0.48 dB before, and at 250 steps -0.03 to +0.03 dB.
+The rest of the loss at 2.5 steps is the tap's quantization, which no rounding removes (known issue ``trk_low_tap_level``).
 With the tap noise held at 3 steps throughout, no burst at 7.8 dB found its sync word in 72 (``+profile_mask=1 +point_mask=2 +bursts=24 +noise_rms=3``), because the timing search needs a tap noise of a few tens of steps (design of wr_tsrch, Numeric formats).
 
 Combined channels in the lane harnesses
@@ -1071,14 +1084,15 @@ The lane tests ran on commit 7888faf and the search tests on commit 805195e, who
 On commit f24a200, before the tracker's slip loop, transition losses, weight scaling and magnitude average changed, both failed: ``lane_combined_low`` with 25 and 29 of 32 at 0 dB each and one inverted stretch of 101 symbols at 62.5 symbols/s, and ``lane_combined_esn0_spread`` with a mean of -0.43 dB against -0.15 dB.
 The seven single-antenna search tests of the CI set passed on commit 805195e and the seven single-antenna lane tests on commit 7888faf, each with the figures and cycle counts of the release.
 
-The seven lane tests ran again on this tree, with the timing search's coherent metric, the tracker's two-term moment weights and the lane shifts formed by the rule of wr_fft, seed 1 unless given, under the default simulator with the processor time in parentheses.
+The seven lane tests ran again on commit bd0898e, with the timing search's coherent metric, the tracker's two-term moment weights and the lane shifts formed by the rule of wr_fft, seed 1 unless given, under the default simulator with the processor time in parentheses.
+The timing search has since gone back to the energy sum for combined channels, and the tracker's results on this tree are under Carrier loop in FRAME and rounded samples.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Make target
-     - Result on this tree
+     - Result on commit bd0898e
    * - ``make run-lane_combined_ber``
      - PASS: 4.4e-4 over 50,128 symbols at 62.5 symbols/s and 4.8e-4 over 50,000 at 1,000 symbols/s, no burst lost (84 s)
    * - ``make run-lane_combined_dead``
@@ -1225,6 +1239,81 @@ They share the build of ``trk_combine`` and take about 15 s of processor time ea
      - Both lanes at 6 dB, with steps of one antenna's gain every 20 to 50 symbols, each placed inside a symbol, of 1 to 16 steps and one in five of 17 to 28 steps, each antenna within 24 steps of its start. Signal and noise follow the gain, so the true Es/N0 stays the same. Fails on a symbol that differs from the model, when fewer than 100 symbol ends scale a weight to a new gain or none meets a change beyond 16 steps, when a burst misses its sync word or holds an inverted window, above an uncoded BER of 1e-3, or when an Es/N0 misses the sum by more than 1.5 dB.
 
 ``trk_combine_absent`` also checks the Es/N0 at the end of every frame within 1.5 dB of the true value that the interface specification gives for a burst whose B was absent for part of the frame (Records), with lane 0's Es/N0 for every symbol with lane 1 absent in one of its samples and for the 8 symbols after it returns.
+
+Carrier loop in FRAME and rounded samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker's models round each rotated sample to nearest with halves rounded up, in both lanes, and run the carrier loop of a symbol that ends in a FRAME slot at the frame's gains, LOOP_KP + 1 and LOOP_KI + 2 limited to 15 (design of wr_trk, Per sample and Per symbol).
+``dv/lane/lane_model.h`` holds the rules for ``trk_unit`` and ``trk_long``, and ``dv/trk/trk_combine_model.h`` for the combiner's tests.
+The combiner's turn of its estimates at a change of the reference still rounds down, as its own rule gives.
+``trk_unit`` and ``trk_combine`` draw both gains from 0 to 15 for some channels and hold a channel in FRAME for up to 500 symbols, so the limit and the frame's gains reach the compared symbols.
+The scenario tests of ``tb_trk_comb`` (``trk_combine_switch``, ``trk_combine_antiphase``, ``trk_combine_absent``, ``trk_combine_dead`` and ``trk_combine_gain_symbol``) move a burst to FRAME at the sync word that the harness finds in the model's decisions, as the block does, and fail when a burst with its sync word did not enter FRAME there.
+Before, they held the whole frame in TRACK and entered FRAME only for its last 8 symbols.
+
+You can check that the tests tell the rules apart by changing the models.
+Each of these changes, run against the RTL with seed 1, made the tests named beside it fail on the symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Change to the models
+     - Tests that failed
+   * - Rotated samples rounded down and the loop at LOOP_KP and LOOP_KI in FRAME, as before
+     - ``trk_unit``, ``trk_combine``, ``trk_long``
+   * - Frame's gains not limited to 15
+     - ``trk_unit``, ``trk_combine``
+   * - Halves rounded away from zero
+     - ``trk_unit``, ``trk_combine``, ``trk_long``
+   * - Frame's gains from the second symbol that ends in FRAME
+     - ``trk_unit``, ``trk_long``
+
+The table gives the results on this tree with seed 1 unless noted, with the processor time of each make command, build included, in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Make target
+     - Result
+   * - ``make run-trk_unit``
+     - PASS: 15,190 symbols and 31 loss-of-lock events equal to the model (11 s)
+   * - ``make run-trk_long``
+     - PASS: 59,669 symbols and 146 loss-of-lock events equal to the model (22 s)
+   * - ``make run-trk_combine``
+     - PASS: 11,913 symbols and 27 loss-of-lock events equal to the model (6 s)
+   * - ``make run-trk_combine_switch``
+     - PASS: 32 of 32 bursts changed their reference, BER 3.2e-4, no inverted window. The worst Es/N0 error against lane 1's 8 dB is +1.52 dB, because the moments still hold symbols from before lane 0 faded, and the test sets no limit on it (12 s)
+   * - ``make run-trk_combine_antiphase``
+     - PASS: BER 3.7e-4, no inverted window, B share within 25 of the true 128, worst Es/N0 error -0.66 dB (10 s)
+   * - ``make run-trk_combine_absent``
+     - PASS: BER 2.1e-4, B share 0 on every symbol with lane 1 absent and within 8.5 of the true share at the end of the frame, worst Es/N0 error -0.66 dB (9 s)
+   * - ``make run-trk_combine_dead``
+     - PASS: BER 1.6e-4, mean B share 1.1, worst Es/N0 error -1.06 dB against lane 0's 8.3 dB (9 s)
+   * - ``make run-trk_combine_saturation``
+     - PASS: 21,857 symbols equal to the model (9 s)
+   * - ``make run-trk_combine_gain_symbol``
+     - PASS: BER 5.3e-5, worst Es/N0 error -0.85 dB (9 s)
+   * - ``make run-lane_ber``
+     - PASS: 2.8e-4 at 62.5 and 2.4e-4 at 1,000 symbols/s, no burst lost (84 s)
+   * - ``make run-lane_lock``
+     - PASS: 16 of 16 steady bursts decoded with no loss of lock, 16 of 16 faded bursts reported within 151 symbols (23 s)
+   * - ``make run-lane_r1``
+     - PASS: 0.980 to 1.000 of the bursts in TRACK 4 symbols before the sync word (92 s)
+   * - ``make run-lane_estimates``
+     - PASS: worst Es/N0 error +1.17 and +0.92 dB, worst frequency error 0.11 and 2.07 Hz (62.5 and 1,000 symbols/s) (192 s)
+   * - ``make run-lane_estimates_ddc``
+     - PASS: worst Es/N0 error +1.18 and +0.86 dB. At 3 dB the mean error is +0.33 and +0.27 dB, about 0.1 dB higher than on the tracker before the change (193 s)
+   * - ``make run-lane_estimates_strong``
+     - PASS: none of 288 readings outside 1.5 dB of the true value or full scale, worst -0.88 dB (62.5 symbols/s, 24 dB) (150 s)
+   * - ``make run-lane_gain_steps``
+     - PASS: worst Es/N0 error at 20 dB -0.50, -0.31, -0.41 and -0.77 dB at 62.5 symbols/s and +0.43, +0.38, -0.24 and -0.41 dB at 1,000 symbols/s (no steps, +6 dB, -6 dB, the dip), uncoded BER at 7.8 dB at most 7.4e-4 (157 s)
+   * - ``make run-lane_estimates_short``
+     - FAIL (known issue): the same two bursts at 10 dB as before read +1.66 and +1.61 dB, |mean| + 3 deviations at most 1.49 dB (203 s)
+   * - ``make run-lane_combined_low``
+     - FAIL (known issue) with seeds 1 and 2, on bursts lost before the tracker. No combined frame held an inverted stretch, where seed 1 held one of 132 wrong decisions on the tracker before the change (142 and 182 s)
+   * - ``make run-lane_combined_esn0_spread``
+     - PASS: mean -0.131 dB against +0.007 dB for A alone, standard deviation 0.268 against 0.266 dB, none of 256 outside 1.5 dB (297 s)
 
 Threshold of combined channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
