@@ -867,8 +867,8 @@ Every one of the 1,024 bursts reached the end of its frame in both runs, and eve
    :header-rows: 1
 
    * - Point
-     - Weights 2^-s: mean, deviation, |mean| + 3 deviations
-     - Two-term weights: mean, deviation, |mean| + 3 deviations
+     - Weights 2^-s: mean, deviation, \|mean\| + 3 deviations
+     - Two-term weights: mean, deviation, \|mean\| + 3 deviations
    * - 62.5 symbols/s, 10 dB
      - -0.00, 0.49, 1.46 dB (one reading +1.59 dB)
      - -0.01, 0.45, 1.37 dB (one reading +1.66 dB)
@@ -1309,7 +1309,7 @@ The table gives the results on this tree with seed 1 unless noted, with the proc
    * - ``make run-lane_gain_steps``
      - PASS: worst Es/N0 error at 20 dB -0.50, -0.31, -0.41 and -0.77 dB at 62.5 symbols/s and +0.43, +0.38, -0.24 and -0.41 dB at 1,000 symbols/s (no steps, +6 dB, -6 dB, the dip), uncoded BER at 7.8 dB at most 7.4e-4 (157 s)
    * - ``make run-lane_estimates_short``
-     - FAIL (known issue): the same two bursts at 10 dB as before read +1.66 and +1.61 dB, |mean| + 3 deviations at most 1.49 dB (203 s)
+     - FAIL (known issue): the same two bursts at 10 dB as before read +1.66 and +1.61 dB, \|mean\| + 3 deviations at most 1.49 dB (203 s)
    * - ``make run-lane_combined_low``
      - FAIL (known issue) with seeds 1 and 2, on bursts lost before the tracker. No combined frame held an inverted stretch, where seed 1 held one of 132 wrong decisions on the tracker before the change (142 and 182 s)
    * - ``make run-lane_combined_esn0_spread``
