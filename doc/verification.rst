@@ -1308,6 +1308,8 @@ The table gives the results on this tree with seed 1 unless noted, with the proc
      - PASS: none of 288 readings outside 1.5 dB of the true value or full scale, worst -0.88 dB (62.5 symbols/s, 24 dB) (150 s)
    * - ``make run-lane_gain_steps``
      - PASS: worst Es/N0 error at 20 dB -0.50, -0.31, -0.41 and -0.77 dB at 62.5 symbols/s and +0.43, +0.38, -0.24 and -0.41 dB at 1,000 symbols/s (no steps, +6 dB, -6 dB, the dip), uncoded BER at 7.8 dB at most 7.4e-4 (157 s)
+   * - ``make test-lane-gain-blocks``
+     - PASS with seed 2 at every POWER_LOG2. FAIL (known issue) with seed 1 at every POWER_LOG2, only on the uncoded BER of the dip cells at 125 and 31.25 symbols/s (1.1e-3 and 1.3e-3 from six bursts a cell, no wrong decision in the dip). Worst Es/N0 error +1.22 dB over the twelve runs (2,406 s in all)
    * - ``make run-lane_estimates_short``
      - FAIL (known issue): the same two bursts at 10 dB as before read +1.66 and +1.61 dB, \|mean\| + 3 deviations at most 1.49 dB (203 s)
    * - ``make run-lane_combined_low``
