@@ -37,15 +37,17 @@ UNIT_TESTS = {
     "chan": "chan_flow,chan_dc,chan_same,chan_pair,chan_jitter",
     "ddc": "ddc_tones,ddc_isolation,ddc_first,ddc_antenna,ddc_budget_combined",
     "acqbuf": "search_agc,acqbuf_lanes,acqbuf_restart,acqbuf_present",
-    "fft": "fft_sqnr,fft_detect,fft_sched,fft_combined,fft_combined_absent,fft_combined_dead",
+    "fft": "fft_sqnr,fft_detect,fft_sched,fft_combined,fft_combined_absent,fft_combined_dead,fft_aided,"
+           "fft_sched_aided",
     "tsrch": "tsrch_unit,tsrch_lanes_full,tsrch_lanes_shift,tsrch_lanes_drop,tsrch_lanes_dead",
     "trk": "trk_unit,trk_combine,trk_combine_switch,trk_combine_antiphase,trk_combine_absent,"
            "trk_combine_dead",
     "fsync": "fsync_sync,fsync_frame,fsync_share",
     "vit": "vit_decode,vit_control",
-    "ctx": "ctx_random,ctx_collisions,ctx_fixed_counts,ctx_antenna",
+    "ctx": "ctx_random,ctx_collisions,ctx_fixed_counts,ctx_antenna,ctx_aided",
     "dma": "dma_basic,dma_stall,dma_switch,dma_error,dma_fields",
-    "regs": "regs_map,regs_lock,regs_irq,regs_timebase,regs_antenna_b",
+    "regs": "regs_map,regs_lock,regs_irq,regs_timebase,regs_antenna_b,regs_node,regs_node_load",
+    "node": "node_arbiter,node_order,node_aging,node_random",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|logic|"
@@ -144,7 +146,8 @@ def main():
         return [pool[int(index)] for index in source.stdout.split()]
 
     picked = draw(control, args.count // 2) + draw(data, args.count - args.count // 2)
-    first_id = len(existing)
+    # Number new rows after the highest id ever drawn, so a removed row's id is not reused
+    first_id = max([int(row.split("\t")[0][1:]) for row in existing[1:]] + [len(existing) - 1]) + 1
     rows = [] if existing else ["id\tfile\tline\tclass\told\tnew\ttest"]
     for offset, (path, number, text, kind) in enumerate(picked):
         old, new = operator_for(text)
