@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements later added the cases D1 to D6.
 The plan for two-antenna combining got the same review, which found C1 to C4 and c1 to c3.
-Probes and a reading of the combining RTL after its release found the weaknesses W1 to W11, which are in the table with their fixes or, where the fix is not done, the known issue that describes them.
+Probes and a reading of the combining RTL after its release found the weaknesses W1 to W13, which are in the table with their fixes or, where the fix is not done, the known issue that describes them.
 The plan for the frequency memory got the same review as the combining plan, which found F1 to F5.
 Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it.
 The test names are the names that ``make test`` prints, and the names ending in ``_prove`` are proofs of ``make formal``.
@@ -157,13 +157,13 @@ The test names are the names that ``make test`` prints, and the names ending in 
    * - W1
      - Each antenna at 0 dB (3 dB combined): some combined frames hold long runs of inverted decisions and a few bursts reach TRACK too late for the sync word, where A alone at 3.5 dB decodes every burst.
      - Serious
-     - Partly fixed. The estimates' magnitudes average over four times the span once the sync word is found, and the weights follow each lane's gain steps. No combined frame of seed 1 holds an inverted stretch, but a few bursts still reach TRACK late, which the timing search's non-coherent sum decides, and seed 2 holds one stretch of 10 symbols (known issues ``lane_combined_low`` and ``combined_low_esn0_slips``).
+     - Partly fixed. The estimates' magnitudes average over four times the span once the sync word is found, the weights follow each lane's gain steps, and the carrier loop runs at LOOP_KP + 1 and LOOP_KI + 2 from the end of the sync word, which removed the inverted stretches, at the cost of four times the phase lag behind a drifting carrier (known issue ``trk_frame_loop_drift``). A few bursts still reach TRACK late or miss their sync word, which the timing search's non-coherent sum decides. A coherent metric for the timing search was tried and not kept, because it lost bursts with a dead antenna whose shifted noise the carrier's leakage into the floors leaves above the live one's (known issue ``lane_combined_low``).
      - ``lane_combined_low`` (outside CI, fails)
    * - W2
      - Bursts at 21 to 25 dB through the DDC's filters read their Es/N0 up to 1.6 dB low, because the slip loop never holds its sample and the moments ignore which side of a transition loses energy.
      - Serious
-     - The slip accumulator leaks and has a dead band, and the moments learn each side's transition loss from the burst, with the Es/N0 ratio scaled by 67/64. The learned losses add noise to short frames, and one 8-byte burst at about 14 dB in each of two full-size isolation cases now reads 1.50 and 1.62 dB high (known issues ``top_isolation_full`` and ``top_isolation_antenna_full``).
-     - ``lane_estimates_strong``, ``lane_estimates_ddc``, ``top_strong_slow`` (full-size set)
+     - The slip accumulator leaks and has a dead band, and the moments learn each side's transition loss from the burst, with the Es/N0 ratio scaled by 67/64. Short frames then read up to 1.62 dB high, because their moments average only 220 to 290 symbols and the step of 2^-e gave them 85 to 88 % of that weight. Each symbol now weighs about 1 / (count + 1), which narrowed the spread by about a tenth. Frames of 8 bytes still spread by about 0.4 dB, and about one in 500 reads more than 1.5 dB high (known issues ``esn0_short_frames`` and ``lane_estimates_short``).
+     - ``lane_estimates_strong``, ``lane_estimates_ddc``, ``lane_estimates_short`` (outside CI, fails), ``top_strong_slow``, ``top_isolation_full`` and ``top_isolation_antenna_full`` (full-size set)
    * - W3
      - Combined bursts at 12 dB on each antenna read 0.55 dB low on average, because the combined amplitude follows every error of the estimates' magnitudes.
      - Minor
@@ -209,6 +209,16 @@ The test names are the names that ``make test`` prints, and the names ending in 
      - Minor
      - The limit of +/-(2^21 - 1) on the amplitude average is specified, and a test drives the weighted sums past both limits.
      - ``trk_combine_saturation``
+   * - W12
+     - The tracker rounded each rotated sample down, which adds -1/2 step to each rail of every sample. At the weakest tap level of the DDC's budget a -20 dB AGC dip reads Es/N0 0.5 to 0.75 dB low and loses BER.
+     - Minor
+     - The rotator rounds to nearest, half up. The low reading in the dip falls to about 0.3 dB (known issue ``trk_low_tap_level``).
+     - ``trk_unit``, ``lane_gain_blocks_p15_s1`` with the tap noise at 25 steps (outside CI)
+   * - W13
+     - The uncoded BER check of the gain-step runs fails in the -20 dB dip cells with seed 1, at every POWER_LOG2.
+     - Minor
+     - Not a fault of the design. Every wrong decision of those cells falls outside the dip, and a cell of six bursts holds too few symbols to tell 1e-3 from the 2e-4 to 5e-4 that 48 bursts a cell measure (known issue ``lane_gain_short_blocks``).
+     - ``lane_gain_blocks_*`` (outside CI)
    * - F1
      - An aided hit can come one window before the first hit of the full test, from a window that holds only part of the preamble, so an aided channel cannot give records identical to an unaided one, and its timing search starts from earlier detection phases.
      - Serious
