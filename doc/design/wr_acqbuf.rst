@@ -193,5 +193,5 @@ A restart drops the reads still to come for its channel, as ``wr_fft`` drops the
      - One slot with ``lane1_valid`` clear in each of six combined channels: in the middle of a hop, at a hop's last sample and at the next hop's first, at the last sample of the first hop, in a slot without a sample and in a settling sample. Exactly the windows whose hops hold the slot have ``lane1_present`` clear.
 
 Each takes about 2 s in the simulator and about 20 s with Verilator, build included.
-Both benches hold the aided settings of the token at 0, so no unit test checks their copy into the request.
+The model draws the aided settings of the token at random in every slot and compares them in every request.
 

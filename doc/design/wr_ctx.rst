@@ -483,7 +483,7 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - ANTENNA and COMBINE_SPAN through a commit into tokens and status, the hit's lane fields in the TIMING, TRACK, FRAME and DRAIN tokens and not in SEARCH, a plain commit inside a burst whose decoded record keeps the old ANTENNA and gets its B share, an abort to code 3 whose ABORTED record carries the old code, and a LOST_LOCK record under code 3 with no B share.
      - 91,077
 
-Every test runs with AID_ENABLE clear, and the model does not predict the aided quiet time, ``aid_active``, the Aided bit or the update port, whose port the testbench holds ready.
+The model predicts ``aid_active`` with the quiet time, the Aided bit and one update for every DECODED record, and the testbench stalls the update port at random. ``ctx_aided`` ends a quiet time by its count and by an adoption, and aborts an aided decode.
 Those are checked by the assertions above in every test and by the top-level cases.
 
 The whole set takes about 2 minutes with the simulator, one test after another with two build jobs, builds included.

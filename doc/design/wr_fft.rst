@@ -526,7 +526,7 @@ Ranges are over seeds 1 to 4 for ``search_detect`` and 1 to 3 for ``search_stron
      - 0.152 bin; 0.013 to 0.036 bin
      - ``make run-search_detect``, ``make run-search_strong``
 
-No test in ``dv/fft`` or ``dv/search`` checks the aided test's decisions and fields yet, and the search-lane figures of the aided test are still to be measured.
+``fft_aided`` checks the aided test's decisions and fields on 89 windows against the unit's integer rules, and the search-lane figures of the aided test are in the verification plan (Unit and search-lane tests of the aided search).
 The two schedule tests with aiding on check the deadline and the order of the results, and ``fft_sched_aided`` also sends windows without aided bins and windows whose aided test passes at 1.0, so that the checker's cover points are reached.
 
 The checks of ``fft_combined`` and ``fft_combined_dead`` still take the lane shifts from each lane's whole floor, as the unit did before it left the peak bins out, and fail on 5 of 34 and 1 of 12 windows, where the unit's shift is one step higher.
