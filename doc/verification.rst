@@ -1191,7 +1191,7 @@ Every event must still match the two-lane model, and the checks are those of the
 Each trio also checks the interface specification's bound, a dead lane's floor after its shift within one half and twice the live lane's floor, and the test reports the same ratio for the lanes' noise alone.
 Each test takes 2 to 5 s of processor time and runs in CI.
 
-.. list-table:: Seed 4 (12 to 16 dB) and seed 5 (6 to 12 dB), on the coherent metric of wr_tsrch
+.. list-table:: Seed 4 (12 to 16 dB) and seed 5 (6 to 12 dB), on a coherent metric of wr_tsrch that was tried and not kept
    :header-rows: 1
 
    * - Figure
@@ -1210,8 +1210,8 @@ Each test takes 2 to 5 s of processor time and runs in CI.
      - 0.62 to 4.99, above 2 in 36 of 110
      - 0.62 to 2.49, above 2 in 8 of 160
 
-On the coherent metric ``tsrch_lanes_dead_low`` fails in one trio of 130, whose weighted pair reported a boundary two samples from the generator's where the live lane alone was within one (see the known issues).
-On the energy sum that the timing search used before the coherent metric, both new tests passed as well (104 of 104 and 162 of 164 on the live lane alone's boundary, the other two within a sample of the generator's).
+On that metric ``tsrch_lanes_dead_low`` failed in one trio of 130, whose weighted pair reported a boundary two samples from the generator's where the live lane alone was within one (see the known issues).
+On the energy sum that the timing search uses, both new tests pass (104 of 104 and 162 of 164 on the live lane alone's boundary, the other two within a sample of the generator's).
 The live lane's floor holds the part of its carrier that leaks outside the three peak bins, 1.5 to 3 times its noise at 12 to 16 dB when the carrier lies off a bin centre, so the dead lane's shift comes out one step lower than its noise gives and its noise weighs up to 5 times the live lane's in the timing search.
 The interface specification allows this leakage, and the timing search still found the live lane's boundary, but the margin is smaller than the factor of 2 suggests (see the known issues).
 
