@@ -757,8 +757,7 @@ Verification
 
 ``trk_unit`` drives 32 channel contexts with 34-cycle slots and with back-to-back pulses, with one, two or four slots per tracking sample, bursts from -3 to 30 dB with residual carriers up to four bins and clock offsets up to 200 ppm, correct and wrong boundaries, fades, random and extreme signal levels, AGC gain steps of one step now and then and rare jumps of up to 40 steps, restarts and aborts, event backpressure, and resets in mid-traffic followed by a slot in the first cycle after reset.
 Every symbol and event must match a C++ model of this page bit for bit.
-The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` still round the rotated samples down and run the loop at ``loop_kp`` and ``loop_ki`` in FRAME, so ``trk_unit``, ``trk_long`` and the combiner's tests fail on the symbols until they follow this page (known issues).
-With both rules put into a copy of the two models outside the project, ``trk_unit``, ``trk_long`` and the combiner's seven tests passed with their own arguments.
+The models in ``dv/lane/lane_model.h`` and ``dv/trk/trk_combine_model.h`` round the rotated samples to nearest and run the loop at the frame's gains from the first FRAME symbol, and the combiner's scenario tests enter FRAME at the sync word, so the narrow loop runs in them.
 ``trk_long`` runs the same test with half of the bursts given frames of over 1,100 symbols and no restart, abort or fade, so that the moments reach their 1,024-symbol average.
 ``lane_ber``, ``lane_lock``, ``lane_estimates`` and ``lane_r1`` run the tracker behind ``wr_tsrch`` and measure the figures above.
 ``lane_estimates_ddc`` repeats ``lane_estimates`` on bursts passed through the step response of the DDC's halfbands for the burst's rate, as the tracker sees them in the block.
