@@ -257,7 +257,7 @@ The step has not been timed on 2 cores.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 44 one-line faults across the units.
+The mutant table ``dv/mutants/mutants.tsv`` holds 58 one-line faults across the units.
 ``dv/mutants/draw_mutants.py`` draws the lines once with ``shuf`` from a fixed random source, half of them in control logic, and gives each line the first operator of a fixed list that applies to it.
 The table is committed before any run.
 Later draws only add rows, and a row leaves the table only if it does not build or its line is gone.
@@ -266,6 +266,8 @@ The first draw gave M00 to M29 over every unit.
 M05 left the table when the AGC's window rule replaced the per-block comparison on its line.
 A second draw over the units that carry the gain to the tracker (``draw_mutants.py --count 2 --units wr_ingress wr_chan wr_ddc wr_trk --seed gain-path``) added M30 and M31, which ``trk_unit`` kills.
 A third draw over the lines that two-antenna combining added or changed (``draw_mutants.py --count 16 --changed-since main`` over every unit but ``wr_vit``, whose only change was a renamed constant) added M32 to M47, and M33, M42 and M45 left the table when the combiner's unused busy flag and the reset of two frame fields that need none were taken out. The draw skips lines that an earlier draw took, so a line is drawn at most once.
+A fourth draw over the lines that the node memory, the aided search and the tracker's later fixes added or changed (``draw_mutants.py --count 10 --units wr_node wr_fft wr_ctx wr_regs wr_acqbuf wr_trk --changed-since main --seed node-memory``) added M48 to M57, and a fifth over the two units that had no row from it (``--count 4 --units wr_node wr_ctx --seed node-memory-units``) added M58 to M61. New rows are numbered after the highest id ever drawn, so the ids of rows that left are not reused.
+Of these, M56 survived and is proved equivalent (the cast of the shifted 1 is widened by its assignment), and M60 survived and is waived by reading (``dv/mutants/waivers.txt``). The others were killed when they were drawn (``run_mutants.py --ids M48 to M61``).
 
 .. list-table::
    :header-rows: 1
