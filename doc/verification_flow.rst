@@ -267,7 +267,7 @@ M05 left the table when the AGC's window rule replaced the per-block comparison 
 A second draw over the units that carry the gain to the tracker (``draw_mutants.py --count 2 --units wr_ingress wr_chan wr_ddc wr_trk --seed gain-path``) added M30 and M31, which ``trk_unit`` kills.
 A third draw over the lines that two-antenna combining added or changed (``draw_mutants.py --count 16 --changed-since main`` over every unit but ``wr_vit``, whose only change was a renamed constant) added M32 to M47, and M33, M42 and M45 left the table when the combiner's unused busy flag and the reset of two frame fields that need none were taken out. The draw skips lines that an earlier draw took, so a line is drawn at most once.
 A fourth draw over the lines that the node memory, the aided search and the tracker's later fixes added or changed (``draw_mutants.py --count 10 --units wr_node wr_fft wr_ctx wr_regs wr_acqbuf wr_trk --changed-since main --seed node-memory``) added M48 to M57, and a fifth over the two units that had no row from it (``--count 4 --units wr_node wr_ctx --seed node-memory-units``) added M58 to M61. New rows are numbered after the highest id ever drawn, so the ids of rows that left are not reused.
-Of these, M56 survived and is proved equivalent (the cast of the shifted 1 is widened by its assignment), and M60 survived and is waived by reading (``dv/mutants/waivers.txt``). The others were killed when they were drawn (``run_mutants.py --ids M48 to M61``).
+Of these, M56 and M60 survived and are proved equivalent (the cast of the shifted 1 is widened by its assignment, and the default of a flag is never loaded), and M51 survived and is waived by reading (``dv/mutants/waivers.txt``), which makes two waivers with M38. The other eleven were killed (``run_mutants.py --ids`` with the fourteen rows).
 
 .. list-table::
    :header-rows: 1
