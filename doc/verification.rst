@@ -1938,8 +1938,12 @@ The results are in the table below, with seed 1.
    * - The same with seeds 2 and 3 (``search_aided_hits_ARGS`` and ``lane_aided_decode_ARGS`` with ``+seed=N``), and seed 1 with blocks of 32 symbols (``+block=3``)
      - 0.9 of 192
      - 0.896 and 0.911 (15 and 10 with a bad CRC, 4 and 6 without the sync word), and 0.880 (7 in TRACK late)
+   * - Decode of aided bursts at 2.0 dB on the tracker with its carrier loop narrowed in FRAME and its rotated samples rounded to nearest (``make test-lane-aided``, seed 1)
+     - 0.9 of 192
+     - 185 of 192 (0.964), all 7 lost without the sync word, no bad CRC, no loss of lock. A merge of the same tracker run outside the project with seeds 2 and 3 gave 185 and 186 of 192
 
 Of the first hits at 62.5 symbols/s, 9 of 256 came from a window that starts before the window that half overlaps the preamble, against 3 of 1,024 for the full test alone at 3 dB (``search_detect``).
+The rows above that give no tracker were measured on the tracker before its carrier loop was narrowed in FRAME.
 The table gives R1 over those earlier phases, as the fraction in TRACK at least 4 symbols before the sync word with the sync word found, and in brackets the fraction in TRACK that early whether the sync word was found or not.
 
 .. list-table:: R1 at the aided detection phases (target 0.95)
