@@ -19,6 +19,51 @@ The fixes that followed release 1.1 changed the RTL of ``wr_trk`` (the slip loop
 The latest path of the estimate runs inside the AGC of antenna B's front end, which did not change.
 These five units have not been laid out or proved equal to their RTL again, so the layouts and proofs below belong to the release 1.1 RTL (commit eff7d36).
 
+Tracker reorganisation and frequency memory
+-------------------------------------------
+
+``wr_trk`` was reorganised and changed again after the fixes above: the combiner's state in six word pairs of one memory, lane 1's late and boundary sums sharing one field, the file split in three, the unread flops of the Es/N0 product removed, the moments weighted about 1 / (count + 1), the carrier loop narrowed in FRAME and the rotated samples rounded to nearest.
+On commit 4e9f27e, whose ``wr_trk`` is that of this tree, ``make pnr DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f NPROC=2`` passed the layout check in 483 s with synthesis, at a load average of 6 to 14.
+
+.. list-table:: ``wr_trk`` after the reorganisation, against the layout of the release 1.1 RTL
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Figure
+     - Commit 4e9f27e
+     - Release 1.1 (eff7d36)
+   * - Cells, registers
+     - 220,679, 27,838
+     - 190,064, 24,586
+   * - SRAM macros
+     - 13 (12 of 256 x 32, one of 512 x 32)
+     - 27
+   * - Die, utilization
+     - 11.42 mm^2, 0.42
+     - 13.64 mm^2, 0.42
+   * - Setup and hold slack of the layout flow
+     - +1.92 ns, +0.107 ns
+     - +2.01 ns, +0.118 ns
+   * - Open timer, slow corner setup and hold
+     - +1.46 ns, +0.04 ns
+     - (next sections)
+   * - Open timer, fast corner setup and hold
+     - +6.39 ns, +0.09 ns
+     - (next sections)
+   * - Route overflow, unrouted nets, router DRC errors, antenna violations
+     - 0, 0, 0, 0
+     - 0, 0, 0, 0
+
+Synthesis of ``wr_trk`` on commit 255ba97, before the reorganisation, gave 200,171 cells and 32 macros, because the combiner's word had grown to 130 bits and taken five macros of its own.
+The reorganisation keeps the 108-bit combiner word in flops, which adds most of the 3,900 registers, and halves the macros.
+``make equiv DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f NPROC=3 EQUIV_WALL_S=5400 EQUIV_THROUGH_SYNTH=1 EQUIV_NETLIST=build/pnr/wr_trk/results/ihp-sg13g2/wr_trk/base/6_final.v`` proved the routed netlist equal to the RTL through the synthesized netlist, in 78 s for the RTL against the synthesized netlist and 10 s for the synthesized netlist against the routed one.
+The slow-corner hold slack of +0.04 ns is the smallest of any unit layout so far.
+
+The frequency memory added ``wr_node`` and changed ``wr_fft``, ``wr_acqbuf``, ``wr_ctx`` and ``wr_regs``.
+Synthesis of ``wr_node`` alone gives 3,078 cells, 316 of them registers, and one 256 x 64 macro, with a timing estimate of +0.10 ns on the path from ``now_time`` through the age compare (known issue ``node_port_timing``), and ``wr_regs`` 35,964 cells with +0.28 ns.
+The settings RAM of ``wr_ctx`` now holds 4,832 bits, past the wrapper's flop limit, so it becomes a two-port macro.
+None of ``wr_node``, ``wr_fft``, ``wr_acqbuf``, ``wr_ctx``, ``wr_regs`` and ``wr_ddc`` has been laid out or proved equal to its RTL on this tree, and the whole block has not been laid out again.
+
 Two-antenna combining
 ---------------------
 

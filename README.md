@@ -4,6 +4,7 @@ Wallowa-RX is a 32-channel burst receiver for BPSK at 31.25 to 1,000 symbols/s, 
 It channelizes a 1.024 MS/s IQ stream, finds bursts by an FFT search, recovers symbol timing and carrier, decodes a K = 7 rate-1/2 frame and writes time-stamped records to memory over AXI4.
 The host retunes channels through an APB shadow bank with commit and abort, and a retune never touches another channel's packet.
 This is release 1.1, which adds two-antenna maximal-ratio combining to release 1.0.
+The per-node frequency memory and the aided search of the next release are in the RTL and tested at the unit, lane and top level, and their release work is still open (below).
 
 ```
 AXIS A -> wr_ingress ---+
@@ -36,6 +37,13 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - A per-channel ANTENNA setting (A, B or combined) in the shadow bank, adopted under the epoch rules, and records that carry the setting and B's share of the combined signal.
 - A second datapath lane in lockstep from the DDC on, used only by combined channels: a combined FFT search on the sum of each antenna's power over its own noise floor, a timing search that weights each antenna by its floor, and a maximal-ratio combiner in the tracker with a reference antenna that keeps the phase continuous through antiphase.
 
+## Frequency memory and aided search (next release, in progress)
+
+- A node memory of 256 entries (`wr_node`) that learns each node's carrier and the time of its sync stamp from every DECODED record, a dropped one included, with UPDATE and CLEAR in NODE_CTRL, aging by MAX_AGE with entries stamped in the future taken as stale, and a host window whose reads capture the whole entry and whose writes take effect in one cycle.
+- NODE_LOAD, which copies a node's entry into a channel's shadow AID and AID_FREQ words, to be adopted by the channel's next commit like every other setting, so a channel's search depends only on its own settings.
+- An aided test in the same pass over the bins as the full search: the peak over the bins around AID_FREQ against AID_THRESHOLD (14.0), on the full search's floor, with the Aided flag in the record when it alone finds the burst, and a quiet time after a NO_TIMING or NO_SYNC record of an aided channel.
+- Not done yet for the release: aiding on every release case of CI and the full set, isolation and capacity at full size with aiding on, the slotted case of eight nodes, the proofs, and the layouts of `wr_node`, `wr_fft`, `wr_ctx` and `wr_regs`.
+
 The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
 
@@ -45,10 +53,10 @@ The ports, registers, record format, commit rules and the detection threshold fo
 make ci
 ```
 
-`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 44 mutants, the coverage run and every test of the CI set, and ends with the line `N passed, N failed`.
-It runs the tests of mutant M28 but leaves that mutant's equivalence proof, which takes about 1,100 s of one core, to `make mutants-equiv MUTANT_PROOFS=M28`.
+`make ci` runs lint (Verilator `-Wall` and slang), the elaboration checks, the proofs, the 58 mutants, the coverage run and every test of the CI set, and ends with the line `N passed, N failed`.
+It runs the tests of mutant M28 but leaves that mutant's equivalence proof, which takes 300 to 1,100 s of one core, to `make mutants-equiv MUTANT_PROOFS=M28`.
 `.ci/run` installs what the checks need and calls `make ci`.
-Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make mutants-equiv`, `make formal`, `make test-top-regress`, `make test-top-full`, `make test-lane-combined`, `make test-lane-gain-blocks`, `make synth`, `make pnr` and `make equiv`.
+Other targets are `make test` (`TEST_FILTER="top_%"` runs some tests), `make run-NAME`, `make coverage`, `make mutants`, `make mutants-equiv`, `make formal`, `make test-top-regress`, `make test-top-full`, `make test-top-aided`, `make test-lane-combined`, `make test-lane-gain-blocks`, `make test-lane-aided`, `make test-search-aided`, `make synth`, `make pnr` and `make equiv`.
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
