@@ -23,7 +23,7 @@ Tracker reorganisation and frequency memory
 -------------------------------------------
 
 ``wr_trk`` was reorganised and changed again after the fixes above: the combiner's state in six word pairs of one memory, lane 1's late and boundary sums sharing one field, the file split in three, the unread flops of the Es/N0 product removed, the moments weighted about 1 / (count + 1), the carrier loop narrowed in FRAME and the rotated samples rounded to nearest.
-On commit 4e9f27e, whose ``wr_trk`` is that of this tree, ``make pnr DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f NPROC=2`` passed the layout check in 483 s with synthesis, at a load average of 6 to 14.
+On commit 4e9f27e, whose ``wr_trk`` is that of this tree, ``make pnr DESIGN=wr_trk DESIGN_LIST=syn/blocks/wr_trk.f NPROC=2`` passed the layout check in 483 s with synthesis, on a machine shared with test runs.
 
 .. list-table:: ``wr_trk`` after the reorganisation, against the layout of the release 1.1 RTL
    :header-rows: 1
