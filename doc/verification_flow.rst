@@ -410,6 +410,8 @@ CI therefore runs M28's tests but not its proof.
 ``make ci`` passes ``MUTANT_DEFER_PROOFS=M28`` (``CI_DEFERRED_PROOFS`` in the ``Makefile``) to the mutant step, which reports the row as ``proof deferred`` once its tests pass, prints a note that the run did not prove it, and does not fail on it.
 ``make mutants`` without that variable, and ``make mutants-equiv MUTANT_PROOFS=M28``, run the proof in full.
 ``make mutants-equiv MUTANT_PROOFS=M28 NPROC=2`` proved M28 equivalent in 1,058 s on commit 36371cf, whose ``wr_ctx`` is that of the final tree of this change, at a load average of about 20 on 8 cores.
+The node memory's update port and the AID words changed ``wr_ctx`` and its port wrapper, and ``make mutants-equiv MUTANT_PROOFS=M28`` proved M28 equivalent again in 336 s on commit c03f903, whose ``wr_ctx`` is that of the present tree.
+The proofs of M56 (1 s) and M60 (152 s) run in the CI mutant step.
 
 The proofs of M10, M20 and M41 were checked against a fault that each must find.
 A different one-line change to the mutated line, which is not equivalent, was applied to a scratch copy of the file and the proof was run on it.
