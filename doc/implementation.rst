@@ -63,6 +63,7 @@ The frequency memory added ``wr_node`` and changed ``wr_fft``, ``wr_acqbuf``, ``
 Synthesis of ``wr_node`` alone gives 3,078 cells, 316 of them registers, and one 256 x 64 macro, with a timing estimate of +0.10 ns on the path from ``now_time`` through the age compare (known issue ``node_port_timing``), and ``wr_regs`` 35,964 cells with +0.28 ns.
 The settings RAM of ``wr_ctx`` now holds 4,832 bits, past the wrapper's flop limit, so it becomes a two-port macro.
 None of ``wr_node``, ``wr_fft``, ``wr_acqbuf``, ``wr_ctx``, ``wr_regs`` and ``wr_ddc`` has been laid out or proved equal to its RTL on this tree, and the whole block has not been laid out again.
+``make synth`` of the whole block on commit 52f11d7, whose RTL is that of this tree, gives 677,873 cells, 108,539 of them registers, against 646,137 before the reorganisation and the frequency memory, and a timing estimate of +0.39 ns at the slow corner, on a path in the lane 1 squares of ``wr_tsrch``.
 
 Two-antenna combining
 ---------------------

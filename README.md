@@ -159,6 +159,7 @@ The synthesized netlist leaves reset with every control output known (`make gls-
 The equivalence check of the routed whole block was not run on this layout (see the known issues).
 The fixes after release 1.1 and the frequency memory changed the RTL of `wr_trk`, `wr_fft`, `wr_ddc`, `wr_acqbuf`, `wr_ctx` and `wr_regs`, and added `wr_node`.
 `wr_trk`, reorganised to 220,679 cells and 13 SRAM macros (from 32 before the reorganisation and 27 at release 1.1), was laid out again with positive slack at both corners (slow corner +1.46 ns setup and +0.04 ns hold, fast corner +6.39 ns and +0.09 ns) and its routed netlist proved equal to its RTL (`make pnr DESIGN=wr_trk`, `make equiv` with `EQUIV_THROUGH_SYNTH=1`).
+Synthesis of the whole block on this RTL gives 677,873 cells and a timing estimate of +0.39 ns (`make synth`).
 The other changed units and `wr_node` have not been laid out or proved equal to their RTL again, and the whole block has not been laid out again, so their layout and proof figures above belong to commit eff7d36.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
