@@ -122,14 +122,14 @@ The combining cases in CI add combined bursts on seven channels beside one chann
 The full-size runs (`make test-top-full`) are outside CI.
 Each ran once, with seed 1, on commit 14b7554, whose RTL and harness are those of this tree (the end-of-run AGC check and the clipping check included), on the full-size build.
 Twelve passed, and `top_isolation_full` and `top_isolation_antenna_full` failed on one Es/N0 reading each of a short frame, 1.50 and 1.62 dB high.
-Both passed with seed 1 on the tracker with the two-term moment weights (commit bc58dc2), before its carrier loop was narrowed in FRAME and its rotated samples rounded to nearest, and the rows below give those runs.
-No full-size case has run on the narrowed loop.
+Both passed with seed 1 on the tracker with the two-term moment weights (commit bc58dc2), before its carrier loop was narrowed in FRAME and its rotated samples rounded to nearest.
+On the present RTL (commit 52f11d7) `top_isolation_full` passed and `top_isolation_antenna_full` failed again on one 8-byte burst that read 1.52 dB high (known issue), and the rows below give those two runs. The other twelve cases have not run on the present RTL.
 On the release 1.1 RTL (commit eff7d36) all but `top_strong_slow`, which is new, passed, and the eight cases of release 1.0 also passed on its RTL (commit 661dea7).
 Every case reported 0 clipped input samples.
 
 | Case | Target | Result | Cycles |
 | --- | --- | --- | --- |
-| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS on bc58dc2: 96 records of the 16 quiet channels identical, 153 decoded records within 1.44 dB (+0.08 dB mean, 0.43 dB RMS) | 200,400,451 |
+| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS on 52f11d7: 96 records of the 16 quiet channels identical, 153 decoded records within 1.40 dB (+0.09 dB mean, 0.44 dB RMS) | 200,400,451 |
 | `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 54 % of busy cycles | 396,400,439 |
 | `top_payload_lengths` | payloads of 8 to 128 bytes, one length a channel, all 32 channels at once | PASS: 32 of 32 decoded | 194,800,448 |
 | `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors 1.52 Hz, 0.074 symbol and 1.22 dB | 959,600,442 |
@@ -137,7 +137,7 @@ Every case reported 0 clipped input samples.
 | `top_slow_reset` | a reset while channels at 31.25 to 125 symbols/s are inside bursts, a commit is pending and a record write is on the bus | PASS: 36 of 36 bursts after the reset decoded, every register back at its reset value | 169,930,358 |
 | `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,446 |
 | `top_abort_rest` | an abort before a burst's sync word, after which the channel finds and decodes the rest of the burst under the new epoch | PASS: the rest decoded with the new epoch, within every tolerance | 42,000,446 |
-| `top_isolation_antenna_full` | channels in A, B and combined settings receiving bursts back to back, 40 random commits that change ANTENNA among other settings and 4 aborts on channels 24 to 31, every record of channels 0 to 7 bit-identical to a run without them | PASS on bc58dc2: 24 records of the 8 quiet channels identical, 87 decoded records within 1.48 dB (+0.01 dB mean, 0.45 dB RMS) | 109,601,148 |
+| `top_isolation_antenna_full` | channels in A, B and combined settings receiving bursts back to back, 40 random commits that change ANTENNA among other settings and 4 aborts on channels 24 to 31, every record of channels 0 to 7 bit-identical to a run without them | FAIL on 52f11d7 (known issue): 24 records of the 8 quiet channels identical, 86 of 87 decoded records within 1.5 dB, one 8-byte burst at 14.84 dB read 1.52 dB high (PASS on bc58dc2, within 1.48 dB) | 109,601,148 |
 | `top_capacity_combined_full` | 32 combined channels tracking at 1,000 symbols/s on both antennas with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 64 of 64 bursts decoded, AW or W stalled on 54 % of busy cycles | 116,801,149 |
 | `top_dead_b_gain` | a dead B with its noise 13 dB above A's on 16 combined channels never hides A's bursts | PASS: 32 of 32 decoded, Es/N0 within 1.37 dB | 76,801,151 |
 | `top_strong_antenna` | one antenna 40 dB stronger than the other on 16 combined channels, and a carrier 40 dB above the bursts on B beside a combined channel, with no clipped input sample | PASS: 17 of 17 decoded, the weak channel 0.99 dB below its true Es/N0 | 42,401,136 |
@@ -171,14 +171,14 @@ At the time of writing it holds these:
 
 - Combining at low Es/N0: with each antenna at 0 dB, 31 and 32 of 32 combined bursts decode at 62.5 and 1,000 symbols/s with seed 1 (29 and 31 with seed 2) against 32 of 32 on A alone at 3.5 dB (`lane_combined_low`). The lost bursts reach TRACK late or miss their sync word, which the timing search's non-coherent sum of the two antennas decides. A coherent timing metric was tried and not kept, because the carrier's leakage into the search floors lets a dead antenna's noise outweigh the live one in it. No combined frame now holds an inverted stretch.
 - The carrier loop runs at half its bandwidth in FRAME, which removed the cycle slips at low Es/N0 but leaves four times the phase lag behind a drifting carrier: at 1 Hz/s at 62.5 symbols/s or 256 Hz/s at 1,000 symbols/s, bursts at 3 dB mostly fail in a probe. The specification bounds no drift, and no lane or tracker test drives one.
-- The Es/N0 estimate spreads by 0.2 to 0.4 dB from burst to burst, and by about 0.4 dB for 8-byte frames, whose moments average only 220 to 290 symbols, so about one such frame in 500 at 10 to 16 dB reads more than 1.5 dB high (`lane_estimates_short`), and 8-byte frames at 3 to 6 dB spread further. The 3 dB point reads about 0.3 dB high, and one burst of 59 read 1.51 dB high with another seed.
+- The Es/N0 estimate spreads by 0.2 to 0.4 dB from burst to burst, and by about 0.4 dB for 8-byte frames, whose moments average only 220 to 290 symbols, so about one such frame in 500 at 10 to 16 dB reads more than 1.5 dB high (`lane_estimates_short`, and one reading of 1.52 dB in `top_isolation_antenna_full`), and 8-byte frames at 3 to 6 dB spread further. The 3 dB point reads about 0.3 dB high, and one burst of 59 read 1.51 dB high with another seed.
 - With seed 1 the gain-step runs at every stored POWER_LOG2 miss the uncoded BER of 1e-3 in the -20 dB dip cells at 125 and 31.25 symbols/s (1.1e-3 and 1.3e-3), on wrong decisions that fall outside the dip in cells of six bursts, too few symbols to measure 1e-3 (`lane_gain_blocks_*`, `lane_gain_short_blocks`). At the weakest tap level of the DDC's budget a -20 dB dip still reads about 0.3 dB low.
 - Aided search: R1 at 2 to 3 dB over the aided detection phases is 0.896 to 0.990 against the 0.95 that the release states at 3 dB, where it passes (`lane_aided_r1`). The top-level check allows the Aided flag one bin outside the aided bins, and places a record's update of the node memory anywhere in the 20 ms before its header's response. `wr_node`'s path from the timebase through the age compare meets the clock by an estimated 0.10 ns in synthesis of the unit alone.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
 - Combining rules checked only in part: the true Es/N0 of a combined burst with B absent for part of the frame is checked in the tracker harness but not at the top level, the weight scaling at a gain step inside a symbol is checked for bit equality only, the combined prompt's test cannot tell -(2^21 - 1) from -2^21, the timing search runs on wr_fft's shift rule applied to modelled windows but not on windows that the DDC and `wr_acqbuf` formed, and `ddc_antenna`'s frequent outages seldom let B's presence count pass a tap's memory (`ddc_outage` covers that).
 - The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The end-of-run AGC check has so far decided every run on its first five blocks, never on its window sums.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
-- The full-size and regress runs are outside CI and ran once each, with one seed, and none of them on the tracker's narrowed loop. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
+- The full-size and regress runs are outside CI and ran once each, with one seed. On the tracker's narrowed loop only the two full-size isolation cases ran, and `top_isolation_antenna_full` failed on one 8-byte burst that read 1.52 dB high. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
