@@ -42,7 +42,8 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - A node memory of 256 entries (`wr_node`) that learns each node's carrier and the time of its sync stamp from every DECODED record, a dropped one included, with UPDATE and CLEAR in NODE_CTRL, aging by MAX_AGE with entries stamped in the future taken as stale, and a host window whose reads capture the whole entry and whose writes take effect in one cycle.
 - NODE_LOAD, which copies a node's entry into a channel's shadow AID and AID_FREQ words, to be adopted by the channel's next commit like every other setting, so a channel's search depends only on its own settings.
 - An aided test in the same pass over the bins as the full search: the peak over the bins around AID_FREQ against AID_THRESHOLD (14.0), on the full search's floor, with the Aided flag in the record when it alone finds the burst, and a quiet time after a NO_TIMING or NO_SYNC record of an aided channel.
-- Not done yet for the release: aiding on every release case of CI and the full set, isolation and capacity at full size with aiding on, the slotted case of eight nodes, the proofs, and the layouts of `wr_node`, `wr_fft`, `wr_ctx` and `wr_regs`.
+- Six release cases run with aiding on every channel and AID_FREQ at each burst's carrier, and all passed (`make test-top-aided`).
+- Not done yet for the release: aiding on the other release cases of CI and the full set, isolation and capacity at full size with aiding on, the slotted case of eight nodes, the proofs, and the layouts of `wr_node`, `wr_fft`, `wr_ctx` and `wr_regs`.
 
 The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
