@@ -588,6 +588,8 @@ Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept t
 * The final tree (commit 14e402d), as a clean clone with an empty ``HOME`` on the eight cores of the same machine, unpinned, passed in 1,739 s with ``131 passed, 0 failed``: 4 s for lint, 1 s for the elaboration checks, 44 s for the proofs, 148 s for the mutants and 507 s for the coverage run.
 * An earlier run of the same CI set (commit 14b7554) took 12 s for lint, 63 s for the proofs, 514 s for the mutants and 831 s for the coverage run, and was stopped in its test step after its mutant step had failed on a row whose line number no longer named one line (M31). The table now names the lines that every row moved to.
 
+* The tree with the frequency memory and the tracker's later changes (commit 7ead973), pinned the same way while cores 2 to 7 ran a layout, synthesis and full-size cases, took 5,633 s (93.9 minutes) with ``148 passed, 0 failed``: 8 s for lint, 0 s for the elaboration checks, 50 s for the proofs, 751 s for the mutants, 1,088 s for the coverage run and 3,736 s for the tests and the installs. That is past the 90 minutes that CI aims at on 2 cores. An earlier run, on commit 52f11d7, was stopped after its mutant step reported a row whose line had moved (M31), which commit 7ead973 renumbered.
+
 Four changes took the top-level set and the mutant step down, without dropping a check:
 
 * The builds of ``tb_top`` and ``tb_top_full`` are trained with GCC's profile-guided optimisation (``tools/README.rst``), which took 24 to 32 % off the processor time of the cases measured.

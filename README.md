@@ -108,9 +108,9 @@ Each figure names the make target that measured it.
 | Aided: bursts reaching the sync word in TRACK over the aided detection phases, 2 to 3 dB | the design review's R1 case (0.95 at 3 dB) | 0.965 to 1.000 at 3 dB; 0.896 to 0.990 at 2 to 3 dB (known issue) | `make test-lane-aided` |
 | Aided: worst search result after its window, 32 channels at 2,048 points with aiding on, single and combined | at most 8 ms | 5.55 ms and 6.44 ms | `make run-fft_sched_aided`, `make run-fft_sched_combined_aided` |
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
-| Line and branch coverage of the RTL | at least 90 % | 99.7 % of lines, 98.4 % of branches, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
-| Mutants (44 rows) | every one killed or proved equivalent, at most two waived | 38 killed, 5 proved equivalent, 1 waived (M38, by reasoning from a proved bound); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it | `make mutants` |
-| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 70.3 minutes on commit 9dca734, 130 passed and 1 failed (`top_host_actions`, fixed since by a longer run of its case file; the final tree was not timed on 2 cores) | `make ci` through `.ci/run`, pinned to two cores |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of lines, 98.3 % of branches, 49 of 49 checker cover properties, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
+| Mutants (58 rows) | every one killed or proved equivalent, at most two waived | 49 killed, 6 proved equivalent, 2 waived by reasoning (M38 and M51); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it on this `wr_ctx` | `make mutants` |
+| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | missed: 93.9 minutes on commit 7ead973, 148 passed and 0 failed (lint 8 s, proofs 50 s, mutants 751 s, coverage 1,088 s, tests and installs 3,736 s; known issue) | `make ci` through `.ci/run`, pinned to two cores |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
@@ -183,5 +183,5 @@ At the time of writing it holds these:
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
-- The 2-core CI time of 70.3 minutes was measured on the tree before its last fix, a 26 ms longer run of `top_host_actions`, which failed in that run on the end-of-run AGC check's rule for case files; the final tree was not timed on 2 cores.
+- CI on 2 pinned cores took 93.9 minutes on commit 7ead973, past the 90 minutes it aims at: the frequency memory's tests, mutant rows and proofs and the larger coverage build added about 25 minutes to the 70.3 of the tree before. The commits after it change only documents, the known issues and three coverage exclusions, and `make coverage` passed with those exclusions.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
