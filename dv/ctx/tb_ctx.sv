@@ -41,6 +41,7 @@ module tb_ctx
 
     // Commits and the shadow bank
     input  logic                         commit_valid,
+    output logic                         commit_ready,
     input  logic [         CHANNELS-1:0] commit_mask,
     input  logic                         commit_abort,
     input  logic [          EPOCH_W-1:0] commit_epoch,
@@ -144,6 +145,7 @@ module tb_ctx
   assign record = records.record;
 
   // Host side
+  assign commit_ready = host.commit_ready;
   assign host.commit_valid = commit_valid;
   assign host.commit_mask = commit_mask;
   assign host.commit_abort = commit_abort;

@@ -110,6 +110,7 @@ module tb_regs
   global_cfg_t global_cfg;
 
   // Flatten the interfaces
+  assign host.commit_ready = 1'b1;
   assign commit_valid = host.commit_valid;
   assign commit_mask = host.commit_mask;
   assign commit_abort = host.commit_abort;

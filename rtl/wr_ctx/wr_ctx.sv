@@ -294,6 +294,9 @@ module wr_ctx
       .late_result    (late_result)
   );
 
+  // Take a commit in every cycle
+  assign host.commit_ready = 1'b1;
+
   // Token queue
   wr_fifo #(
       .WIDTH(TOKEN_W),

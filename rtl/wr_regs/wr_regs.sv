@@ -180,6 +180,7 @@ module wr_regs
   logic read_only_write;
   logic locked_write;
   logic status_wait;
+  logic commit_wait;
   logic status_done;
   logic [31:0] status_data[SETTINGS_WORDS+1];
   logic node_hit;
@@ -251,7 +252,9 @@ module wr_regs
   assign strobe_error = pwrite && (pstrb != 4'hF);
   assign locked_write = pwrite && is_shadow && locked[channel_index];
   assign status_wait = is_status && !pwrite && !status_done;
-  assign accept = access && !status_wait && !node_wait;
+  assign commit_wait = access && pwrite && is_global && (global_offset == A_COMMIT) &&
+      !(host.commit_ready && !host.commit_valid);
+  assign accept = access && !status_wait && !node_wait && !commit_wait;
   assign write_access = accept && pwrite && decode_hit && !strobe_error && !locked_write &&
       !load_locked && !read_only_write;
   assign read_access = accept && !pwrite && decode_hit;
