@@ -8,7 +8,10 @@ module wr_regs
     input  logic                                 psel,
     input  logic                                 penable,
     input  logic                                 pwrite,
+    // Byte lane bits 1:0 of the address are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                [APB_ADDR_W-1:0] paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                [APB_DATA_W-1:0] pwdata,
     input  logic                [           3:0] pstrb,
     // Protection attributes are accepted and ignored
@@ -166,6 +169,7 @@ module wr_regs
   logic write_access;
   logic read_access;
   logic strobe_error;
+  logic [APB_ADDR_W-1:0] word_address;
   logic [3:0] region;
   logic [7:0] global_offset;
   logic [1:0] ring_index;
@@ -197,17 +201,21 @@ module wr_regs
   logic accept;
 
   assign access = psel && penable && rst_n;
-  assign region = paddr[15:12];
-  assign global_offset = paddr[7:0];
-  assign ring_index = paddr[7:6];
-  assign ring_offset = paddr[5:0];
-  assign channel_index = paddr[9:5];
-  assign channel_word = paddr[4:2];
-  assign is_global = (region == 4'h0) && (paddr[11:8] == 4'h0);
-  assign is_ring = (region == 4'h0) && (paddr[11:8] == 4'h1);
-  assign is_shadow = (region == 4'h1) && (paddr[11:10] == 2'b00) &&
+
+  // Decode from the word address, so the byte lane bits select nothing
+  assign word_address = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign region = word_address[15:12];
+  assign global_offset = word_address[7:0];
+  assign ring_index = word_address[7:6];
+  assign ring_offset = word_address[5:0];
+  assign channel_index = word_address[9:5];
+  assign channel_word = word_address[4:2];
+  assign is_global = (region == 4'h0) && (word_address[11:8] == 4'h0);
+  assign is_ring = (region == 4'h0) && (word_address[11:8] == 4'h1);
+  assign is_shadow = (region == 4'h1) && (word_address[11:10] == 2'b00) &&
       (channel_word < 3'(SETTINGS_WORDS));
-  assign is_status = (region == 4'h2) && (paddr[11:10] == 2'b00) && (channel_word < STATUS_WORDS);
+  assign is_status = (region == 4'h2) && (word_address[11:10] == 2'b00) &&
+      (channel_word < STATUS_WORDS);
 
   // Decide which addresses exist
   always_comb begin
@@ -252,8 +260,9 @@ module wr_regs
   assign strobe_error = pwrite && (pstrb != 4'hF);
   assign locked_write = pwrite && is_shadow && locked[channel_index];
   assign status_wait = is_status && !pwrite && !status_done;
+  // Hold a COMMIT write until the channel control can take it, unless it returns PSLVERR
   assign commit_wait = access && pwrite && is_global && (global_offset == A_COMMIT) &&
-      !(host.commit_ready && !host.commit_valid);
+      !strobe_error && !(host.commit_ready && !host.commit_valid);
   assign accept = access && !status_wait && !node_wait && !commit_wait;
   assign write_access = accept && pwrite && decode_hit && !strobe_error && !locked_write &&
       !load_locked && !read_only_write;

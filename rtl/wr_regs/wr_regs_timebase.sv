@@ -24,8 +24,10 @@ module wr_regs_timebase
   logic                    pps_previous;
 
   // Synchronize PPS and find its rising edge
+  // Both flops and pps_previous reset high, so a pps held high through reset is not a rise.
   wr_sync #(
-      .WIDTH(1)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
   ) u_pps_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -38,7 +40,7 @@ module wr_regs_timebase
   // Step or load the timebase, and capture it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pps_previous <= 1'b0;
+      pps_previous <= 1'b1;
       timebase <= '0;
       timebase_frac <= '0;
       load_armed <= 1'b0;
