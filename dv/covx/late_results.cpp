@@ -80,6 +80,7 @@ class LateResults {
     dut_->pwdata = 0;
     dut_->pstrb = 0xF;
     dut_->pps = 0;
+    dut_->commit_ready = 1;
     dut_->shadow_channel = 0;
     dut_->unlock_valid = 0;
     dut_->unlock_channel = 0;

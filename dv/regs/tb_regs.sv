@@ -19,6 +19,7 @@ module tb_regs
     input  logic                  pps,
 
     // Commit and shadow
+    input  logic                    commit_ready,
     output logic                    commit_valid,
     output logic [NUM_CHANNELS-1:0] commit_mask,
     output logic                    commit_abort,
@@ -110,7 +111,7 @@ module tb_regs
   global_cfg_t global_cfg;
 
   // Flatten the interfaces
-  assign host.commit_ready = 1'b1;
+  assign host.commit_ready = commit_ready;
   assign commit_valid = host.commit_valid;
   assign commit_mask = host.commit_mask;
   assign commit_abort = host.commit_abort;

@@ -1,7 +1,8 @@
 # Register block unit tests
 
 REGS_SCENARIOS := regs_map regs_lock regs_ring_apply regs_timebase regs_irq regs_reset regs_antenna_b \
-                  regs_readback regs_power_log2 regs_node regs_node_load
+                  regs_readback regs_power_log2 regs_node regs_node_load \
+                  regs_byte_lanes regs_unmapped regs_pps_reset regs_commit_ready
 
 define regs_test
 TESTS += $(1)

@@ -46,6 +46,14 @@ class RegsTest {
       node_registers();
     } else if (scenario_ == "regs_node_load") {
       node_load();
+    } else if (scenario_ == "regs_byte_lanes") {
+      byte_lanes();
+    } else if (scenario_ == "regs_unmapped") {
+      unmapped();
+    } else if (scenario_ == "regs_pps_reset") {
+      pps_reset();
+    } else if (scenario_ == "regs_commit_ready") {
+      commit_handshake();
     } else {
       bench_.error("unknown scenario %s", scenario_.c_str());
     }
@@ -95,6 +103,7 @@ class RegsTest {
       last_epoch_ = dut_->commit_epoch;
     }
     apply_seen_ |= dut_->ring_apply;
+    restart_seen_ |= dut_->ring_restart;
     tb::tick(context_, dut_.get());
     bench_.step();
     dut_->unlock_valid = 0;
@@ -111,6 +120,7 @@ class RegsTest {
   // Start every stimulus input from zero
   void clear_inputs() {
     dut_->pps = 0;
+    dut_->commit_ready = 1;
     dut_->shadow_channel = 0;
     dut_->unlock_valid = 0;
     dut_->unlock_channel = 0;
@@ -904,6 +914,315 @@ class RegsTest {
     }
   }
 
+  // Write a register at a byte offset and check that the word's register took the value
+  void expect_lane_write(uint32_t address, unsigned lane, uint32_t value, uint32_t expected, const char* name) {
+    const uint32_t before = read(address);
+    const Access written = transfer(true, address + lane, value);
+    if (written.error) bench_.error("write of %s at byte offset %u returned PSLVERR", name, lane);
+    const uint32_t after = read(address);
+    if (after != expected || after == before) {
+      bench_.error("%s after a write at byte offset %u: 0x%08x, expected 0x%08x (0x%08x before)", name, lane, after,
+                   expected, before);
+    }
+    expect_lane_read(address, lane, name);
+  }
+
+  // Read a register at a byte offset and at its word address, and compare
+  void expect_lane_read(uint32_t address, unsigned lane, const char* name) {
+    const Access offset_read = transfer(false, address + lane, 0);
+    const uint32_t word = read(address);
+    if (offset_read.error) bench_.error("read of %s at byte offset %u returned PSLVERR", name, lane);
+    if (offset_read.data != word) {
+      bench_.error("%s at byte offset %u reads 0x%08x, at the word address 0x%08x", name, lane, offset_read.data, word);
+    }
+  }
+
+  // A read-only register ignores a write at a byte offset, without an error
+  void expect_lane_read_only(uint32_t address, unsigned lane, const char* name, bool steady = true) {
+    const uint32_t before = read(address);
+    const Access written = transfer(true, address + lane, ~before);
+    if (written.error) bench_.error("write of read-only %s at byte offset %u returned PSLVERR", name, lane);
+    if (steady) {
+      bench_.expect(read(address), before, name);
+      expect_lane_read(address, lane, name);
+    }
+  }
+
+  static uint32_t lane_value(uint32_t address, unsigned lane) {
+    return (0xA5C3E187u ^ (0x11111111u * lane)) + address * 0x01000193u;
+  }
+
+  // Every register of every region, written and read at byte offsets 1, 2 and 3
+  void byte_lanes() {
+    dut_->power_level = 0x89ABCDEFu;
+    dut_->gain_level = 0x5A3Cu;
+    dut_->power_level_b = 0x12345678u;
+    dut_->gain_level_b = 0x0F0Fu;
+    const struct {
+      uint32_t address;
+      uint32_t mask;
+      const char* name;
+    } globals[] = {{WR_GAIN_TARGET, 0xFFFFu, "GAIN_TARGET"},
+                   {WR_IRQ_ENABLE, WR_IRQ_RECORDS_MASK | WR_IRQ_EVENTS_MASK, "IRQ_ENABLE"},
+                   {WR_COMMIT_MASK, 0xFFFFFFFFu, "COMMIT_MASK"},
+                   {WR_TB_STEP_NS, 0xFFu, "TB_STEP_NS"},
+                   {WR_TB_STEP_FRAC, 0xFFFFFFFFu, "TB_STEP_FRAC"},
+                   {WR_TB_LOAD_LO, 0xFFFFFFFFu, "TB_LOAD_LO"},
+                   {WR_TB_LOAD_HI, 0xFFFFFFFFu, "TB_LOAD_HI"},
+                   {WR_B_LOSS_FRAMES, 0xFFu, "B_LOSS_FRAMES"},
+                   {WR_MAX_AGE, WR_MAX_AGE_MASK, "MAX_AGE"},
+                   {WR_NODE_INDEX, 0xFFu, "NODE_INDEX"}};
+    const uint32_t ctrl_values[4] = {0, 0x0BB1u, 0x1CC0u, 0x0DD1u};
+    for (unsigned lane = 1; lane < 4; ++lane) {
+      bench_.progress("global registers at byte offset %u", lane);
+      expect_lane_write(WR_CTRL, lane, ctrl_values[lane], ctrl_values[lane], "CTRL");
+      for (const auto& reg : globals) {
+        const uint32_t value = lane_value(reg.address, lane);
+        expect_lane_write(reg.address, lane, value, value & reg.mask, reg.name);
+      }
+      expect_lane_write(WR_TB_CTRL, lane, WR_TB_CTRL_ARM, WR_TB_CTRL_ARM, "TB_CTRL");
+      expect_lane_write(WR_TB_CTRL, lane, 0, 0, "TB_CTRL");
+      expect_lane_write(WR_NODE_CTRL, lane, 0, 0, "NODE_CTRL");
+      expect_lane_write(WR_NODE_CTRL, lane, WR_NODE_CTRL_UPDATE, WR_NODE_CTRL_UPDATE, "NODE_CTRL");
+
+      // Clear an overflow event through IRQ_STATUS
+      pulse(dut_->overflow_event);
+      bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_OVERFLOW, WR_IRQ_OVERFLOW, "overflow event set");
+      expect_lane_read(WR_IRQ_STATUS, lane, "IRQ_STATUS");
+      bench_.expect(transfer(true, WR_IRQ_STATUS + lane, WR_IRQ_OVERFLOW).error, 0, "IRQ_STATUS write at a byte offset");
+      bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_OVERFLOW, 0, "overflow event cleared at a byte offset");
+
+      // Commit with an empty mask
+      write(WR_COMMIT_MASK, 0);
+      const uint32_t epoch = read(WR_EPOCH);
+      const unsigned commits = commits_seen_;
+      bench_.expect(transfer(true, WR_COMMIT + lane, 0).error, 0, "COMMIT write at a byte offset");
+      cycle();
+      bench_.expect(commits_seen_, commits + 1, "one commit pulse from COMMIT at a byte offset");
+      bench_.expect(read(WR_EPOCH), epoch + 1, "EPOCH after COMMIT at a byte offset");
+      expect_lane_read(WR_EPOCH, lane, "EPOCH");
+
+      for (uint32_t address : {WR_ID, WR_POWER, WR_GAIN, WR_MISSED_WINDOWS, WR_OVERFLOWS, WR_LATE_RESULTS, WR_POWER_B,
+                               WR_GAIN_B, WR_TB_NOW_HI, WR_PPS_CAPTURE_LO, WR_PPS_CAPTURE_HI, WR_OVERFLOWS_B,
+                               WR_B_SLIPS, WR_B_STATUS, WR_NODE_STATUS, WR_NODE_LOAD, WR_NODE_WRITE}) {
+        expect_lane_read_only(address, lane, "read-only global register", address != WR_NODE_LOAD && address != WR_NODE_WRITE);
+      }
+      expect_lane_read_only(WR_TB_NOW_LO, lane, "TB_NOW_LO", false);
+    }
+    write(WR_TB_STEP_NS, WR_TB_STEP_NS_RESET);
+    write(WR_TB_STEP_FRAC, WR_TB_STEP_FRAC_RESET);
+    write(WR_MAX_AGE, 0);
+
+    bench_.progress("node window at byte offsets");
+    write(WR_NODE_FREQ + 1, 0x0123ABCDu);
+    write(WR_NODE_TIME + 2, WR_NODE_TIME_VALID | 0x000042u);
+    write(WR_NODE_WRITE + 3, 0x33);
+    write(WR_NODE_INDEX + 1, 0x33);
+    const Access frequency = transfer(false, WR_NODE_FREQ + 2, 0);
+    bench_.expect(frequency.error, 0, "NODE_FREQ read at byte offset 2");
+    bench_.expect(frequency.data, 0x0123ABCDu, "NODE_FREQ written and read at byte offsets");
+    expect_lane_read(WR_NODE_TIME, 3, "NODE_TIME");
+    bench_.expect(read(WR_NODE_TIME) & (WR_NODE_TIME_VALID | WR_NODE_TIME_MASK), WR_NODE_TIME_VALID | 0x42u,
+                  "NODE_TIME written at a byte offset");
+    write(WR_CHAN_SHADOW(9) + WR_CHAN_AID_FREQ, 0);
+    write(WR_NODE_LOAD + 3, (9u << WR_NODE_LOAD_CHANNEL_SHIFT) | 0x33u);
+    expect_read(WR_CHAN_SHADOW(9) + WR_CHAN_AID_FREQ, 0x0123ABCDu, "NODE_LOAD at byte offset 3");
+    expect_lane_read(WR_NODE_STATUS, 1, "NODE_STATUS");
+
+    const struct {
+      uint32_t offset;
+      uint32_t mask;
+      const char* name;
+    } ring_registers[] = {{WR_RING_BASE_LO, 0xFFFFFF00u, "BASE_LO"},
+                          {WR_RING_BASE_HI, 0xFFFFFFFFu, "BASE_HI"},
+                          {WR_RING_SIZE, 0xFu, "SIZE"},
+                          {WR_RING_CONSUMER, 0xFFFFu, "CONSUMER"},
+                          {WR_RING_COALESCE_COUNT, 0xFFFFu, "COALESCE_COUNT"},
+                          {WR_RING_COALESCE_TIMEOUT, 0xFFFFFFFFu, "COALESCE_TIMEOUT"}};
+    dut_->ring_producer = 0x4444333322221111ull;
+    for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+      dut_->ring_drops[ring] = 0x100u + ring;
+    }
+    dut_->ring_applied = 0x5;
+    for (unsigned ring = 0; ring < WR_NUM_RINGS; ++ring) {
+      bench_.progress("ring %u at byte offsets 1 to 3", ring);
+      const uint32_t block = WR_RING_BASE(ring);
+      for (unsigned lane = 1; lane < 4; ++lane) {
+        for (const auto& reg : ring_registers) {
+          const uint32_t value = lane_value(block + reg.offset, lane);
+          expect_lane_write(block + reg.offset, lane, value, value & reg.mask, reg.name);
+        }
+        for (uint32_t offset : {WR_RING_PRODUCER, WR_RING_STATUS, WR_RING_DROPS, WR_RING_ERROR_ADDR_LO,
+                                WR_RING_ERROR_ADDR_HI, WR_RING_LAST_PRODUCER}) {
+          expect_lane_read_only(block + offset, lane, "read-only ring register");
+        }
+
+        // Pulse apply and restart
+        apply_seen_ = 0;
+        restart_seen_ = 0;
+        bench_.expect(transfer(true, block + WR_RING_APPLY + lane, 1).error, 0, "APPLY at a byte offset");
+        bench_.expect(transfer(true, block + WR_RING_RESTART + lane, 1).error, 0, "RESTART at a byte offset");
+        cycle();
+        bench_.expect(apply_seen_, 1u << ring, "apply pulse from a byte offset");
+        bench_.expect(restart_seen_, 1u << ring, "restart pulse from a byte offset");
+        expect_lane_read(block + WR_RING_APPLY, lane, "APPLY");
+        bench_.expect(read(block + WR_RING_APPLY), 1, "APPLY pending");
+        dut_->ring_switched = 1u << ring;
+        cycle();
+      }
+    }
+
+    bench_.progress("shadow bank at byte offsets 1 to 3");
+    const struct {
+      uint32_t offset;
+      uint32_t mask;
+      const char* name;
+    } shadow_words[] = {{WR_CHAN_CFG, 0x03FF073Fu, "CFG"},   {WR_CHAN_SEARCH, 0xFFFF03FFu, "SEARCH"},
+                        {WR_CHAN_SYNC, 0xFFFFFFFFu, "SYNC"}, {WR_CHAN_LOOP, 0x0007FFFFu, "LOOP"},
+                        {WR_CHAN_AID, 0xFFFF3F01u, "AID"},   {WR_CHAN_AID_FREQ, 0xFFFFFFFFu, "AID_FREQ"}};
+    for (unsigned lane = 1; lane < 4; ++lane) {
+      const uint32_t block = WR_CHAN_SHADOW(10 + 7 * lane);
+      for (const auto& word : shadow_words) {
+        const uint32_t value = lane_value(block + word.offset, lane);
+        expect_lane_write(block + word.offset, lane, value, value & word.mask, word.name);
+      }
+    }
+
+    bench_.progress("status block at byte offsets 1 to 3");
+    for (unsigned lane = 1; lane < 4; ++lane) {
+      const uint32_t block = WR_CHAN_STATUS(3 + 9 * lane);
+      for (uint32_t offset = 0; offset < 0x1C; offset += 4) {
+        expect_lane_read_only(block + offset, lane, "status word");
+      }
+    }
+  }
+
+  // Expected decode of a word address
+  static bool mapped(uint32_t address) {
+    const uint32_t region = address >> 12;
+    const uint32_t word = address & 0xFFCu;
+    if (region == 0 && (word >> 8) == 0) return word <= WR_IRQ_ENABLE || (word >= WR_COMMIT_MASK && word <= WR_NODE_WRITE);
+    if (region == 0 && (word >> 8) == 1) return (word & 0x3Cu) <= WR_RING_LAST_PRODUCER;
+    if (region == 1 && (word >> 10) == 0) return (word & 0x1Cu) <= WR_CHAN_AID_FREQ;
+    if (region == 2 && (word >> 10) == 0) return (word & 0x1Cu) <= 0x18u;
+    return false;
+  }
+
+  // Every address of the map: an unmapped one returns PSLVERR at once and reads 0
+  void unmapped() {
+    unsigned missing = 0;
+    for (uint32_t word = 0; word < 0x10000u && bench_.running(); word += 4) {
+      if ((word & 0xFFF) == 0) bench_.progress("addresses from 0x%04x, %u unmapped so far", word, missing);
+      const uint32_t lane = (word >> 2) & 3u;
+      const Access answer = transfer(false, word + lane, 0);
+      if (mapped(word)) {
+        if (answer.error) bench_.error("read of mapped address 0x%04x returned PSLVERR", word + lane);
+        continue;
+      }
+      ++missing;
+      if (!answer.error || answer.waits != 0 || answer.data != 0) {
+        bench_.error("read of unmapped 0x%04x: PSLVERR %d, %d wait states, data 0x%08x", word + lane, answer.error,
+                     answer.waits, answer.data);
+      }
+      const Access written = transfer(true, word + (lane ^ 3u), 0xFFFFFFFFu);
+      if (!written.error || written.waits != 0) {
+        bench_.error("write of unmapped 0x%04x: PSLVERR %d, %d wait states", word + (lane ^ 3u), written.error,
+                     written.waits);
+      }
+    }
+    bench_.progress("%u unmapped word addresses", missing);
+    expect_read(WR_CTRL, WR_CTRL_RESET, "CTRL after the sweep");
+    expect_read(WR_GAIN_TARGET, WR_GAIN_TARGET_RESET, "GAIN_TARGET after the sweep");
+  }
+
+  // pps held high through resets of 16 to 56 cycles gives no event, and the next rise is taken
+  void pps_reset() {
+    bench_.progress("first rise of pps");
+    for (int index = 0; index < 4; ++index) cycle();
+    dut_->pps = 1;
+    for (int index = 0; index < 6; ++index) cycle();
+    bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_PPS, WR_IRQ_PPS, "PPS event of the first rise");
+    write(WR_IRQ_STATUS, WR_IRQ_PPS);
+    expect_read(WR_IRQ_STATUS, 0, "PPS event cleared");
+
+    for (int length : {16, 31, 56}) {
+      bench_.progress("pps high through a reset of %d cycles", length);
+      reset(length);
+      for (int index = 0; index < 40; ++index) cycle();
+      bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_PPS, 0, "no PPS event after reset");
+      expect_read(WR_PPS_CAPTURE_LO, 0, "PPS_CAPTURE_LO after reset");
+      expect_read(WR_PPS_CAPTURE_HI, 0, "PPS_CAPTURE_HI after reset");
+
+      // Take the next rise
+      dut_->pps = 0;
+      for (int index = 0; index < 4; ++index) cycle();
+      expect_read(WR_PPS_CAPTURE_LO, 0, "PPS_CAPTURE_LO while pps is low");
+      dut_->pps = 1;
+      const uint64_t raised = dut_->timebase;
+      for (int index = 0; index < 4; ++index) cycle();
+      const uint64_t capture = read(WR_PPS_CAPTURE_LO) | (uint64_t(read(WR_PPS_CAPTURE_HI)) << 32);
+      if (capture < raised || capture > raised + 40) {
+        bench_.error("PPS capture %llu ns, pps rose at %llu ns", (unsigned long long)capture, (unsigned long long)raised);
+      }
+      bench_.expect(read(WR_IRQ_STATUS) & WR_IRQ_PPS, WR_IRQ_PPS, "PPS event of the next rise");
+      write(WR_IRQ_STATUS, WR_IRQ_PPS);
+    }
+  }
+
+  // A COMMIT write waits with PREADY low while commit_ready is low
+  void commit_handshake() {
+    write(WR_COMMIT_MASK, 0x00010003u);
+    unsigned expected_epoch = 0;
+    for (int hold : {1, 2, 4, 6}) {
+      bench_.progress("COMMIT with commit_ready low for %d cycles", hold);
+      const unsigned commits = commits_seen_;
+      dut_->commit_ready = 0;
+      bench_.expect(transfer(false, WR_EPOCH, 0).waits, 0, "EPOCH read while commit_ready is low");
+      dut_->psel = 1;
+      dut_->penable = 0;
+      dut_->pwrite = 1;
+      dut_->paddr = WR_COMMIT;
+      dut_->pwdata = hold & 1;
+      dut_->pstrb = 0xF;
+      cycle();
+      dut_->penable = 1;
+      for (int wait = 0; wait < hold; ++wait) {
+        dut_->eval();
+        if (dut_->pready) bench_.error("pready with commit_ready low, wait state %d", wait);
+        cycle();
+      }
+      dut_->commit_ready = 1;
+      dut_->eval();
+      bench_.expect(dut_->pready, 1, "pready once commit_ready rises");
+      bench_.expect(dut_->pslverr, 0, "no PSLVERR on the COMMIT");
+      bench_.expect(commits_seen_, commits, "no commit_valid before the write completes");
+      cycle();
+      dut_->psel = 0;
+      dut_->penable = 0;
+      for (int index = 0; index < 4; ++index) cycle();
+      ++expected_epoch;
+      bench_.expect(commits_seen_, commits + 1, "one commit_valid pulse");
+      bench_.expect(last_epoch_, expected_epoch, "commit epoch");
+      bench_.expect(last_abort_, unsigned(hold & 1), "commit abort");
+      bench_.expect(last_mask_, 0x00010003u, "commit mask");
+      expect_read(WR_EPOCH, expected_epoch, "one epoch step");
+      expect_read(WR_COMMIT_MASK, 0x00010003u, "COMMIT_MASK unchanged");
+      expect_read(WR_CTRL, WR_CTRL_RESET, "CTRL unchanged");
+      bench_.expect(transfer(true, WR_CHAN_SHADOW(1) + WR_CHAN_SYNC, 5).error, 1, "channel 1 locked by the commit");
+    }
+
+    bench_.progress("COMMIT with partial strobes while commit_ready is low");
+    const unsigned commits = commits_seen_;
+    dut_->commit_ready = 0;
+    const Access refused = transfer(true, WR_COMMIT, 0, 0x3);
+    bench_.expect(refused.error, 1, "PSLVERR on partial strobes");
+    bench_.expect(refused.waits, 0, "refused COMMIT without wait states");
+    dut_->commit_ready = 1;
+    for (int index = 0; index < 4; ++index) cycle();
+    bench_.expect(commits_seen_, commits, "no commit from a refused COMMIT");
+    expect_read(WR_EPOCH, expected_epoch, "EPOCH unchanged by a refused COMMIT");
+  }
+
   // Every POWER_LOG2 from 0 to 15, written with each of the other CTRL fields set and clear.
   // An accepted value reads back and reaches the front end as written, and a refused one as the
   // value that CTRL stores in its place.
@@ -960,6 +1279,7 @@ class RegsTest {
   unsigned last_abort_ = 0;
   unsigned last_epoch_ = 0;
   unsigned apply_seen_ = 0;
+  unsigned restart_seen_ = 0;
   int node_waits_ = 0;
   bool antenna_fields_ = false;
 };
