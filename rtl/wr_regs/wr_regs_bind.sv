@@ -17,5 +17,7 @@ bind wr_regs wr_regs_checker u_regs_checker (
     .power_log2        (global_cfg.power_log2),
     .node_request      (node_memory.request),
     .node_done         (node_memory.done),
-    .load_locked       (load_locked)
+    .load_locked       (load_locked),
+    .commit_valid      (host.commit_valid),
+    .commit_ready      (host.commit_ready)
 );

@@ -19,7 +19,9 @@ module wr_regs_checker
     input logic [3:0] power_log2,
     input logic node_request,
     input logic node_done,
-    input logic load_locked
+    input logic load_locked,
+    input logic commit_valid,
+    input logic commit_ready
 );
 
   int unsigned wait_count;
@@ -66,6 +68,15 @@ module wr_regs_checker
   a_node_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) node_request && !node_done |=> node_request)
   else $error("%m: node memory request dropped before done");
+
+  // Issue a commit only after a cycle of commit_ready, one pulse a COMMIT write
+  a_commit_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $past(commit_ready))
+  else $error("%m: commit_valid without commit_ready in the cycle before");
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> !commit_valid)
+  else $error("%m: commit_valid high for two cycles");
 
   c_node_load_locked :
   cover property (@(posedge clk) disable iff (!rst_n) load_locked && pready);
