@@ -2,7 +2,10 @@ wr_regs
 =======
 
 The register block is an APB4 target on ``clk``.
-Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states), and the three node memory accesses (Node memory below).
+Every register is held in flops and answers in the access phase without wait states, except the channel status block, which asks ``wr_ctx`` for the channel's state and settings and answers once they arrive (two to six wait states), the three node memory accesses (Node memory below) and a write of COMMIT (Commit handshake below).
+
+The whole decode (region, global offset, ring and offset, channel and word) is taken from ``paddr`` with bits 1:0 cleared, so an access at byte offset 1, 2 or 3 of a word reaches the register of that word in every region, as at its word address.
+An address not in the map returns PSLVERR in the first cycle of the access phase and reads as 0, and a write to it changes nothing.
 The active words are packed from ``status_cfg`` by ``settings_words`` as they come, and ``wr_ctx`` supplies the shadow words' reset values for a channel that has not adopted since reset.
 
 CTRL stores POWER_LOG2 as written when it is 10 or more and stores 10 for a smaller value, so the AGC never runs power blocks shorter than 1,024 samples.
@@ -17,12 +20,44 @@ A write to COMMIT increments the epoch and pulses ``commit_valid`` one cycle lat
 The same write locks the shadow words of every channel in the mask.
 A channel is unlocked by ``unlock_valid`` from ``wr_ctx``, except in the cycle in which ``commit_valid`` names the channel again, so a newer commit always keeps the lock.
 
+Commit handshake
+----------------
+
+A write of COMMIT completes only in a cycle in which ``commit_ready`` is high and ``commit_valid`` is low.
+Until then PREADY stays low and nothing changes, so the epoch steps and ``commit_valid`` pulses exactly once for each COMMIT write, in the cycle after PREADY.
+A COMMIT write with partial strobes returns PSLVERR at once without waiting for ``commit_ready``, and it issues no commit.
+The wait states of a COMMIT write count against the limit of six that ``a_wait_states`` checks, so ``wr_ctx`` must raise ``commit_ready`` within six cycles of the access phase.
+The bound checker also requires ``commit_ready`` in the cycle before each ``commit_valid`` (``a_commit_after_ready``) and a pulse one cycle long (``a_commit_pulse``).
+
 The ring registers hold the base and size until a write to APPLY pulses ``apply`` for that ring.
 APPLY reads as 1 until ``wr_dma`` reports the switch, which also clears the ring's CONSUMER register.
 
 The timebase sits in ``wr_regs_timebase`` and adds TB_STEP_NS and TB_STEP_FRAC every cycle.
 PPS passes through a ``wr_sync`` synchronizer, and its rising edge captures the timebase and, when armed, loads TB_LOAD in the same cycle.
 Reading TB_NOW_LO captures the upper half for the following read of TB_NOW_HI.
+
+PPS across reset
+----------------
+
+Both flops of the synchronizer and ``pps_previous`` reset to 1.
+A ``pps`` that is high when reset ends therefore gives no edge, and PPS_CAPTURE stays 0 and the PPS bit of IRQ_STATUS stays clear until ``pps`` has been sampled low after reset and then rises.
+Every rise after such a low sample is taken as before.
+
+The edge is seen only if the first flop samples the low level and then the high level at least once each.
+A level is sure to be sampled once if it lasts one clock period plus the setup and hold window of that flop, and a sample that falls on an edge of ``pps`` resolves to either level without adding an edge.
+The shortest levels that are sure to be taken at 12.5 ns are given below.
+The setup and hold window was read from the liberty tables of ``sg13g2_dfrbp_1`` (below 0.84 ns setup and 0.31 ns hold at the slow corner), and 15 ns leaves the rest for clock jitter.
+No simulation checks these figures, because the testbench is cycle based.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level of ``pps``
+     - Shortest time that is sure to be taken
+   * - High
+     - 15 ns (one period of 12.5 ns plus setup and hold)
+   * - Low
+     - 15 ns (one period of 12.5 ns plus setup and hold)
 
 IRQ_STATUS bits are set by one-cycle pulses (ring record interrupts, overflow, missed window, PPS, B lost, B overflow) or by changes of ring state (a new halt, a change of a drop counter), and are cleared by writing 1.
 ``irq_records`` and ``irq_events`` are registered ORs of the enabled bits, with bits 16 and 17 in the events group.
@@ -73,3 +108,7 @@ The bench connects a ``wr_node`` with no block updates, so the node registers re
 ``regs_antenna_b`` checks the reset values, access types and reserved bits of antenna B's registers, CTRL.B_ENABLE, ANTENNA and COMBINE_SPAN in the shadow and status words, every B_STATUS transition, the counters, and IRQ_STATUS bits 16 and 17 with their enables.
 The saturation of all five counters is checked by forcing them to 0xFFFFFFFC from the testbench, which only this test allows (``+counter_preset``), and counting past full scale.
 ``regs_readback`` reads POWER and GAIN, ERROR_ADDR_LO and ERROR_ADDR_HI and the coalescing registers of every ring, the SEARCH shadow word and ACTIVE_SEARCH, and checks that offsets 0x38 and 0x3C of a ring block return PSLVERR.
+``regs_byte_lanes`` writes and reads every global, node, ring, shadow and status register at byte offsets 1, 2 and 3 and checks that the word's register changes and that the read at the word address agrees.
+``regs_unmapped`` reads each of the 16,384 word addresses at one byte offset and writes each unmapped one, and requires PSLVERR without wait states and a read of 0 exactly where no register is mapped (15,876 word addresses).
+``regs_pps_reset`` holds ``pps`` high through resets of 16, 31 and 56 cycles, checks that no PPS event is set and that PPS_CAPTURE stays 0, and then checks the capture of the next rise.
+``regs_commit_ready`` holds ``commit_ready`` low for 1, 2, 4 and 6 cycles of a COMMIT write and checks PREADY, a single ``commit_valid`` pulse and a single epoch step, then a COMMIT with partial strobes that must return PSLVERR at once.
