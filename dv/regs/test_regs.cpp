@@ -1173,7 +1173,7 @@ class RegsTest {
   void commit_handshake() {
     write(WR_COMMIT_MASK, 0x00010003u);
     unsigned expected_epoch = 0;
-    for (int hold : {1, 2, 4, 6}) {
+    for (int hold : {1, 2, 6, 7, 40}) {
       bench_.progress("COMMIT with commit_ready low for %d cycles", hold);
       const unsigned commits = commits_seen_;
       dut_->commit_ready = 0;

@@ -19,5 +19,6 @@ bind wr_regs wr_regs_checker u_regs_checker (
     .node_done         (node_memory.done),
     .load_locked       (load_locked),
     .commit_valid      (host.commit_valid),
-    .commit_ready      (host.commit_ready)
+    .commit_ready      (host.commit_ready),
+    .commit_wait       (commit_wait)
 );

@@ -21,16 +21,18 @@ module wr_regs_checker
     input logic node_done,
     input logic load_locked,
     input logic commit_valid,
-    input logic commit_ready
+    input logic commit_ready,
+    input logic commit_wait
 );
 
   int unsigned wait_count;
 
   // Count the wait states of the access in progress
+  // A COMMIT write that waits on commit_ready is not counted, because wr_ctx sets and checks that bound.
   always_ff @(posedge clk) begin
     if (!rst_n || !(psel && penable) || pready) begin
       wait_count <= 0;
-    end else begin
+    end else if (!commit_wait) begin
       wait_count <= wait_count + 1;
     end
   end
@@ -77,6 +79,9 @@ module wr_regs_checker
   a_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> !commit_valid)
   else $error("%m: commit_valid high for two cycles");
+
+  c_commit_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_wait ##1 pready);
 
   c_node_load_locked :
   cover property (@(posedge clk) disable iff (!rst_n) load_locked && pready);
