@@ -26,7 +26,7 @@ Commit handshake
 A write of COMMIT completes only in a cycle in which ``commit_ready`` is high and ``commit_valid`` is low.
 Until then PREADY stays low and nothing changes, so the epoch steps and ``commit_valid`` pulses exactly once for each COMMIT write, in the cycle after PREADY.
 A COMMIT write with partial strobes returns PSLVERR at once without waiting for ``commit_ready``, and it issues no commit.
-The wait states of a COMMIT write count against the limit of six that ``a_wait_states`` checks, so ``wr_ctx`` must raise ``commit_ready`` within six cycles of the access phase.
+How long a COMMIT write may wait is bounded by ``wr_ctx``, which drives ``commit_ready``, so ``a_wait_states`` does not count the cycles in which ``commit_wait`` holds PREADY low.
 The bound checker also requires ``commit_ready`` in the cycle before each ``commit_valid`` (``a_commit_after_ready``) and a pulse one cycle long (``a_commit_pulse``).
 
 The ring registers hold the base and size until a write to APPLY pulses ``apply`` for that ring.
@@ -111,4 +111,4 @@ The saturation of all five counters is checked by forcing them to 0xFFFFFFFC fro
 ``regs_byte_lanes`` writes and reads every global, node, ring, shadow and status register at byte offsets 1, 2 and 3 and checks that the word's register changes and that the read at the word address agrees.
 ``regs_unmapped`` reads each of the 16,384 word addresses at one byte offset and writes each unmapped one, and requires PSLVERR without wait states and a read of 0 exactly where no register is mapped (15,876 word addresses).
 ``regs_pps_reset`` holds ``pps`` high through resets of 16, 31 and 56 cycles, checks that no PPS event is set and that PPS_CAPTURE stays 0, and then checks the capture of the next rise.
-``regs_commit_ready`` holds ``commit_ready`` low for 1, 2, 4 and 6 cycles of a COMMIT write and checks PREADY, a single ``commit_valid`` pulse and a single epoch step, then a COMMIT with partial strobes that must return PSLVERR at once.
+``regs_commit_ready`` holds ``commit_ready`` low for 1, 2, 6, 7 and 40 cycles of a COMMIT write and checks PREADY, a single ``commit_valid`` pulse and a single epoch step, then a COMMIT with partial strobes that must return PSLVERR at once.
