@@ -58,6 +58,19 @@ module wr_ctx_formal
     end
   end
 
+  // Pulse a commit as the registers do, only after a cycle with commit_ready high and no pulse
+  logic commit_allowed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    commit_allowed <= host.commit_ready && !commit_valid;
+  end
+
+  always_comb begin
+    if (commit_valid) begin
+      assume (commit_allowed);
+    end
+  end
+
   assign frames.done = frame_done;
   assign frames.bank = frame_bank;
   assign frames.frame = frame_number;

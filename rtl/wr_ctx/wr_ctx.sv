@@ -43,6 +43,8 @@ module wr_ctx
   logic         [     CHANNELS-1:0] walk_candidates;
   logic                             walk_found;
   logic         [    CHANNEL_W-1:0] walk_channel;
+  logic                             walk_previous;
+  logic                             walk_yield;
   logic                             token_space;
   logic                             record_space;
   logic                             token_ok;
@@ -147,6 +149,17 @@ module wr_ctx
     end
   end
 
+  // Give another waiting operation every other cycle while a walk runs
+  assign walk_yield = walk_previous && (token_ok || detections.valid || (|source_ok));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_previous <= 1'b0;
+    end else begin
+      walk_previous <= (select_kind == OP_COMMIT);
+    end
+  end
+
   // Keep one queue place for every token or record already in the pipeline
   assign token_space = (token_count + QUEUE_COUNT_W'(s2_valid && (s2_kind == OP_TOKEN)) +
       QUEUE_COUNT_W'(token_push)) < QUEUE_COUNT_W'(TOKEN_DEPTH);
@@ -181,7 +194,7 @@ module wr_ctx
     source_grant = '0;
     if (!rst_n) begin
       select_kind = OP_NONE;
-    end else if (walk_found) begin
+    end else if (walk_found && !walk_yield) begin
       select_kind = OP_COMMIT;
       select_channel = walk_channel;
     end else if (token_ok) begin
@@ -266,6 +279,7 @@ module wr_ctx
       .pass_active    (pass_active),
       .scan_next      (scan_next),
       .commit_valid   (host.commit_valid),
+      .commit_ready   (host.commit_ready),
       .commit_mask    (host.commit_mask[CHANNELS-1:0]),
       .commit_abort   (host.commit_abort),
       .commit_epoch   (host.commit_epoch),
@@ -293,9 +307,6 @@ module wr_ctx
       .walk_request   (walk_request),
       .late_result    (late_result)
   );
-
-  // Take a commit in every cycle
-  assign host.commit_ready = 1'b1;
 
   // Token queue
   wr_fifo #(

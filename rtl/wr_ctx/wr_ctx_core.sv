@@ -25,10 +25,11 @@ module wr_ctx_core
     input logic [CHANNEL_W:0] scan_next,
 
     // Commit intake
-    input logic                commit_valid,
-    input logic [CHANNELS-1:0] commit_mask,
-    input logic                commit_abort,
-    input logic [ EPOCH_W-1:0] commit_epoch,
+    input  logic                commit_valid,
+    output logic                commit_ready,
+    input  logic [CHANNELS-1:0] commit_mask,
+    input  logic                commit_abort,
+    input  logic [ EPOCH_W-1:0] commit_epoch,
 
     // Shadow bank
     output logic      [CHANNEL_W-1:0] shadow_channel,
@@ -76,6 +77,7 @@ module wr_ctx_core
   logic        [CHANNELS-1:0]              mailbox_abort;
   logic        [ EPOCH_W-1:0]              mailbox_epoch [CHANNELS];
   logic        [CHANNELS-1:0]              cfg_valid;
+  logic        [CHANNELS-1:0]              abort_waiting;
 
   // Write stage
   logic                                    channel_ok;
@@ -120,8 +122,9 @@ module wr_ctx_core
     for (int channel = 0; channel < CHANNELS; channel++) begin
       channel_off[channel] = (words[channel].state == ST_OFF);
       channel_framing[channel] = (words[channel].state == ST_FRAME);
+      abort_waiting[channel] = words[channel].pending && words[channel].pending_abort;
       walk_request[channel] = mailbox_valid[channel] ||
-          (words[channel].pending && words[channel].pending_abort && !held_valid[channel]);
+          (abort_waiting[channel] && !held_valid[channel]);
     end
   end
 
@@ -183,6 +186,10 @@ module wr_ctx_core
     end
   end
 
+  // Hold a COMMIT off while a mailbox is full or an abort waits for its aborted-record slot, so
+  // that no commit is ever merged into a mailbox or into a waiting abort
+  assign commit_ready = !(|mailbox_valid) && !(|abort_waiting);
+
   // Hold commits until the pipeline takes them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,9 +202,8 @@ module wr_ctx_core
       for (int channel = 0; channel < CHANNELS; channel++) begin
         if (commit_valid && commit_mask[channel]) begin
           mailbox_valid[channel] <= 1'b1;
+          mailbox_abort[channel] <= commit_abort;
           mailbox_epoch[channel] <= commit_epoch;
-          mailbox_abort[channel] <= commit_abort ||
-              (mailbox_abort[channel] && !(absorb && (address == ADDR_W'(channel))));
         end else if (absorb && (address == ADDR_W'(channel))) begin
           mailbox_valid[channel] <= 1'b0;
           mailbox_abort[channel] <= 1'b0;

@@ -22,11 +22,13 @@ module wr_ctx_core_checker
     input logic                         absorb,
     input logic                         adopted,
     input logic                         commit_valid,
+    input logic                         commit_ready,
     input logic         [ CHANNELS-1:0] commit_mask,
     input logic                         record_make,
     input record_req_t                  record_base,
     input event_t                       s2_event,
     input logic                         held_set,
+    input logic         [ CHANNELS-1:0] held_valid,
     input held_record_t                 held_record,
     input logic                         unlock_valid,
     input logic         [CHANNEL_W-1:0] unlock_channel,
@@ -36,6 +38,8 @@ module wr_ctx_core_checker
     input logic                         cfg_read,
     input logic         [ CHANNELS-1:0] cfg_valid
 );
+
+  localparam int unsigned AGE_W = $clog2(2 * CHANNELS + 4) + 1;
 
   // Properties read registers only: every signal of a cycle is captured at its closing edge and
   // checked one cycle later, so that no simulator sees a combinational net after the edge.
@@ -64,6 +68,15 @@ module wr_ctx_core_checker
   logic                     aid_quiet_started;
   logic                     aid_quiet_counted;
   logic                     aid_quiet_adopted;
+  logic                     commit_allowed;
+  logic                     commit_legal;
+  logic                     commit_apart;
+  logic                     commit_adopted;
+  logic      [AGE_W-1:0]    commit_age       [CHANNELS];
+  logic      [AGE_W-1:0]    commit_limit     [CHANNELS];
+  logic      [CHANNELS-1:0] commit_in_time;
+  logic      [AGE_W-1:0]    abort_age        [CHANNELS];
+  logic      [CHANNELS-1:0] abort_in_time;
 
   // Allow late results only in the test that forces them
   initial late_allowed = $test$plusargs("ctx_late_ok");
@@ -100,6 +113,54 @@ module wr_ctx_core_checker
     adopt_seen <= rst_n && channel_ok && adopted;
     adopt_address <= address;
   end
+
+  // Time each waiting commit from its pulse, and each abort from its slot freeing, against one
+  // walk step every other cycle for every channel below it
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (!rst_n) begin
+        commit_age[channel]   <= '0;
+        commit_limit[channel] <= '0;
+      end else if (commit_valid && commit_mask[channel]) begin
+        commit_age[channel]   <= AGE_W'(1);
+        commit_limit[channel] <= AGE_W'(2) + (AGE_W'(channels_below(commit_mask, channel)) << 1);
+      end else if (mailbox_valid[channel] && (commit_age[channel] != '1)) begin
+        commit_age[channel] <= commit_age[channel] + 1'b1;
+      end
+
+      if (!rst_n || !words[channel].pending || !words[channel].pending_abort ||
+          held_valid[channel]) begin
+        abort_age[channel] <= '0;
+      end else if (abort_age[channel] != '1) begin
+        abort_age[channel] <= abort_age[channel] + 1'b1;
+      end
+    end
+  end
+
+  // Capture the commit handshake and the taking of each commit
+  always_ff @(posedge clk) begin
+    commit_allowed <= commit_ready && !commit_valid;
+    commit_legal <= !commit_valid || commit_allowed;
+    commit_apart <= !(absorb && word_old.pending && word_old.pending_abort);
+    commit_adopted <= !(absorb && (mailbox_abort[address] ? !held_valid[address] :
+                                   (word_old.state == ST_OFF))) || adopted;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      commit_in_time[channel] <= !mailbox_valid[channel] ||
+          (commit_age[channel] <= commit_limit[channel]);
+      abort_in_time[channel] <= abort_age[channel] <= AGE_W'(2 + 2 * channel);
+    end
+  end
+
+  // Channels of a mask below the one given
+  function automatic int unsigned channels_below(input logic [CHANNELS-1:0] mask,
+                                                 input int unsigned channel);
+    channels_below = 0;
+    for (int lower = 0; lower < CHANNELS; lower++) begin
+      if ((lower < channel) && mask[lower]) begin
+        channels_below++;
+      end
+    end
+  endfunction
 
   // See the aided quiet time start and end, comparing each word with the cycle before
   always_ff @(posedge clk) begin
@@ -215,6 +276,33 @@ module wr_ctx_core_checker
   a_held_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> held_epoch_ok)
   else $error("%m: aborted record carries the wrong epoch");
+
+  // Pulse a commit only after a cycle with commit_ready high and no pulse
+  a_commit_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> commit_legal)
+  else $error("%m: commit pulsed without commit_ready");
+
+  // Never take a commit into a channel whose abort waits for its slot
+  a_commit_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> commit_apart)
+  else $error("%m: commit merged into a waiting abort");
+
+  // Adopt at once an abort with its slot free, or any commit to an OFF channel, when taken
+  a_commit_adopted :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> commit_adopted)
+  else $error("%m: abort or commit to an OFF channel taken without adoption");
+
+  // Take a commit within 2 + 2 r cycles of its pulse, r being the channels of its mask below, and
+  // apply a waiting abort of channel k within 3 + 2 k cycles of its slot freeing
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_commit
+    a_commit_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) checked |-> commit_in_time[channel])
+    else $error("%m: commit of channel %0d waited past its bound", channel);
+
+    a_abort_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) checked |-> abort_in_time[channel])
+    else $error("%m: waiting abort of channel %0d applied past its bound", channel);
+  end
 
   // Unlock a shadow only once nothing is pending
   a_unlock_clear :
