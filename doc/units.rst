@@ -349,6 +349,7 @@ Host side
 ---------
 
 A COMMIT write makes ``wr_regs`` pulse ``commit_valid`` with the channel mask, the abort bit and the new epoch.
+The write completes only in a cycle with ``commit_ready`` high and ``commit_valid`` low, and ``wr_ctx`` holds ``commit_ready`` low while it still holds an earlier commit (see the design of ``wr_ctx``, Commit handshake).
 The shadow words of every channel in the mask are locked until ``wr_ctx`` pulses ``unlock_valid`` for the channel, which it does when the channel's pending flag clears.
 An unlock in the cycle in which ``commit_valid`` names the same channel is ignored.
 ``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.

@@ -35,7 +35,7 @@ The arbiter takes, in this order:
    * - Operation
      - Taken when
    * - Commit walk
-     - A channel has a commit waiting, or an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage.
+     - A channel has a commit waiting, or an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage. In the cycle after a walk step, any other operation that is waiting goes first.
    * - Token
      - A frame pass is running, the next channel that is not OFF has been found, the token queue has room for every token already in the pipeline, and, for a channel in FRAME, the record queue has room too.
    * - Detection
@@ -129,7 +129,7 @@ Each channel has one control word in flops.
      - Copies of the active settings that the write stage and the records need.
 
 A commit is first held in a mailbox per channel (valid, epoch, abort).
-A COMMIT that names a channel whose mailbox is full replaces the epoch and keeps the abort bit.
+The commit handshake below ensures that a COMMIT never finds a full mailbox.
 The status port reports a channel as pending while its mailbox or its ``pending`` flag is set.
 
 Ordering
@@ -142,6 +142,7 @@ The walk only makes sure that a channel with no other traffic still adopts at on
 With the abort bit, the adoption happens before the operation in the same write stage.
 A burst's result taken in the cycle of the abort is therefore stale, and the burst gets the ABORTED record only.
 An abort finds the channel's aborted-record slot full only if the previous aborted record of that channel has not been taken by the record port yet, and then stays pending until the port takes it.
+No COMMIT is taken while it waits, so the abort keeps its own epoch and writes its own record.
 
 Frame passes
 ------------
@@ -295,6 +296,55 @@ It happens:
 An abort writes an ABORTED record with the old epoch and sequence number, with In progress set if the burst was open.
 ``unlock_valid`` follows an adoption by one cycle, unless a COMMIT naming the channel arrived in the cycle of the adoption.
 
+Commit handshake
+----------------
+
+``commit_ready`` is high while every mailbox is empty and no abort waits for its aborted-record slot.
+``wr_regs`` completes a COMMIT write only in a cycle with ``commit_ready`` high and ``commit_valid`` low, and pulses ``commit_valid`` in the next cycle.
+A COMMIT therefore always finds the mailboxes of its mask empty, so an OFF channel adopts every COMMIT that names it and every abort writes its own ABORTED record with the epoch it ended.
+A COMMIT that reaches a channel pending on a plain commit, searching or inside a burst, joins that commit in the control word: the pending epoch becomes the newer one, and an abort bit is applied at once.
+``commit_ready`` is a combinational OR of flops, and the walk takes one channel a cycle, so no step searches a memory.
+
+The timing is counted from the cycle t in which the COMMIT write completes (PREADY high), for a channel with r channels of the same mask below it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Event
+   * - t + 1
+     - ``commit_valid``.
+   * - t + 2
+     - The mailboxes are full and ``commit_ready`` is low. The walk takes its first step, because it took none in t + 1.
+   * - t + 3 + 2 r
+     - The latest write stage that takes the channel's commit. A walk step comes at least every other cycle, and with no other operation waiting every cycle, which gives t + 3 + r.
+
+A commit to an OFF channel, and an abort whose aborted-record slot is free, are adopted in the write stage that takes them, and a status read in that cycle or later shows the new epoch.
+Record traffic does not delay this, because a walk step needs no room in the record queue and the aborted record goes to its own slot.
+The bounds are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Channel of the COMMIT mask
+     - Adopted at the latest in cycle
+   * - OFF, or committed with abort
+     - t + 3 + 2 r, so t + 2 x CHANNELS + 1 (t + 65) for any channel
+   * - OFF, or committed with abort, with no other operation waiting
+     - t + 3 + r
+   * - Committed with abort while its previous ABORTED record is still in its slot
+     - h + 3 + 2 r, where h is the cycle in which the record port takes that record
+
+The last case arises only when a channel is aborted again before its previous ABORTED record has left, and h depends on the records ahead of it at the record port and on the port's ``ready``.
+
+A COMMIT write sees wait states while the walk of the previous COMMIT runs and while an abort waits for its slot.
+If the previous COMMIT named M channels and none of its aborts had to wait, a COMMIT whose access phase directly follows it sees at most 2 M wait states (64 for 32 channels), and M + 1 with no other operation waiting.
+If one of its aborts waits, every COMMIT is held until that channel has adopted, h + 3 + 2 r at the latest.
+A COMMIT that comes later sees fewer wait states, and none once the walk has ended.
+The record port frees a slot without any commit, so the wait always ends.
+
 Records
 -------
 
@@ -383,6 +433,25 @@ Checks and proof
 ``wr_ctx_checker`` and ``wr_ctx_core_checker`` are bound by ``wr_ctx_bind.sv``, the first to ``wr_ctx`` and the second to ``wr_ctx_core``, whose nets carry the write stage's decisions.
 They check the token and record handshakes, no port activity in reset, one input a cycle applied in the next, the status answer within four cycles, no pass overrun, token order, no token for an OFF channel, record order behind an aborted record, and no late result (the late-results test allows it with ``+ctx_late_ok``).
 They also carry the commit-atomicity properties of the proof as concurrent assertions, and check that the settings RAM is read only for a channel whose settings were written and that a channel without them is OFF with the reset copies of ``rate``, ``length_limit`` and ``antenna``.
+For the commit handshake the core checker checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``a_commit_handshake``
+     - ``commit_valid`` is high only in the cycle after one with ``commit_ready`` high and ``commit_valid`` low.
+   * - ``a_commit_apart``
+     - No commit is taken into a channel whose abort waits for its slot.
+   * - ``a_commit_adopted``
+     - A commit to an OFF channel, and an abort whose slot is free, are adopted in the write stage that takes them.
+   * - ``a_commit_in_time``
+     - A mailbox is taken at the latest 2 + 2 r cycles after its ``commit_valid`` pulse, which is t + 3 + 2 r.
+   * - ``a_abort_in_time``
+     - An abort of channel k that waited for its slot is adopted at the latest 3 + 2 k cycles after the record port took the slot's record.
+
 Cover points ``g_antenna[0]`` to ``g_antenna[3]`` (``c_antenna_adopted``) record an adoption of each ANTENNA code.
 
 For the aided search the checkers also check:
@@ -408,6 +477,7 @@ Cover points record the aided quiet time starting (``c_aid_quiet_start``), endin
 Every property reads registers only: the checkers capture each cycle's signals at its closing edge and check them one cycle later, so that a simulator never sees a combinational net after the edge.
 
 The proof in ``formal/ctx`` builds ``wr_ctx`` with two channels and free inputs, ``updates.ready`` included, starting in reset.
+Its harness pulses ``commit_valid`` only as ``wr_regs`` does, after a cycle with ``commit_ready`` high and no pulse.
 ``make formal`` runs it.
 
 .. list-table::
