@@ -303,7 +303,7 @@ Commit handshake
 ``wr_regs`` completes a COMMIT write only in a cycle with ``commit_ready`` high and ``commit_valid`` low, and pulses ``commit_valid`` in the next cycle.
 A COMMIT therefore always finds the mailboxes of its mask empty, so an OFF channel adopts every COMMIT that names it and every abort writes its own ABORTED record with the epoch it ended.
 A COMMIT that reaches a channel pending on a plain commit, searching or inside a burst, joins that commit in the control word: the pending epoch becomes the newer one, and an abort bit is applied at once.
-``commit_ready`` is a combinational OR of flops, and the walk takes one channel a cycle, so no step searches a memory.
+``commit_ready`` is an OR of mailbox and control-word flops, so it adds no memory read to the APB path.
 
 The timing is counted from the cycle t in which the COMMIT write completes (PREADY high), for a channel with r channels of the same mask below it:
 
@@ -344,6 +344,7 @@ If the previous COMMIT named M channels and none of its aborts had to wait, a CO
 If one of its aborts waits, every COMMIT is held until that channel has adopted, h + 3 + 2 r at the latest.
 A COMMIT that comes later sees fewer wait states, and none once the walk has ended.
 The record port frees a slot without any commit, so the wait always ends.
+The assertions ``a_commit_in_time`` and ``a_abort_in_time`` check these bounds in every test of ``make test``.
 
 Records
 -------
