@@ -116,6 +116,8 @@ class Bench {
   bool hold_records = false;
   bool status_on = false;
   int update_stall_percent = 0;
+  int window_percent = 4;
+  int window_delay = 440;
   uint64_t updates_seen = 0;
 
   uint64_t now() const { return run_.cycles(); }
@@ -151,6 +153,13 @@ class Bench {
   uint64_t detection_cycle = 0;
   uint64_t event_cycle[4] = {0, 0, 0, 0};
   uint64_t commit_cycle = 0;
+  struct CommitSeen {
+    uint64_t cycle;
+    uint32_t mask;
+    bool abort;
+    uint16_t epoch;
+  };
+  std::vector<CommitSeen> commit_log;
 
   // Stimulus
   void detection(const Detection& item, uint64_t delay = 0) { detections_.push(item, now() + delay); }
@@ -174,6 +183,18 @@ class Bench {
     host(op);
   }
   void status(int channel) { status_queue_.push_back(channel); }
+
+  // A status read whose request starts in a given cycle; false while another is waiting
+  bool status_at(int channel, uint64_t cycle) {
+    if (timed_channel_ >= 0 || cycle < now() + 1) {
+      return false;
+    }
+    timed_channel_ = channel;
+    timed_cycle_ = cycle;
+    return true;
+  }
+  bool timed_waiting() const { return timed_channel_ >= 0; }
+  uint64_t timed_request() const { return timed_request_; }
   bool host_idle() const { return host_ops_.empty(); }
 
   // Reset for a number of cycles, dropping everything in flight
@@ -193,8 +214,11 @@ class Bench {
       source.clear();
     }
     host_ops_.clear();
+    commit_allowed_ = false;
+    commit_count_ = 0;
     status_queue_.clear();
     status_pending_ = -1;
+    timed_channel_ = -1;
     status_expected_cycle_ = 0;
     status_idle_ = true;
     unlock_expected_ = -1;
@@ -406,11 +430,13 @@ class Bench {
     if (!in_reset_ && !host_ops_.empty() && host_ops_.front().release <= now()) {
       const HostOp& op = host_ops_.front();
       if (op.kind == HostOp::COMMIT) {
-        top_->commit_valid = 1;
-        top_->commit_mask = op.mask;
-        top_->commit_abort = op.abort;
-        top_->commit_epoch = static_cast<uint16_t>(epoch_ + 1);
-        host_now_ = 0;
+        if (commit_allowed_) {
+          top_->commit_valid = 1;
+          top_->commit_mask = op.mask;
+          top_->commit_abort = op.abort;
+          top_->commit_epoch = static_cast<uint16_t>(epoch_ + 1);
+          host_now_ = 0;
+        }
       } else if (!locked_[op.channel]) {
         top_->shadow_write = 1;
         top_->shadow_write_channel = op.channel;
@@ -419,8 +445,19 @@ class Bench {
       }
     }
 
-    // Status reads, holding the request until the answer
-    if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() && now() >= status_gap_until_) {
+    // Status reads, holding the request until the answer. A timed read keeps the port free for a
+    // few cycles before its cycle, so that it starts exactly then.
+    bool timed_near = timed_channel_ >= 0 && now() + 8 >= timed_cycle_;
+    if (!in_reset_ && status_pending_ < 0 && timed_channel_ >= 0 && now() >= timed_cycle_) {
+      if (now() > timed_cycle_) {
+        run_.error("timed status read of channel %d started %llu cycles late", timed_channel_,
+                   static_cast<unsigned long long>(now() - timed_cycle_));
+      }
+      status_pending_ = timed_channel_;
+      timed_channel_ = -1;
+      timed_request_ = now();
+    } else if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() &&
+               now() >= status_gap_until_ && !timed_near) {
       status_pending_ = status_queue_.front();
       status_queue_.pop_front();
     }
@@ -501,9 +538,25 @@ class Bench {
     if (host_now_ == 0) {
       const HostOp& op = host_ops_.front();
       model_.commit(op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1));
+      if (commit_count_ > 0) {
+        uint64_t gap = now() - commit_cycle;
+        coverage_.add(gap > 8 ? "commit gap over 8" : "commit gap " + std::to_string(gap));
+      }
+      ++commit_count_;
       commit_cycle = now();
+      commit_log.push_back({now(), op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1)});
       coverage_.add(op.abort ? "abort" : "commit");
+    } else if (!host_ops_.empty() && host_ops_.front().kind == HostOp::COMMIT &&
+               host_ops_.front().release <= now()) {
+      if (!commit_ready_seen_) {
+        coverage_.add("commit held by ready");
+      }
     }
+
+    // A COMMIT write completes only in a cycle with commit_ready high and commit_valid low, and
+    // commit_valid follows in the next cycle
+    commit_allowed_ = top_->commit_ready && !top_->commit_valid;
+    commit_ready_seen_ = top_->commit_ready;
 
     // Shadow unlock, one cycle after the adoption
     int expected_unlock = unlock_expected_;
@@ -801,6 +854,9 @@ class Bench {
   InputQueue<Event> events_[4];
   std::deque<HostOp> host_ops_;
   int host_now_ = -1;
+  bool commit_allowed_ = false;
+  bool commit_ready_seen_ = true;
+  uint64_t commit_count_ = 0;
   std::vector<Accepted> accepted_;
   int unlock_expected_ = -1;
   bool took_token_ = false;
@@ -811,6 +867,9 @@ class Bench {
 
   std::deque<int> status_queue_;
   int status_pending_ = -1;
+  int timed_channel_ = -1;
+  uint64_t timed_cycle_ = 0;
+  uint64_t timed_request_ = 0;
   uint64_t status_gap_until_ = 0;
   bool status_idle_ = true;
   uint64_t status_expected_cycle_ = 0;

@@ -3,7 +3,9 @@
 #include <cstdarg>
 #include <cstdio>
 
+#include <algorithm>
 #include <string>
+#include <vector>
 
 #include "ctx_bench.h"
 
@@ -497,6 +499,130 @@ void collision_aborts(Directed& d) {
           "the waiting abort was lost");
   d.check(d.epoch(channel) == bench.epoch_counter() && !bench.model().channel(channel).pending,
           "last commit not adopted");
+}
+
+// Two COMMITs to OFF channels a given number of cycles apart, from reset, with the record port
+// always ready; returns the spacing that the commit handshake allowed
+uint64_t commit_pair(Directed& d, uint32_t mask, bool first_abort, bool second_abort, int gap) {
+  Bench& bench = d.bench();
+  bench.reset(20);
+  bench.stall_percent = 0;
+  size_t first = bench.commit_log.size();
+  uint64_t at = bench.now() + 8;
+  bench.commit(mask, first_abort, at);
+  bench.commit(mask, second_abort, at + gap);
+  bench.run(600);
+  bench.drain();
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.status(channel);
+  }
+  bench.drain();
+  bench.stall_percent = 2;
+  d.check(bench.commit_log.size() == first + 2, "gap %d: %zu commits went out, expected 2", gap,
+          bench.commit_log.size() - first);
+  return bench.commit_log.size() == first + 2
+             ? bench.commit_log[first + 1].cycle - bench.commit_log[first].cycle
+             : 0;
+}
+
+// Status of every channel as the last 32 reads saw it
+void check_status(Directed& d, int gap, uint32_t mask, uint16_t named, uint16_t other) {
+  Bench& bench = d.bench();
+  const auto& log = bench.status_log;
+  d.check(log.size() >= static_cast<size_t>(kChannels), "gap %d: status reads missing", gap);
+  for (size_t index = log.size() - std::min(log.size(), static_cast<size_t>(kChannels));
+       index < log.size(); ++index) {
+    const auto& seen = log[index];
+    uint16_t want = ((mask >> seen.channel) & 1) ? named : other;
+    d.check(seen.state == OFF && seen.epoch == want,
+            "gap %d: channel %d status state %d epoch %u, expected OFF at epoch %u", gap,
+            seen.channel, seen.state, seen.epoch, want);
+  }
+}
+
+// Two aborts of the OFF channels of rings 0 and 1: two ABORTED records each, epochs 0 and 1
+void spacing_aborts(Directed& d) {
+  Bench& bench = d.bench();
+  const uint32_t mask = 0x0000FFFFu;
+  d.step("two aborts of OFF channels 0 to 15, 2 to 24 cycles apart");
+  for (int gap : {2, 3, 4, 5, 6, 8, 12, 16, 24}) {
+    std::vector<size_t> before(kChannels);
+    for (int channel = 0; channel < kChannels; ++channel) {
+      before[channel] = d.records(channel);
+    }
+    uint64_t spacing = commit_pair(d, mask, true, true, gap);
+    bench.coverage().add("pair spacing " + std::to_string(spacing));
+    int wrong = 0;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      const auto& log = bench.record_log[channel];
+      size_t count = log.size() - before[channel];
+      if (!((mask >> channel) & 1)) {
+        d.check(count == 0, "gap %d: channel %d wrote %zu records, expected none", gap, channel,
+                count);
+        continue;
+      }
+      bool good = count == 2;
+      for (size_t index = 0; good && index < 2; ++index) {
+        const Record& record = log[before[channel] + index];
+        good = record.valid && !record.discard && record.status == RS_ABORTED &&
+               record.channel == channel && record.epoch == index &&
+               record.sequence_number == index && (record.flags & 2) == 0;
+      }
+      if (!good) {
+        ++wrong;
+        std::string seen;
+        for (size_t index = before[channel]; index < log.size(); ++index) {
+          seen += " [" + log[index].text() + "]";
+        }
+        d.check(false, "gap %d: channel %d wrote%s, expected ABORTED epoch 0 sequence 0, ABORTED "
+                "epoch 1 sequence 1", gap, channel, seen.empty() ? " nothing" : seen.c_str());
+      }
+    }
+    check_status(d, gap, mask, 2, 0);
+    std::printf("gap %d (spacing %llu cycles): %d of 16 channels wrong\n", gap,
+                static_cast<unsigned long long>(spacing), wrong);
+  }
+}
+
+// A plain commit, then an abort, of the OFF channels of rings 2 and 3: one ABORTED record each,
+// with epoch 1
+void spacing_commit_abort(Directed& d) {
+  Bench& bench = d.bench();
+  const uint32_t mask = 0xFFFF0000u;
+  d.step("plain commit then abort of OFF channels 16 to 31, 2 to 24 cycles apart");
+  for (int gap : {2, 3, 4, 5, 6, 8, 12, 16, 24}) {
+    std::vector<size_t> before(kChannels);
+    for (int channel = 0; channel < kChannels; ++channel) {
+      before[channel] = d.records(channel);
+    }
+    uint64_t spacing = commit_pair(d, mask, false, true, gap);
+    int wrong = 0;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      const auto& log = bench.record_log[channel];
+      size_t count = log.size() - before[channel];
+      if (!((mask >> channel) & 1)) {
+        d.check(count == 0, "gap %d: channel %d wrote %zu records, expected none", gap, channel,
+                count);
+        continue;
+      }
+      const Record* record = count == 1 ? &log[before[channel]] : nullptr;
+      bool good = record && record->valid && !record->discard && record->status == RS_ABORTED &&
+                  record->channel == channel && record->epoch == 1 &&
+                  record->sequence_number == 0 && (record->flags & 2) == 0;
+      if (!good) {
+        ++wrong;
+        std::string seen;
+        for (size_t index = before[channel]; index < log.size(); ++index) {
+          seen += " [" + log[index].text() + "]";
+        }
+        d.check(false, "gap %d: channel %d wrote%s, expected one ABORTED record, epoch 1 sequence 0",
+                gap, channel, seen.empty() ? " nothing" : seen.c_str());
+      }
+    }
+    check_status(d, gap, mask, 2, 0);
+    std::printf("gap %d (spacing %llu cycles): %d of 16 channels wrong\n", gap,
+                static_cast<unsigned long long>(spacing), wrong);
+  }
 }
 
 // Rule (a): a plain commit to a searching channel waits 512 of its tokens
@@ -1052,6 +1178,8 @@ int run_directed(Bench& bench, tb::Bench& run, const std::string& only) {
       {"quiet", quiet_after_loss},
       {"antenna", antenna_settings},
       {"aided", aided_quiet},
+      {"spacing_aborts", spacing_aborts},
+      {"spacing_commit_abort", spacing_commit_abort},
   };
   std::string list = "," + only + ",";
   int ran = 0;

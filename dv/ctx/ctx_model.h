@@ -30,18 +30,21 @@ inline int64_t aid_quiet_frames(const Cfg& cfg) {
 
 class Model {
  public:
+  struct Commit {
+    uint16_t epoch = 0;
+    bool abort = false;
+  };
+
   struct Channel {
     int state = OFF;
     uint16_t epoch = 0;
     bool changed = false;
 
-    // Commit taken by the pipeline, and one still waiting for it
+    // Commit taken by the pipeline, and those still waiting for it in COMMIT order
     bool pending = false;
     uint16_t pending_epoch = 0;
     bool pending_abort = false;
-    bool waiting = false;
-    uint16_t waiting_epoch = 0;
-    bool waiting_abort = false;
+    std::deque<Commit> waiting;
 
     // Adoption of a plain commit to a searching channel
     bool adopt_wait = false;
@@ -146,9 +149,15 @@ class Model {
         continue;
       }
       Channel& c = channel_[index];
-      c.waiting_abort = abort || (c.waiting && c.waiting_abort);
-      c.waiting = true;
-      c.waiting_epoch = epoch;
+
+      // A plain commit to a channel whose abort has not taken effect joins the abort
+      if (!abort && !c.waiting.empty() && c.waiting.back().abort) {
+        c.waiting.back().epoch = epoch;
+      } else if (!abort && c.waiting.empty() && c.pending && c.pending_abort) {
+        c.pending_epoch = epoch;
+      } else {
+        c.waiting.push_back(Commit{epoch, abort});
+      }
       if (unlock_now_ == index) {
         unlock_now_ = -1;
       }
@@ -390,7 +399,7 @@ class Model {
     const Channel& c = channel_[index];
     answer.state = c.state;
     answer.epoch = c.epoch;
-    answer.pending = (c.pending || c.waiting) ? 1 : 0;
+    answer.pending = (c.pending || !c.waiting.empty()) ? 1 : 0;
     // Before its first adoption a channel shows the shadow words' reset values
     answer.cfg = c.cfg_valid ? c.active : Cfg();
     return answer;
@@ -427,39 +436,58 @@ class Model {
     }
   }
 
-  // A commit the pipeline has not taken yet is older than the operation taking it
+  // A commit the pipeline has not taken yet is older than the operation taking it. Each abort is
+  // taken on its own and writes its own ABORTED record, and an OFF channel adopts each plain
+  // commit before it takes the next one.
   void take_commit(int index, Channel& c) {
-    if (c.waiting) {
-      c.pending_abort = (c.pending && c.pending_abort) || c.waiting_abort;
+    for (;;) {
+      if (c.pending && c.pending_abort) {
+        if (c.aborted_out) {
+          return;
+        }
+        abort_now(index, c);
+        continue;
+      }
+      if (c.waiting.empty()) {
+        return;
+      }
+      const Commit next = c.waiting.front();
+      c.waiting.pop_front();
       c.pending = true;
-      c.pending_epoch = c.waiting_epoch;
-      c.waiting = false;
+      c.pending_epoch = next.epoch;
+      c.pending_abort = next.abort;
       if (!c.pending_abort && c.state == SEARCH && !c.adopt_wait) {
         c.adopt_wait = true;
         c.adopt_tokens = 0;
       }
-    }
-    if (c.pending && c.pending_abort && !c.aborted_out) {
-      Record record;
-      record.valid = 1;
-      record.status = RS_ABORTED;
-      record.channel = index;
-      record.epoch = c.epoch;
-      record.sequence_number = c.sequence++;
-      record.flags = c.burst_open ? 2 : 0;
-      record.antenna = c.active.antenna;
-      records[index].push_back(record);
-      c.aborted_out = true;
-      if (c.state == TIMING || c.state == TRACK || c.state == FRAME) {
-        c.quiet = quiet_tokens(c.active.rate);
-      } else if (c.state == DRAIN && c.drain_hold) {
-        c.quiet = c.drain_exit - next_token(c);
-        if (c.quiet < 0) {
-          c.quiet = 0;
-        }
+
+      // An OFF channel adopts at once, before the commit behind it is taken
+      if (!c.pending_abort && c.state == OFF && !c.waiting.empty()) {
+        adopt(index, c);
       }
-      adopt(index, c);
     }
+  }
+
+  void abort_now(int index, Channel& c) {
+    Record record;
+    record.valid = 1;
+    record.status = RS_ABORTED;
+    record.channel = index;
+    record.epoch = c.epoch;
+    record.sequence_number = c.sequence++;
+    record.flags = c.burst_open ? 2 : 0;
+    record.antenna = c.active.antenna;
+    records[index].push_back(record);
+    c.aborted_out = true;
+    if (c.state == TIMING || c.state == TRACK || c.state == FRAME) {
+      c.quiet = quiet_tokens(c.active.rate);
+    } else if (c.state == DRAIN && c.drain_hold) {
+      c.quiet = c.drain_exit - next_token(c);
+      if (c.quiet < 0) {
+        c.quiet = 0;
+      }
+    }
+    adopt(index, c);
   }
 
   void plain_adoption(int index, Channel& c, bool ended, bool due) {
@@ -495,7 +523,7 @@ class Model {
     if (!settings.enable) {
       c.quiet = 0;
     }
-    unlock_now_ = c.waiting ? -1 : index;
+    unlock_now_ = c.waiting.empty() ? index : -1;
     ++adoptions;
   }
 

@@ -2,7 +2,10 @@
 
 #include <cstdio>
 #include <cstring>
+#include <deque>
+#include <functional>
 #include <string>
+#include <vector>
 
 #include "ctx_bench.h"
 
@@ -107,9 +110,9 @@ void Bench::lane_token(const Token& token) {
   }
 
   // Search windows: a result for a window ending now, delivered before it is due
-  if (token.state == SEARCH && !lane.window_waiting && chance(4)) {
+  if (token.state == SEARCH && !lane.window_waiting && chance(window_percent)) {
     Scheduled item;
-    item.fire = now_frame + 1 + static_cast<int64_t>(draw(440));
+    item.fire = now_frame + 1 + static_cast<int64_t>(draw(window_delay));
     item.is_detection = true;
     item.source = SRC_VIT;
     item.detection.channel = token.channel;
@@ -292,6 +295,330 @@ void test_random(Bench& bench, tb::Bench& run) {
               static_cast<unsigned long long>(bench.updates_seen));
 }
 
+// What the channel settings rules alone say of each channel named by a COMMIT: the epoch it is
+// in, or the few it can be in while a plain commit waits for its idle point, and the ABORTED
+// record that each abort owes
+class CommitScore {
+ public:
+  CommitScore(Bench& bench, tb::Bench& run) : bench_(bench), run_(run), channel_(kChannels) {}
+
+  bool enabled(int channel) const { return channel_[channel].enabled; }
+  bool exact(int channel) const { return channel_[channel].candidates.size() == 1; }
+  uint16_t epoch(int channel) const { return channel_[channel].candidates.front(); }
+  bool aborts_owed(int channel) const { return !channel_[channel].owed.empty(); }
+
+  bool quiet() const {
+    for (const Channel& c : channel_) {
+      if (!c.owed.empty()) {
+        return false;
+      }
+    }
+    return true;
+  }
+
+  // Take what the ports showed since the last call: commits first, then tokens and records
+  void update() {
+    for (; commits_ < bench_.commit_log.size(); ++commits_) {
+      take_commit(bench_.commit_log[commits_]);
+    }
+    for (int channel = 0; channel < kChannels; ++channel) {
+      Channel& c = channel_[channel];
+      const auto& tokens = bench_.token_log[channel];
+      for (; c.tokens < tokens.size(); ++c.tokens) {
+        narrow(c, tokens[c.tokens].epoch);
+      }
+      const auto& records = bench_.record_log[channel];
+      for (; c.records < records.size(); ++c.records) {
+        take_record(channel, c, records[c.records]);
+      }
+    }
+  }
+
+  // Every abort gave its record
+  void finish() {
+    for (int channel = 0; channel < kChannels; ++channel) {
+      for (const Owed& owed : channel_[channel].owed) {
+        run_.error("channel %d: the abort of epoch %u (cycle %llu) gave no ABORTED record", channel,
+                   owed.commit_epoch, static_cast<unsigned long long>(owed.cycle));
+      }
+    }
+  }
+
+  uint64_t aborted_checked = 0;
+  uint64_t off_adoptions = 0;
+
+ private:
+  struct Owed {
+    uint16_t commit_epoch;
+    uint64_t cycle;
+    std::vector<uint16_t> ended;
+    bool was_off;
+  };
+
+  struct Channel {
+    bool enabled = false;
+    std::vector<uint16_t> candidates = {0};
+    std::deque<Owed> owed;
+    uint16_t sequence = 0;
+    bool aborted_seen = false;
+    uint16_t last_aborted = 0;
+    size_t tokens = 0;
+    size_t records = 0;
+  };
+
+  static bool older(uint16_t a, uint16_t b) { return static_cast<int16_t>(a - b) < 0; }
+
+  void take_commit(const Bench::CommitSeen& commit) {
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if (!((commit.mask >> channel) & 1)) {
+        continue;
+      }
+      Channel& c = channel_[channel];
+      bool enable = bench_.shadow()[channel].enable != 0;
+      if (commit.abort) {
+        c.owed.push_back(Owed{commit.epoch, commit.cycle, c.candidates, !c.enabled});
+        c.candidates = {commit.epoch};
+        c.enabled = enable;
+      } else if (!c.enabled) {
+        c.candidates = {commit.epoch};
+        c.enabled = enable;
+        ++off_adoptions;
+      } else {
+        if (!enable) {
+          run_.error("stimulus: channel %d got a plain commit to OFF while it was on", channel);
+        }
+        c.candidates.push_back(commit.epoch);
+      }
+    }
+  }
+
+  // A token shows the epoch the channel has adopted, so older candidates are gone
+  void narrow(Channel& c, uint16_t seen) {
+    std::vector<uint16_t> kept;
+    for (uint16_t epoch : c.candidates) {
+      if (!older(epoch, seen)) {
+        kept.push_back(epoch);
+      }
+    }
+    if (!kept.empty()) {
+      c.candidates = kept;
+    }
+  }
+
+  void take_record(int channel, Channel& c, const Record& record) {
+    if (record.discard) {
+      return;
+    }
+    if (record.sequence_number != c.sequence) {
+      run_.error("channel %d: record sequence number %u, expected %u (%s)", channel,
+                 record.sequence_number, c.sequence, record.text().c_str());
+    }
+    c.sequence = static_cast<uint16_t>(record.sequence_number + 1);
+    if (record.status != RS_ABORTED) {
+      return;
+    }
+    ++aborted_checked;
+    if (c.owed.empty()) {
+      run_.error("channel %d: ABORTED record that no abort asked for (%s)", channel,
+                 record.text().c_str());
+      return;
+    }
+    Owed owed = c.owed.front();
+    c.owed.pop_front();
+    bool known = std::find(owed.ended.begin(), owed.ended.end(), record.epoch) != owed.ended.end();
+    if (!known) {
+      std::string list;
+      for (uint16_t epoch : owed.ended) {
+        list += " " + std::to_string(epoch);
+      }
+      run_.error("channel %d: the abort of epoch %u (cycle %llu) wrote epoch %u, but the epoch it "
+                 "ended was one of%s", channel, owed.commit_epoch,
+                 static_cast<unsigned long long>(owed.cycle), record.epoch, list.c_str());
+    }
+    if (c.aborted_seen && !older(c.last_aborted, record.epoch)) {
+      run_.error("channel %d: ABORTED record of epoch %u after one of epoch %u", channel,
+                 record.epoch, c.last_aborted);
+    }
+    if (owed.was_off && (record.flags & 2)) {
+      run_.error("channel %d: ABORTED record of an OFF channel has In progress set", channel);
+    }
+    c.aborted_seen = true;
+    c.last_aborted = record.epoch;
+  }
+
+  Bench& bench_;
+  tb::Bench& run_;
+  std::vector<Channel> channel_;
+  size_t commits_ = 0;
+};
+
+// Settings for a channel that the next commits will name
+Cfg spacing_cfg(Bench& bench, const CommitScore& score, int channel, bool first_plain) {
+  Cfg cfg = random_cfg(bench, 60);
+
+  // A plain commit that a channel takes at its idle point must not switch it off, because the
+  // score could no longer tell when it became OFF
+  if (score.enabled(channel) && first_plain) {
+    cfg.enable = 1;
+  }
+  return cfg;
+}
+
+// Run and score cycle by cycle
+bool spacing_run_until(Bench& bench, CommitScore& score, const std::function<bool()>& done,
+                       uint64_t limit) {
+  return bench.run_until(
+      [&] {
+        score.update();
+        return done();
+      },
+      limit);
+}
+
+// Random groups of COMMITs as tight as the handshake allows, with and without abort, over OFF,
+// searching and bursting channels, with the record port stalled in several ways
+void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool holds) {
+  bench.lane_on = true;
+  bench.window_percent = 40;
+  bench.window_delay = 40;
+  bench.frame_period = 300;
+  bench.slot_min = 1;
+  bench.slot_max = 4;
+  bench.reset(20);
+  CommitScore score(bench, run);
+
+  // Half of the channels are named seldom, so that they reach bursts
+  uint32_t seldom = static_cast<uint32_t>(bench.random()());
+  for (int channel = 0; channel < kChannels; ++channel) {
+    if (bench.chance(70)) {
+      bench.write_shadow(channel, random_cfg(bench, 100));
+    }
+  }
+  bench.commit(0xFFFFFFFFu, false);
+  bench.run_frames(600);
+
+  uint64_t exact_reads = 0;
+  for (int round = 0; round < rounds && run.running(); ++round) {
+    score.update();
+
+    // Masks: narrow over the busy channels, wide now and then
+    bool wide = bench.chance(8);
+    uint32_t base = static_cast<uint32_t>(bench.random()() & bench.random()());
+    if (bench.chance(20)) {
+      base = bench.chance(50) ? 0x0000FFFFu : 0xFFFF0000u;
+    }
+    if (!wide) {
+      base &= ~seldom;
+    }
+    int count = 1 + static_cast<int>(bench.draw(4));
+    std::vector<uint32_t> masks;
+    std::vector<bool> aborts;
+    for (int index = 0; index < count; ++index) {
+      uint32_t mask = base;
+      if (bench.chance(30)) {
+        mask ^= static_cast<uint32_t>(bench.random()() & bench.random()() & bench.random()());
+        if (!wide) {
+          mask &= ~seldom;
+        }
+      }
+      masks.push_back(mask);
+      aborts.push_back(bench.chance(50));
+    }
+
+    // Shadow words of the unlocked channels, then the commits
+    for (int channel = 0; channel < kChannels; ++channel) {
+      int first = -1;
+      for (int index = 0; index < count && first < 0; ++index) {
+        if ((masks[index] >> channel) & 1) {
+          first = index;
+        }
+      }
+      if (first >= 0 && !bench.locked(channel)) {
+        bench.write_shadow(channel, spacing_cfg(bench, score, channel, !aborts[first]));
+      }
+    }
+    int mode = static_cast<int>(bench.draw(holds ? 4 : 3));
+    bench.stall_percent = mode == 0 ? 0 : mode == 1 ? 2 : 40;
+    bench.stall_max = mode == 1 ? 16 : 40;
+    bench.hold_records = mode == 3;
+    uint64_t at = bench.now();
+    for (int index = 0; index < count; ++index) {
+      if (bench.chance(30)) {
+        at += 2 + bench.draw(14);
+      }
+      at += least_gap;
+      bench.commit(masks[index], aborts[index], at);
+    }
+    spacing_run_until(bench, score, [&] { return bench.host_idle(); }, 20000);
+    if (bench.hold_records) {
+      bench.run(bench.draw(400));
+      bench.hold_records = false;
+    }
+
+    // Once the aborts are written, every channel whose epoch is certain shows it
+    bool quiet = spacing_run_until(
+        bench, score, [&] { return bench.host_idle() && score.quiet(); }, 40000);
+    if (!quiet) {
+      run.error("round %d: ABORTED records still owed after 40,000 cycles", round);
+    }
+    bench.run(64);
+    score.update();
+    size_t first_read = bench.status_log.size();
+    std::vector<int> read;
+    std::vector<uint16_t> want;
+    uint32_t named = 0;
+    for (uint32_t mask : masks) {
+      named |= mask;
+    }
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if (((named >> channel) & 1) && score.exact(channel)) {
+        read.push_back(channel);
+        want.push_back(score.epoch(channel));
+        bench.status(channel);
+      }
+    }
+    spacing_run_until(bench, score, [&] { return bench.status_log.size() >= first_read + read.size(); },
+                      20000);
+    for (size_t index = 0; index < read.size() && first_read + index < bench.status_log.size();
+         ++index) {
+      const auto& seen = bench.status_log[first_read + index];
+      ++exact_reads;
+      if (seen.epoch != want[index]) {
+        run.error("round %d: channel %d shows epoch %u, expected %u (state %d)", round,
+                  seen.channel, seen.epoch, want[index], seen.state);
+      }
+    }
+
+    // Let the channels run between rounds
+    bench.stall_percent = 2;
+    bench.stall_max = 16;
+    spacing_run_until(bench, score, [] { return false; },
+                      static_cast<uint64_t>(bench.frame_period) * (5 + bench.draw(40)));
+    if (round % 50 == 0) {
+      run.progress("round %d: %llu commits, %llu ABORTED records checked, %llu status reads",
+                   round, static_cast<unsigned long long>(bench.commit_log.size()),
+                   static_cast<unsigned long long>(score.aborted_checked),
+                   static_cast<unsigned long long>(exact_reads));
+    }
+  }
+  bench.drain();
+  score.update();
+  score.finish();
+
+  Coverage& coverage = bench.coverage();
+  print_coverage(coverage);
+  std::printf("commits %zu, ABORTED records checked %llu, OFF adoptions %llu, exact status reads "
+              "%llu\n", bench.commit_log.size(),
+              static_cast<unsigned long long>(score.aborted_checked),
+              static_cast<unsigned long long>(score.off_adoptions),
+              static_cast<unsigned long long>(exact_reads));
+  require(run, coverage, "commit gap 2", 100);
+  require(run, coverage, "commit gap 3", 5);
+  require(run, coverage, "record ABORTED", 200);
+  require(run, coverage, "aborted in burst", 5);
+  require(run, coverage, "token DRAIN", 20);
+}
+
 }  // namespace
 
 int run_directed(Bench& bench, tb::Bench& run, const std::string& only);
@@ -314,6 +641,10 @@ int main(int argc, char** argv) {
     } else if (test == "directed") {
       const char* only = context->commandArgsPlusMatch("cases=");
       run_directed(bench, run, (only && std::strlen(only) > 7) ? std::string(only + 7) : "");
+    } else if (test == "spacing") {
+      test_spacing(bench, run, static_cast<int>(tb::plusarg(context, "rounds", 300)),
+                   static_cast<int>(tb::plusarg(context, "gap", 0)),
+                   tb::plusarg(context, "hold", 1) != 0);
     } else if (test == "late") {
       run_late(bench, run);
     } else {

@@ -68,3 +68,30 @@ ctx_aided_F       := $(CTX_F)
 ctx_aided_CPP     := $(CTX_CPP)
 ctx_aided_ARGS    := +name=ctx_aided +test=directed +cases=aided +seed=1
 ctx_aided_TIMEOUT := 300
+
+# Two aborts of the OFF channels 0 to 15 from 2 to 24 cycles apart: two ABORTED records on each, with
+# epochs 0 and 1
+TESTS += ctx_spacing_aborts
+ctx_spacing_aborts_TOP     := tb_ctx
+ctx_spacing_aborts_F       := $(CTX_F)
+ctx_spacing_aborts_CPP     := $(CTX_CPP)
+ctx_spacing_aborts_ARGS    := +name=ctx_spacing_aborts +test=directed +cases=spacing_aborts +seed=1
+ctx_spacing_aborts_TIMEOUT := 120
+
+# A plain commit, then an abort, of the OFF channels 16 to 31 from 2 to 24 cycles apart: one ABORTED
+# record on each, with epoch 1
+TESTS += ctx_spacing_commit_abort
+ctx_spacing_commit_abort_TOP     := tb_ctx
+ctx_spacing_commit_abort_F       := $(CTX_F)
+ctx_spacing_commit_abort_CPP     := $(CTX_CPP)
+ctx_spacing_commit_abort_ARGS    := +name=ctx_spacing_commit_abort +test=directed +cases=spacing_commit_abort +seed=1
+ctx_spacing_commit_abort_TIMEOUT := 120
+
+# Groups of COMMITs as close as the handshake allows over OFF, searching and bursting channels,
+# with record stalls: every abort's ABORTED record and every certain epoch in the status
+TESTS += ctx_spacing_random
+ctx_spacing_random_TOP     := tb_ctx
+ctx_spacing_random_F       := $(CTX_F)
+ctx_spacing_random_CPP     := $(CTX_CPP)
+ctx_spacing_random_ARGS    := +name=ctx_spacing_random +test=spacing +seed=1 +rounds=300
+ctx_spacing_random_TIMEOUT := 300
