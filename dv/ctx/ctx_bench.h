@@ -117,6 +117,8 @@ class Bench {
   bool status_on = false;
   int update_stall_percent = 0;
   int window_percent = 4;
+  uint64_t ready_bound = 0;
+  uint64_t ready_low_longest = 0;
   int window_delay = 440;
   uint64_t updates_seen = 0;
 
@@ -216,6 +218,7 @@ class Bench {
     host_ops_.clear();
     commit_allowed_ = false;
     commit_count_ = 0;
+    ready_low_ = 0;
     status_queue_.clear();
     status_pending_ = -1;
     timed_channel_ = -1;
@@ -558,6 +561,14 @@ class Bench {
     commit_allowed_ = top_->commit_ready && !top_->commit_valid;
     commit_ready_seen_ = top_->commit_ready;
 
+    // Cycles with commit_ready low in a row
+    ready_low_ = top_->commit_ready ? 0 : ready_low_ + 1;
+    ready_low_longest = std::max(ready_low_longest, ready_low_);
+    if (ready_bound > 0 && ready_low_ == ready_bound + 1) {
+      run_.error("commit_ready low for more than %llu cycles",
+                 static_cast<unsigned long long>(ready_bound));
+    }
+
     // Shadow unlock, one cycle after the adoption
     int expected_unlock = unlock_expected_;
     model_.end_cycle();
@@ -856,6 +867,7 @@ class Bench {
   int host_now_ = -1;
   bool commit_allowed_ = false;
   bool commit_ready_seen_ = true;
+  uint64_t ready_low_ = 0;
   uint64_t commit_count_ = 0;
   std::vector<Accepted> accepted_;
   int unlock_expected_ = -1;

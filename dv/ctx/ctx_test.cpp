@@ -302,6 +302,11 @@ class CommitScore {
  public:
   CommitScore(Bench& bench, tb::Bench& run) : bench_(bench), run_(run), channel_(kChannels) {}
 
+  // Cycles from a COMMIT to the adoption of an OFF channel and of an aborted one; 0 leaves the
+  // bound unchecked
+  uint64_t off_bound = 0;
+  uint64_t abort_bound = 0;
+
   bool enabled(int channel) const { return channel_[channel].enabled; }
   bool exact(int channel) const { return channel_[channel].candidates.size() == 1; }
   uint16_t epoch(int channel) const { return channel_[channel].candidates.front(); }
@@ -320,6 +325,20 @@ class CommitScore {
   void update() {
     for (; commits_ < bench_.commit_log.size(); ++commits_) {
       take_commit(bench_.commit_log[commits_]);
+    }
+    for (; reads_ < bench_.status_log.size(); ++reads_) {
+      const auto& seen = bench_.status_log[reads_];
+      if (timed_.active && seen.cycle == timed_.request + 2 && seen.channel == timed_.channel) {
+        timed_.active = false;
+        ++timed_checked;
+        if (older(seen.epoch, timed_.epoch)) {
+          run_.error("channel %d: status %llu cycles after the %s of epoch %u (cycle %llu) shows "
+                     "epoch %u", seen.channel,
+                     static_cast<unsigned long long>(timed_.request - timed_.commit_cycle),
+                     timed_.abort ? "abort" : "plain commit to OFF", timed_.epoch,
+                     static_cast<unsigned long long>(timed_.commit_cycle), seen.epoch);
+        }
+      }
     }
     for (int channel = 0; channel < kChannels; ++channel) {
       Channel& c = channel_[channel];
@@ -346,8 +365,31 @@ class CommitScore {
 
   uint64_t aborted_checked = 0;
   uint64_t off_adoptions = 0;
+  uint64_t timed_checked = 0;
 
  private:
+  struct Timed {
+    bool active = false;
+    int channel = 0;
+    uint16_t epoch = 0;
+    bool abort = false;
+    uint64_t commit_cycle = 0;
+    uint64_t request = 0;
+  };
+
+  // Read one channel that the COMMIT names exactly when its bound runs out
+  void time_adoption(const Bench::CommitSeen& commit, const std::vector<int>& eligible) {
+    uint64_t bound = commit.abort ? abort_bound : off_bound;
+    if (bound == 0 || eligible.empty() || timed_.active || bench_.timed_waiting()) {
+      return;
+    }
+    int channel = eligible[bench_.draw_field(eligible.size())];
+    uint64_t request = commit.cycle + bound;
+    if (bench_.status_at(channel, request)) {
+      timed_ = Timed{true, channel, commit.epoch, commit.abort, commit.cycle, request};
+    }
+  }
+
   struct Owed {
     uint16_t commit_epoch;
     uint64_t cycle;
@@ -369,12 +411,18 @@ class CommitScore {
   static bool older(uint16_t a, uint16_t b) { return static_cast<int16_t>(a - b) < 0; }
 
   void take_commit(const Bench::CommitSeen& commit) {
+    std::vector<int> eligible;
     for (int channel = 0; channel < kChannels; ++channel) {
       if (!((commit.mask >> channel) & 1)) {
         continue;
       }
       Channel& c = channel_[channel];
       bool enable = bench_.shadow()[channel].enable != 0;
+
+      // An abort still owed its record can hold the channel behind the record port
+      if (c.owed.empty() && (commit.abort || !c.enabled)) {
+        eligible.push_back(channel);
+      }
       if (commit.abort) {
         c.owed.push_back(Owed{commit.epoch, commit.cycle, c.candidates, !c.enabled});
         c.candidates = {commit.epoch};
@@ -390,6 +438,7 @@ class CommitScore {
         c.candidates.push_back(commit.epoch);
       }
     }
+    time_adoption(commit, eligible);
   }
 
   // A token shows the epoch the channel has adopted, so older candidates are gone
@@ -450,6 +499,8 @@ class CommitScore {
   tb::Bench& run_;
   std::vector<Channel> channel_;
   size_t commits_ = 0;
+  size_t reads_ = 0;
+  Timed timed_;
 };
 
 // Settings for a channel that the next commits will name
@@ -477,7 +528,8 @@ bool spacing_run_until(Bench& bench, CommitScore& score, const std::function<boo
 
 // Random groups of COMMITs as tight as the handshake allows, with and without abort, over OFF,
 // searching and bursting channels, with the record port stalled in several ways
-void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool holds) {
+void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool holds,
+                  uint64_t off_bound, uint64_t abort_bound) {
   bench.lane_on = true;
   bench.window_percent = 40;
   bench.window_delay = 40;
@@ -486,6 +538,8 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
   bench.slot_max = 4;
   bench.reset(20);
   CommitScore score(bench, run);
+  score.off_bound = off_bound;
+  score.abort_bound = abort_bound;
 
   // Half of the channels are named seldom, so that they reach bursts
   uint32_t seldom = static_cast<uint32_t>(bench.random()());
@@ -608,10 +662,22 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
   Coverage& coverage = bench.coverage();
   print_coverage(coverage);
   std::printf("commits %zu, ABORTED records checked %llu, OFF adoptions %llu, exact status reads "
-              "%llu\n", bench.commit_log.size(),
+              "%llu, adoption bounds checked %llu (OFF %llu, abort %llu cycles), longest "
+              "commit_ready low %llu cycles (bound %llu)\n", bench.commit_log.size(),
               static_cast<unsigned long long>(score.aborted_checked),
               static_cast<unsigned long long>(score.off_adoptions),
-              static_cast<unsigned long long>(exact_reads));
+              static_cast<unsigned long long>(exact_reads),
+              static_cast<unsigned long long>(score.timed_checked),
+              static_cast<unsigned long long>(off_bound),
+              static_cast<unsigned long long>(abort_bound),
+              static_cast<unsigned long long>(bench.ready_low_longest),
+              static_cast<unsigned long long>(bench.ready_bound));
+  if (off_bound > 0 || abort_bound > 0) {
+    if (score.timed_checked < 100) {
+      run.error("adoption bound checked on %llu commits, needs 100",
+                static_cast<unsigned long long>(score.timed_checked));
+    }
+  }
   require(run, coverage, "commit gap 2", 100);
   require(run, coverage, "commit gap 3", 5);
   require(run, coverage, "record ABORTED", 200);
@@ -636,6 +702,7 @@ int main(int argc, char** argv) {
   {
     tb::Bench run(context, name.c_str(), watchdog);
     Bench bench(context, run);
+    bench.ready_bound = tb::plusarg(context, "ready_bound", 0);
     if (test == "random") {
       test_random(bench, run);
     } else if (test == "directed") {
@@ -644,7 +711,8 @@ int main(int argc, char** argv) {
     } else if (test == "spacing") {
       test_spacing(bench, run, static_cast<int>(tb::plusarg(context, "rounds", 300)),
                    static_cast<int>(tb::plusarg(context, "gap", 0)),
-                   tb::plusarg(context, "hold", 1) != 0);
+                   tb::plusarg(context, "hold", 1) != 0, tb::plusarg(context, "off_bound", 0),
+                   tb::plusarg(context, "abort_bound", 0));
     } else if (test == "late") {
       run_late(bench, run);
     } else {
