@@ -51,6 +51,20 @@ module wr_ctx_props
   logic      [ EPOCH_W-1:0] burst_epoch    [CHANNELS];
   chan_cfg_t                active         [CHANNELS];
   chan_cfg_t                status_wanted;
+  logic      [         3:0] mailbox_age    [CHANNELS];
+
+  // Cycles since each channel's mailbox was filled
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (!rst_n) begin
+        mailbox_age[channel] <= '0;
+      end else if (commit_valid && commit_mask[channel]) begin
+        mailbox_age[channel] <= 4'd1;
+      end else if (mailbox_valid[channel] && (mailbox_age[channel] != '1)) begin
+        mailbox_age[channel] <= mailbox_age[channel] + 1'b1;
+      end
+    end
+  end
 
   // Settings each channel adopted last, every field taken in one step
   always_ff @(posedge clk) begin
@@ -114,6 +128,16 @@ module wr_ctx_props
           assert (!words[channel].burst_open || (words[channel].epoch == burst_epoch[channel]));
         end
 
+        // A mailbox is taken within 2 + 2 k cycles of its pulse on channel k, and never waits
+        // beside an abort of its channel
+        assert (!mailbox_valid[channel] ||
+                ((mailbox_age[channel] != '0) && (mailbox_age[channel] <= 4'(2 + 2 * channel))));
+        assert (!(mailbox_valid[channel] && words[channel].pending && words[channel].pending_abort));
+        for (int other = 0; other < CHANNELS; other++) begin
+          assert (!(mailbox_valid[channel] && mailbox_valid[other]) ||
+                  (mailbox_age[channel] == mailbox_age[other]));
+        end
+
         // A burst is open in every state inside it
         assert (!((words[channel].state == ST_TIMING) || (words[channel].state == ST_TRACK) ||
                   (words[channel].state == ST_FRAME)) || words[channel].burst_open);
@@ -134,6 +158,9 @@ module wr_ctx_props
 
       // An aborted record carries the epoch it ended
       assert (!held_set || (held_record.epoch == word_old.epoch));
+
+      // No commit is taken into a waiting abort
+      assert (!(absorb && word_old.pending && word_old.pending_abort));
 
       // The active settings, ANTENNA and COMBINE_SPAN among them, are the adopted ones: the word's
       // copies, the settings memory, the status answer, every token and every record's ANTENNA

@@ -123,9 +123,11 @@ module wr_ctx_core
       channel_off[channel] = (words[channel].state == ST_OFF);
       channel_framing[channel] = (words[channel].state == ST_FRAME);
       abort_waiting[channel] = words[channel].pending && words[channel].pending_abort;
-      walk_request[channel] = mailbox_valid[channel] ||
-          (abort_waiting[channel] && !held_valid[channel]);
     end
+
+    // Walk the mailboxes before any abort whose slot has freed, so that no channel's commit waits
+    // for another channel's second walk step
+    walk_request = (|mailbox_valid) ? mailbox_valid : (abort_waiting & ~held_valid);
   end
 
   // Update the control word of the channel in the write stage

@@ -114,8 +114,8 @@ module wr_ctx_core_checker
     adopt_address <= address;
   end
 
-  // Time each waiting commit from its pulse, and each abort from its slot freeing, against one
-  // walk step every other cycle for every channel below it
+  // Time each waiting commit from its pulse, and each waiting abort from the first cycle with its
+  // slot free and no mailbox full, against one walk step every other cycle for every channel below
   always_ff @(posedge clk) begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (!rst_n) begin
@@ -129,7 +129,7 @@ module wr_ctx_core_checker
       end
 
       if (!rst_n || !words[channel].pending || !words[channel].pending_abort ||
-          held_valid[channel]) begin
+          held_valid[channel] || (|mailbox_valid)) begin
         abort_age[channel] <= '0;
       end else if (abort_age[channel] != '1) begin
         abort_age[channel] <= abort_age[channel] + 1'b1;
@@ -293,7 +293,8 @@ module wr_ctx_core_checker
   else $error("%m: abort or commit to an OFF channel taken without adoption");
 
   // Take a commit within 2 + 2 r cycles of its pulse, r being the channels of its mask below, and
-  // apply a waiting abort of channel k within 3 + 2 k cycles of its slot freeing
+  // apply a waiting abort of channel k within 2 + 2 k cycles once its slot is free and the
+  // mailboxes are empty
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_commit
     a_commit_in_time :
     assert property (@(posedge clk) disable iff (!rst_n) checked |-> commit_in_time[channel])
