@@ -35,7 +35,7 @@ The arbiter takes, in this order:
    * - Operation
      - Taken when
    * - Commit walk
-     - A channel has a commit waiting, or an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage. In the cycle after a walk step, any other operation that is waiting goes first.
+     - A channel has a commit waiting, or, once no commit waits, an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage. In the cycle after a walk step, any other operation that is waiting goes first.
    * - Token
      - A frame pass is running, the next channel that is not OFF has been found, the token queue has room for every token already in the pipeline, and, for a channel in FRAME, the record queue has room too.
    * - Detection
@@ -335,13 +335,15 @@ The bounds are:
    * - OFF, or committed with abort, with no other operation waiting
      - t + 3 + r
    * - Committed with abort while its previous ABORTED record is still in its slot
-     - h + 3 + 2 r, where h is the cycle in which the record port takes that record
+     - e + 2 + 2 r, where e is the first cycle in which the slot is free and no mailbox is full
 
-The last case arises only when a channel is aborted again before its previous ABORTED record has left, and h depends on the records ahead of it at the record port and on the port's ``ready``.
+The last case arises only when a channel is aborted again before its previous ABORTED record has left.
+Because the walk serves every mailbox before such an abort, e is at most the later of h + 1 and t + 2 M + 2, where h is the cycle in which the record port takes that record and M is the number of channels in the mask.
+h depends on the records ahead of it at the record port and on the port's ``ready``.
 
 A COMMIT write sees wait states while the walk of the previous COMMIT runs and while an abort waits for its slot.
 If the previous COMMIT named M channels and none of its aborts had to wait, a COMMIT whose access phase directly follows it sees at most 2 M wait states (64 for 32 channels), and M + 1 with no other operation waiting.
-If one of its aborts waits, every COMMIT is held until that channel has adopted, h + 3 + 2 r at the latest.
+If one of its aborts waits, every COMMIT is held until that channel has adopted, e + 2 + 2 r at the latest.
 A COMMIT that comes later sees fewer wait states, and none once the walk has ended.
 The record port frees a slot without any commit, so the wait always ends.
 The assertions ``a_commit_in_time`` and ``a_abort_in_time`` check these bounds in every test of ``make test``.
@@ -451,7 +453,7 @@ For the commit handshake the core checker checks:
    * - ``a_commit_in_time``
      - A mailbox is taken at the latest 2 + 2 r cycles after its ``commit_valid`` pulse, which is t + 3 + 2 r.
    * - ``a_abort_in_time``
-     - An abort of channel k that waited for its slot is adopted at the latest 3 + 2 k cycles after the record port took the slot's record.
+     - An abort of channel k that waited for its slot is adopted at the latest 2 + 2 k cycles after the first cycle in which its slot is free and no mailbox is full.
 
 Cover points ``g_antenna[0]`` to ``g_antenna[3]`` (``c_antenna_adopted``) record an adoption of each ANTENNA code.
 
@@ -505,6 +507,8 @@ Its harness pulses ``commit_valid`` only as ``wr_regs`` does, after a cycle with
      - A channel's control word changes only in a cycle whose write stage serves that channel.
    * - Waiting commit
      - A mailbox changes only for a COMMIT that names the channel or for the write stage taking it.
+   * - Commit walk
+     - A mailbox of channel k is taken at the latest 2 + 2 k cycles after its ``commit_valid`` pulse, full mailboxes were filled by the same pulse, and no mailbox is full, or taken, beside a waiting abort of its channel.
    * - Pending cleared by adoption
      - A pending flag clears only in an adoption whose new epoch is the epoch the flag held.
    * - Epoch by adoption
