@@ -492,7 +492,7 @@ Its harness pulses ``commit_valid`` only as ``wr_regs`` does, after a cycle with
      - Run time
    * - ``prove``
      - k-induction of depth 6 (smtbmc with Yices), unbounded
-     - about 15 s
+     - about 25 s (make formal)
    * - ``cover``
      - a burst's record, an abort inside a burst, an adoption that clears a pending flag and an adoption of combined settings with a non-zero COMBINE_SPAN, within 30 cycles of reset
      - about 5 s
