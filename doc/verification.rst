@@ -508,7 +508,7 @@ The others have make targets of their own and are run before a release and after
      - ``make mutants``
    * - Equivalence proof of M28 (its tests run in CI)
      - outside CI
-     - ``make mutants-equiv MUTANT_PROOFS=M28``: proved in 1,058 s on commit 36371cf, whose ``wr_ctx`` and package are those of this tree
+     - ``make mutants-equiv MUTANT_PROOFS=M28``: proved in 295 s of one core on commit e5fb710, whose ``wr_ctx`` and package are those of this tree
    * - Coverage of the unit tests
      - CI
      - ``make coverage``
