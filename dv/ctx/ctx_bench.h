@@ -117,8 +117,8 @@ class Bench {
   bool status_on = false;
   int update_stall_percent = 0;
   int window_percent = 4;
-  uint64_t ready_bound = 0;
   uint64_t ready_low_longest = 0;
+  uint64_t ready_held_by_slot = 0;
   int window_delay = 440;
   uint64_t updates_seen = 0;
 
@@ -219,6 +219,9 @@ class Bench {
     commit_allowed_ = false;
     commit_count_ = 0;
     ready_low_ = 0;
+    ready_limit_ = 0;
+    blocked_seen_ = false;
+    ready_late_ = false;
     status_queue_.clear();
     status_pending_ = -1;
     timed_channel_ = -1;
@@ -561,12 +564,34 @@ class Bench {
     commit_allowed_ = top_->commit_ready && !top_->commit_valid;
     commit_ready_seen_ = top_->commit_ready;
 
-    // Cycles with commit_ready low in a row
+    // Wait states of a COMMIT write: at most 2 M after a COMMIT of M channels, or until an abort
+    // that waits for its aborted-record slot has adopted, 2 x CHANNELS + 2 cycles after the slot
+    // frees (design of wr_ctx, Commit handshake)
+    if (host_now_ == 0) {
+      ready_limit_ = now() + 2 * static_cast<uint64_t>(__builtin_popcount(host_ops_.front().mask));
+    }
+    if (model_.abort_blocked()) {
+      blocked_last_ = now();
+      blocked_seen_ = true;
+    }
     ready_low_ = top_->commit_ready ? 0 : ready_low_ + 1;
     ready_low_longest = std::max(ready_low_longest, ready_low_);
-    if (ready_bound > 0 && ready_low_ == ready_bound + 1) {
-      run_.error("commit_ready low for more than %llu cycles",
-                 static_cast<unsigned long long>(ready_bound));
+    uint64_t allowed = ready_limit_;
+    if (blocked_seen_) {
+      allowed = std::max(allowed, blocked_last_ + 2 * kChannels + 2);
+    }
+    if (!top_->commit_ready && now() > allowed) {
+      if (!ready_late_) {
+        run_.error("commit_ready low %llu cycles after the last COMMIT's walk may end (cycle %llu)",
+                   static_cast<unsigned long long>(now() - allowed),
+                   static_cast<unsigned long long>(allowed));
+      }
+      ready_late_ = true;
+    } else {
+      ready_late_ = false;
+    }
+    if (!top_->commit_ready && now() > ready_limit_) {
+      ++ready_held_by_slot;
     }
 
     // Shadow unlock, one cycle after the adoption
@@ -868,6 +893,10 @@ class Bench {
   bool commit_allowed_ = false;
   bool commit_ready_seen_ = true;
   uint64_t ready_low_ = 0;
+  uint64_t ready_limit_ = 0;
+  uint64_t blocked_last_ = 0;
+  bool blocked_seen_ = false;
+  bool ready_late_ = false;
   uint64_t commit_count_ = 0;
   std::vector<Accepted> accepted_;
   int unlock_expected_ = -1;

@@ -497,8 +497,19 @@ void collision_aborts(Directed& d) {
   bench.run(200);
   d.check(d.records(channel) == count + 2 && d.last_record(channel).status == RS_ABORTED,
           "the waiting abort was lost");
-  d.check(d.epoch(channel) == bench.epoch_counter() && !bench.model().channel(channel).pending,
-          "last commit not adopted");
+
+  // The plain commit either joined the waiting abort or, held by the commit handshake until the
+  // abort took effect, found a searching channel that adopts at its idle point
+  bool pending = bench.model().channel(channel).pending;
+  d.check((d.epoch(channel) == bench.epoch_counter() && !pending) ||
+              (d.epoch(channel) == static_cast<uint16_t>(bench.epoch_counter() - 1) && pending &&
+               bench.locked(channel)),
+          "last commit neither adopted nor pending: epoch %u, pending %d", d.epoch(channel),
+          pending);
+  if (pending) {
+    bench.commit(1u << channel, true);
+    bench.run(200);
+  }
 }
 
 // Two COMMITs to OFF channels a given number of cycles apart, from reset, with the record port
@@ -513,9 +524,11 @@ uint64_t commit_pair(Directed& d, uint32_t mask, bool first_abort, bool second_a
   bench.commit(mask, second_abort, at + gap);
   bench.run(600);
   bench.drain();
+  size_t reads = bench.status_log.size();
   for (int channel = 0; channel < kChannels; ++channel) {
     bench.status(channel);
   }
+  bench.run_until([&] { return bench.status_log.size() >= reads + kChannels; }, 2000);
   bench.drain();
   bench.stall_percent = 2;
   d.check(bench.commit_log.size() == first + 2, "gap %d: %zu commits went out, expected 2", gap,

@@ -388,6 +388,17 @@ class Model {
     c.changed = false;
   }
 
+  // An abort waits for its channel's aborted-record slot
+  bool abort_blocked() const {
+    for (const Channel& c : channel_) {
+      bool abort = (c.pending && c.pending_abort) || (!c.waiting.empty() && c.waiting.front().abort);
+      if (abort && c.aborted_out) {
+        return true;
+      }
+    }
+    return false;
+  }
+
   // The record port took an aborted record
   void aborted_taken(int index) { channel_[index].aborted_out = false; }
 

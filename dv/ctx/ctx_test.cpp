@@ -302,10 +302,9 @@ class CommitScore {
  public:
   CommitScore(Bench& bench, tb::Bench& run) : bench_(bench), run_(run), channel_(kChannels) {}
 
-  // Cycles from a COMMIT to the adoption of an OFF channel and of an aborted one; 0 leaves the
-  // bound unchecked
-  uint64_t off_bound = 0;
-  uint64_t abort_bound = 0;
+  // Check when OFF and aborted channels adopt
+  bool adoption_bound = true;
+  bool verbose = false;
 
   bool enabled(int channel) const { return channel_[channel].enabled; }
   bool exact(int channel) const { return channel_[channel].candidates.size() == 1; }
@@ -377,14 +376,16 @@ class CommitScore {
     uint64_t request = 0;
   };
 
-  // Read one channel that the COMMIT names exactly when its bound runs out
+  // Read one channel that the COMMIT names exactly when its bound runs out. The write completes
+  // in cycle t, the cycle before commit_valid, and a channel with r channels of the mask below it
+  // has adopted by t + 3 + 2 r (design of wr_ctx, Commit handshake).
   void time_adoption(const Bench::CommitSeen& commit, const std::vector<int>& eligible) {
-    uint64_t bound = commit.abort ? abort_bound : off_bound;
-    if (bound == 0 || eligible.empty() || timed_.active || bench_.timed_waiting()) {
+    if (!adoption_bound || eligible.empty() || timed_.active || bench_.timed_waiting()) {
       return;
     }
     int channel = eligible[bench_.draw_field(eligible.size())];
-    uint64_t request = commit.cycle + bound;
+    uint32_t below = commit.mask & ((1u << channel) - 1u);
+    uint64_t request = commit.cycle - 1 + 3 + 2 * static_cast<uint64_t>(__builtin_popcount(below));
     if (bench_.status_at(channel, request)) {
       timed_ = Timed{true, channel, commit.epoch, commit.abort, commit.cycle, request};
     }
@@ -411,6 +412,10 @@ class CommitScore {
   static bool older(uint16_t a, uint16_t b) { return static_cast<int16_t>(a - b) < 0; }
 
   void take_commit(const Bench::CommitSeen& commit) {
+    if (verbose) {
+      run_.progress("COMMIT epoch %u mask 0x%08x abort %d at cycle %llu", commit.epoch, commit.mask,
+                    commit.abort ? 1 : 0, static_cast<unsigned long long>(commit.cycle));
+    }
     std::vector<int> eligible;
     for (int channel = 0; channel < kChannels; ++channel) {
       if (!((commit.mask >> channel) & 1)) {
@@ -529,7 +534,7 @@ bool spacing_run_until(Bench& bench, CommitScore& score, const std::function<boo
 // Random groups of COMMITs as tight as the handshake allows, with and without abort, over OFF,
 // searching and bursting channels, with the record port stalled in several ways
 void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool holds,
-                  uint64_t off_bound, uint64_t abort_bound) {
+                  bool verbose) {
   bench.lane_on = true;
   bench.window_percent = 40;
   bench.window_delay = 40;
@@ -538,8 +543,7 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
   bench.slot_max = 4;
   bench.reset(20);
   CommitScore score(bench, run);
-  score.off_bound = off_bound;
-  score.abort_bound = abort_bound;
+  score.verbose = verbose;
 
   // Half of the channels are named seldom, so that they reach bursts
   uint32_t seldom = static_cast<uint32_t>(bench.random()());
@@ -603,11 +607,14 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
       at += least_gap;
       bench.commit(masks[index], aborts[index], at);
     }
-    spacing_run_until(bench, score, [&] { return bench.host_idle(); }, 20000);
+    // A held record port also holds every COMMIT behind an abort that waits for its slot, so the
+    // hold ends on its own clock
     if (bench.hold_records) {
-      bench.run(bench.draw(400));
+      uint64_t hold_end = bench.now() + 10 + bench.draw(150);
+      spacing_run_until(bench, score, [&] { return bench.now() >= hold_end; }, 200);
       bench.hold_records = false;
     }
+    spacing_run_until(bench, score, [&] { return bench.host_idle(); }, 20000);
 
     // Once the aborts are written, every channel whose epoch is certain shows it
     bool quiet = spacing_run_until(
@@ -662,21 +669,17 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
   Coverage& coverage = bench.coverage();
   print_coverage(coverage);
   std::printf("commits %zu, ABORTED records checked %llu, OFF adoptions %llu, exact status reads "
-              "%llu, adoption bounds checked %llu (OFF %llu, abort %llu cycles), longest "
-              "commit_ready low %llu cycles (bound %llu)\n", bench.commit_log.size(),
+              "%llu, adoptions read at their bound %llu, longest commit_ready low %llu cycles, "
+              "%llu cycles of it behind an aborted-record slot\n", bench.commit_log.size(),
               static_cast<unsigned long long>(score.aborted_checked),
               static_cast<unsigned long long>(score.off_adoptions),
               static_cast<unsigned long long>(exact_reads),
               static_cast<unsigned long long>(score.timed_checked),
-              static_cast<unsigned long long>(off_bound),
-              static_cast<unsigned long long>(abort_bound),
               static_cast<unsigned long long>(bench.ready_low_longest),
-              static_cast<unsigned long long>(bench.ready_bound));
-  if (off_bound > 0 || abort_bound > 0) {
-    if (score.timed_checked < 100) {
-      run.error("adoption bound checked on %llu commits, needs 100",
-                static_cast<unsigned long long>(score.timed_checked));
-    }
+              static_cast<unsigned long long>(bench.ready_held_by_slot));
+  if (score.timed_checked < 100) {
+    run.error("adoption bound read on %llu commits, needs 100",
+              static_cast<unsigned long long>(score.timed_checked));
   }
   require(run, coverage, "commit gap 2", 100);
   require(run, coverage, "commit gap 3", 5);
@@ -702,7 +705,6 @@ int main(int argc, char** argv) {
   {
     tb::Bench run(context, name.c_str(), watchdog);
     Bench bench(context, run);
-    bench.ready_bound = tb::plusarg(context, "ready_bound", 0);
     if (test == "random") {
       test_random(bench, run);
     } else if (test == "directed") {
@@ -711,8 +713,7 @@ int main(int argc, char** argv) {
     } else if (test == "spacing") {
       test_spacing(bench, run, static_cast<int>(tb::plusarg(context, "rounds", 300)),
                    static_cast<int>(tb::plusarg(context, "gap", 0)),
-                   tb::plusarg(context, "hold", 1) != 0, tb::plusarg(context, "off_bound", 0),
-                   tb::plusarg(context, "abort_bound", 0));
+                   tb::plusarg(context, "hold", 1) != 0, tb::plusarg(context, "verbose", 0) != 0);
     } else if (test == "late") {
       run_late(bench, run);
     } else {
