@@ -217,6 +217,7 @@ class Bench {
     }
     host_ops_.clear();
     commit_allowed_ = false;
+    commit_waited_ = false;
     commit_count_ = 0;
     ready_low_ = 0;
     ready_limit_ = 0;
@@ -552,8 +553,13 @@ class Bench {
       commit_cycle = now();
       commit_log.push_back({now(), op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1)});
       coverage_.add(op.abort ? "abort" : "commit");
+      if (commit_waited_) {
+        coverage_.add("commit as soon as allowed");
+      }
+      commit_waited_ = false;
     } else if (!host_ops_.empty() && host_ops_.front().kind == HostOp::COMMIT &&
                host_ops_.front().release <= now()) {
+      commit_waited_ = true;
       if (!commit_ready_seen_) {
         coverage_.add("commit held by ready");
       }
@@ -892,6 +898,7 @@ class Bench {
   int host_now_ = -1;
   bool commit_allowed_ = false;
   bool commit_ready_seen_ = true;
+  bool commit_waited_ = false;
   uint64_t ready_low_ = 0;
   uint64_t ready_limit_ = 0;
   uint64_t blocked_last_ = 0;

@@ -681,8 +681,8 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
     run.error("adoption bound read on %llu commits, needs 100",
               static_cast<unsigned long long>(score.timed_checked));
   }
-  require(run, coverage, "commit gap 2", 100);
-  require(run, coverage, "commit gap 3", 5);
+  require(run, coverage, "commit as soon as allowed", 200);
+  require(run, coverage, "commit held by ready", 1000);
   require(run, coverage, "record ABORTED", 200);
   require(run, coverage, "aborted in burst", 5);
   require(run, coverage, "token DRAIN", 20);
