@@ -147,6 +147,7 @@ class Bench {
     int state;
     uint16_t epoch;
     Cfg cfg;
+    bool timed;
   };
   std::vector<StatusSeen> status_log;
   uint64_t tokens_seen = 0;
@@ -463,9 +464,11 @@ class Bench {
       status_pending_ = timed_channel_;
       timed_channel_ = -1;
       timed_request_ = now();
+      status_timed_ = true;
     } else if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() &&
                now() >= status_gap_until_ && !timed_near) {
       status_pending_ = status_queue_.front();
+      status_timed_ = false;
       status_queue_.pop_front();
     }
     top_->status_req = status_pending_ >= 0;
@@ -747,7 +750,7 @@ class Bench {
         BitReader reader(words, CFG_W);
         got.get(reader);
         status_log.push_back({now(), status_channel_, static_cast<int>(top_->status_state),
-                              static_cast<uint16_t>(top_->status_epoch), got});
+                              static_cast<uint16_t>(top_->status_epoch), got, status_timed_});
         if (top_->status_state != want.state || top_->status_epoch != want.epoch ||
             top_->status_pending != want.pending || got != want.cfg) {
           run_.error("status of channel %d: state %d epoch %u pending %d rate %d enable %d, expected "
@@ -916,6 +919,7 @@ class Bench {
   std::deque<int> status_queue_;
   int status_pending_ = -1;
   int timed_channel_ = -1;
+  bool status_timed_ = false;
   uint64_t timed_cycle_ = 0;
   uint64_t timed_request_ = 0;
   uint64_t status_gap_until_ = 0;

@@ -4,6 +4,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -625,29 +626,42 @@ void test_spacing(Bench& bench, tb::Bench& run, int rounds, int least_gap, bool 
     bench.run(64);
     score.update();
     size_t first_read = bench.status_log.size();
-    std::vector<int> read;
-    std::vector<uint16_t> want;
+    std::map<int, uint16_t> want;
     uint32_t named = 0;
     for (uint32_t mask : masks) {
       named |= mask;
     }
     for (int channel = 0; channel < kChannels; ++channel) {
       if (((named >> channel) & 1) && score.exact(channel)) {
-        read.push_back(channel);
-        want.push_back(score.epoch(channel));
+        want[channel] = score.epoch(channel);
         bench.status(channel);
       }
     }
-    spacing_run_until(bench, score, [&] { return bench.status_log.size() >= first_read + read.size(); },
-                      20000);
-    for (size_t index = 0; index < read.size() && first_read + index < bench.status_log.size();
-         ++index) {
-      const auto& seen = bench.status_log[first_read + index];
-      ++exact_reads;
-      if (seen.epoch != want[index]) {
-        run.error("round %d: channel %d shows epoch %u, expected %u (state %d)", round,
-                  seen.channel, seen.epoch, want[index], seen.state);
-      }
+
+    // Pair the answers by channel, because a timed read can come between them
+    size_t answered = 0;
+    size_t scanned = first_read;
+    spacing_run_until(
+        bench, score,
+        [&] {
+          for (; scanned < bench.status_log.size(); ++scanned) {
+            const auto& seen = bench.status_log[scanned];
+            auto found = want.find(seen.channel);
+            if (seen.timed || found == want.end()) {
+              continue;
+            }
+            ++answered;
+            ++exact_reads;
+            if (seen.epoch != found->second) {
+              run.error("round %d: channel %d shows epoch %u, expected %u (state %d)", round,
+                        seen.channel, seen.epoch, found->second, seen.state);
+            }
+          }
+          return answered >= want.size();
+        },
+        20000);
+    if (answered < want.size()) {
+      run.error("round %d: %zu of %zu status reads answered", round, answered, want.size());
     }
 
     // Let the channels run between rounds
