@@ -117,8 +117,8 @@ class Bench {
   bool status_on = false;
   int update_stall_percent = 0;
   int window_percent = 4;
-  uint64_t ready_bound = 0;
   uint64_t ready_low_longest = 0;
+  uint64_t ready_held_by_slot = 0;
   int window_delay = 440;
   uint64_t updates_seen = 0;
 
@@ -147,6 +147,7 @@ class Bench {
     int state;
     uint16_t epoch;
     Cfg cfg;
+    bool timed;
   };
   std::vector<StatusSeen> status_log;
   uint64_t tokens_seen = 0;
@@ -217,8 +218,12 @@ class Bench {
     }
     host_ops_.clear();
     commit_allowed_ = false;
+    commit_waited_ = false;
     commit_count_ = 0;
     ready_low_ = 0;
+    ready_limit_ = 0;
+    blocked_seen_ = false;
+    ready_late_ = false;
     status_queue_.clear();
     status_pending_ = -1;
     timed_channel_ = -1;
@@ -459,9 +464,11 @@ class Bench {
       status_pending_ = timed_channel_;
       timed_channel_ = -1;
       timed_request_ = now();
+      status_timed_ = true;
     } else if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() &&
                now() >= status_gap_until_ && !timed_near) {
       status_pending_ = status_queue_.front();
+      status_timed_ = false;
       status_queue_.pop_front();
     }
     top_->status_req = status_pending_ >= 0;
@@ -549,8 +556,13 @@ class Bench {
       commit_cycle = now();
       commit_log.push_back({now(), op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1)});
       coverage_.add(op.abort ? "abort" : "commit");
+      if (commit_waited_) {
+        coverage_.add("commit as soon as allowed");
+      }
+      commit_waited_ = false;
     } else if (!host_ops_.empty() && host_ops_.front().kind == HostOp::COMMIT &&
                host_ops_.front().release <= now()) {
+      commit_waited_ = true;
       if (!commit_ready_seen_) {
         coverage_.add("commit held by ready");
       }
@@ -561,12 +573,34 @@ class Bench {
     commit_allowed_ = top_->commit_ready && !top_->commit_valid;
     commit_ready_seen_ = top_->commit_ready;
 
-    // Cycles with commit_ready low in a row
+    // Wait states of a COMMIT write: at most 2 M after a COMMIT of M channels, or until an abort
+    // that waits for its aborted-record slot has adopted, 2 x CHANNELS + 2 cycles after the slot
+    // frees (design of wr_ctx, Commit handshake)
+    if (host_now_ == 0) {
+      ready_limit_ = now() + 2 * static_cast<uint64_t>(__builtin_popcount(host_ops_.front().mask));
+    }
+    if (model_.abort_blocked()) {
+      blocked_last_ = now();
+      blocked_seen_ = true;
+    }
     ready_low_ = top_->commit_ready ? 0 : ready_low_ + 1;
     ready_low_longest = std::max(ready_low_longest, ready_low_);
-    if (ready_bound > 0 && ready_low_ == ready_bound + 1) {
-      run_.error("commit_ready low for more than %llu cycles",
-                 static_cast<unsigned long long>(ready_bound));
+    uint64_t allowed = ready_limit_;
+    if (blocked_seen_) {
+      allowed = std::max(allowed, blocked_last_ + 2 * kChannels + 2);
+    }
+    if (!top_->commit_ready && now() > allowed) {
+      if (!ready_late_) {
+        run_.error("commit_ready low %llu cycles after the last COMMIT's walk may end (cycle %llu)",
+                   static_cast<unsigned long long>(now() - allowed),
+                   static_cast<unsigned long long>(allowed));
+      }
+      ready_late_ = true;
+    } else {
+      ready_late_ = false;
+    }
+    if (!top_->commit_ready && now() > ready_limit_) {
+      ++ready_held_by_slot;
     }
 
     // Shadow unlock, one cycle after the adoption
@@ -716,7 +750,7 @@ class Bench {
         BitReader reader(words, CFG_W);
         got.get(reader);
         status_log.push_back({now(), status_channel_, static_cast<int>(top_->status_state),
-                              static_cast<uint16_t>(top_->status_epoch), got});
+                              static_cast<uint16_t>(top_->status_epoch), got, status_timed_});
         if (top_->status_state != want.state || top_->status_epoch != want.epoch ||
             top_->status_pending != want.pending || got != want.cfg) {
           run_.error("status of channel %d: state %d epoch %u pending %d rate %d enable %d, expected "
@@ -867,7 +901,12 @@ class Bench {
   int host_now_ = -1;
   bool commit_allowed_ = false;
   bool commit_ready_seen_ = true;
+  bool commit_waited_ = false;
   uint64_t ready_low_ = 0;
+  uint64_t ready_limit_ = 0;
+  uint64_t blocked_last_ = 0;
+  bool blocked_seen_ = false;
+  bool ready_late_ = false;
   uint64_t commit_count_ = 0;
   std::vector<Accepted> accepted_;
   int unlock_expected_ = -1;
@@ -880,6 +919,7 @@ class Bench {
   std::deque<int> status_queue_;
   int status_pending_ = -1;
   int timed_channel_ = -1;
+  bool status_timed_ = false;
   uint64_t timed_cycle_ = 0;
   uint64_t timed_request_ = 0;
   uint64_t status_gap_until_ = 0;
