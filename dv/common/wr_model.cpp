@@ -239,11 +239,15 @@ bool register_is_status(uint16_t address) {
   return address >= WR_CHAN_STATUS(0) && address < WR_CHAN_STATUS(WR_NUM_CHANNELS);
 }
 
-// The status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE take up to six
+// The status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE take up to six.
+// A COMMIT write is held until the channel control takes it. The specification gives that wait no
+// bound, so kCommitWaitLimit only stops a COMMIT that never completes.
 uint64_t register_wait_limit(uint16_t address, bool write) {
-  if (register_is_status(address)) return 6;
-  if (!write && address == WR_NODE_FREQ) return 6;
-  if (write && (address == WR_NODE_LOAD || address == WR_NODE_WRITE)) return 6;
+  const auto word = static_cast<uint16_t>(address & ~3u);
+  if (register_is_status(word)) return 6;
+  if (!write && word == WR_NODE_FREQ) return 6;
+  if (write && (word == WR_NODE_LOAD || word == WR_NODE_WRITE)) return 6;
+  if (write && word == WR_COMMIT) return kCommitWaitLimit;
   return 0;
 }
 
@@ -406,13 +410,14 @@ bool Scoreboard::quiet_between(int channel, double from, double to) const {
 
 // A burst is surely being received only if nothing else touched its channel from
 // a search window before it up to the action. A commit to a channel that was off
-// adopts at once, so it only has to come before the burst.
+// adopts at once, so it only has to come before the burst. Actions are in the order
+// they were made, and those made before this one in the same sample count too.
 bool Scoreboard::alone(int channel, const ChannelAction& action, const ExpectedBurst& burst) const {
   const double window = std::max(0.12, window_points(burst.spec.rate) / 4000.0);
   for (const ChannelAction& other : actions_[channel]) {
-    if (&other == &action) continue;
+    if (&other == &action) break;
     const double from = burst.spec.start - (other.was_off ? 0.0 : window);
-    if (other.time > from && other.time < action.time) return false;
+    if (other.time > from && other.time <= action.time) return false;
   }
   return true;
 }
@@ -781,22 +786,30 @@ void Scoreboard::observe(const Record& record, double now) {
 
         // The aborted record carries the epoch that the abort ended. It is known when
         // the action before it was an abort, which adopts at once, or a commit that had
-        // time to adopt with no burst that could have held it back
+        // time to adopt with no burst that could have held it back. Actions are taken in
+        // the order they were made, because COMMIT writes a few cycles apart share one
+        // sample time.
         const ChannelAction* first = nullptr;
         const ChannelAction* previous = nullptr;
+        bool stayed_off = true;
         for (const ChannelAction& other : actions_[channel]) {
-          if (&other == &action || other.stage != action.stage || other.time >= action.time) continue;
+          if (&other == &action) break;
+          if (other.stage != action.stage) continue;
           if (!first) first = &other;
           previous = &other;
+          stayed_off = stayed_off && (&other != first || other.was_off) && !other.settings.enable;
         }
+
+        // A channel that every action so far left OFF has adopted each of them at once
+        const bool at_once = previous && (previous->abort || stayed_off);
         bool settled = true;
-        if (previous && !previous->abort && !(previous == first && previous->was_off)) {
+        if (previous && !at_once && !(previous == first && previous->was_off)) {
           // Whether a channel was off is only known for its first commit
           if (previous->was_off || action.time - previous->time < 2.0 * kAdoptSeconds) settled = false;
           for (const ExpectedBurst& burst : bursts_[channel])
             if (burst.spec.start - 0.12 < action.time && burst.end + 0.01 > previous->time) settled = false;
         }
-        const uint16_t before = epoch_at(channel, action.time - 1.0e-6);
+        const uint16_t before = at_once ? previous->epoch : epoch_at(channel, action.time - 1.0e-6);
         if (settled && record.epoch() != before)
           fail(format("aborted record epoch %u, expected %u", record.epoch(), before));
 
@@ -811,6 +824,10 @@ void Scoreboard::observe(const Record& record, double now) {
           if (action.time > burst.spec.start - 0.02 && action.time < burst.end + 0.02) near = true;
         }
         if (inside && !record.in_progress()) fail("abort inside a burst without the in-progress flag");
+
+        // An abort in the sample of the abort before it finds the channel searching afresh
+        if (previous && previous->abort && previous->time == action.time && record.in_progress())
+          fail("abort right after another abort with the in-progress flag");
         if (!near && record.in_progress()) fail("abort outside any burst with the in-progress flag");
         return;
       }
