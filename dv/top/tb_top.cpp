@@ -194,15 +194,19 @@ class Env {
   // Host actions
   void commit(const std::vector<int>& channels, bool abort, const SettingsChange& change);
   void commit_watch(const std::vector<int>& channels, const SettingsChange& change);
+  void commit_series(const std::vector<int>& channels, const std::vector<bool>& aborts);
   void abort_in_drain(int channel);
   void mid_reset(uint64_t cycles, bool busy, const std::vector<int>& aborts);
   bool writes_in_flight() const;
   void check_reset_values(const char* when);
   void pulse_pps(bool load, uint64_t value);
+  void pps_across_reset(uint64_t cycles);
   void move_ring(int ring, uint64_t base, int size);
   void complete_move(int ring);
   void axi_error(int ring, bool start, uint8_t response);
   void register_test();
+  void byte_offset_test();
+  void byte_offset_node_test(int offset);
 
   // Node memory
   void learn(const wr::Record& record, uint64_t slot);
@@ -323,6 +327,8 @@ class Env {
 
   double end_time_ = 0.1;
   bool registers_ = false;
+  bool byte_offsets_ = false;
+  bool pps_hold_ = false;
   bool missed_allowed_ = false;
   std::vector<Event> events_;
   size_t next_event_ = 0;
@@ -561,7 +567,7 @@ wr::ApbResult Env::apb(bool write, uint16_t address, uint32_t data, uint8_t stro
   wr::ApbResult result;
   bool done = false;
   apb_.push({write, address, data, strobes, &result, &done});
-  const uint64_t limit = cycle_ + 64;
+  const uint64_t limit = cycle_ + 64 + wr::register_wait_limit(address, write);
   while (!done && bench_.running()) {
     tick();
     if (cycle_ > limit) {
@@ -593,7 +599,7 @@ void Env::write(uint16_t address, uint32_t data) {
 
 void Env::hold_reset(uint64_t cycles) {
   reset_level_ = 0;
-  pps_level_ = 0;
+  if (!pps_hold_) pps_level_ = 0;
   apb_.reset();
   memory_.reset();
   for (uint64_t i = 0; i < cycles && bench_.running(); ++i) {
@@ -656,17 +662,21 @@ void Env::release_reset(bool first) {
 
 void Env::apply_ring(int ring) {
   HostRing& host = rings_[ring];
-  write(ring_register(ring, WR_RING_BASE_LO), static_cast<uint32_t>(host.next.base));
-  write(ring_register(ring, WR_RING_BASE_HI), static_cast<uint32_t>(host.next.base >> 32));
-  write(ring_register(ring, WR_RING_SIZE), static_cast<uint32_t>(host.next.size));
-  write(ring_register(ring, WR_RING_COALESCE_COUNT), static_cast<uint32_t>(host.coalesce_count));
-  write(ring_register(ring, WR_RING_COALESCE_TIMEOUT), host.coalesce_timeout);
-  write(ring_register(ring, WR_RING_APPLY), 1);
+
+  // Address the ring's registers at a byte offset of its own when the case asks for it
+  const auto offset = static_cast<uint16_t>(byte_offsets_ ? 1 + ring % 3 : 0);
+  auto at = [ring, offset](uint16_t address) { return static_cast<uint16_t>(ring_register(ring, address) + offset); };
+  write(at(WR_RING_BASE_LO), static_cast<uint32_t>(host.next.base));
+  write(at(WR_RING_BASE_HI), static_cast<uint32_t>(host.next.base >> 32));
+  write(at(WR_RING_SIZE), static_cast<uint32_t>(host.next.size));
+  write(at(WR_RING_COALESCE_COUNT), static_cast<uint32_t>(host.coalesce_count));
+  write(at(WR_RING_COALESCE_TIMEOUT), host.coalesce_timeout);
+  write(at(WR_RING_APPLY), 1);
   for (int poll = 0; poll < 50 && bench_.running(); ++poll) {
-    if ((read(ring_register(ring, WR_RING_APPLY)) & 1u) == 0) break;
+    if ((read(at(WR_RING_APPLY)) & 1u) == 0) break;
     if (poll == 49) fail("ring %d: first APPLY never completed", ring);
   }
-  const uint32_t status = read(ring_register(ring, WR_RING_STATUS));
+  const uint32_t status = read(at(WR_RING_STATUS));
   if ((status & WR_RING_STATUS_APPLIED) == 0) fail("ring %d: STATUS not applied after APPLY", ring);
   host.current = host.next;
   host.current.valid = true;
@@ -758,6 +768,82 @@ void Env::commit(const std::vector<int>& channels, bool abort, const SettingsCha
   }
   const uint32_t epoch = read(WR_EPOCH) & 0xFFFF;
   if (epoch != epoch_) fail("EPOCH reads %u after a commit, expected %u", epoch, epoch_);
+}
+
+// COMMIT writes back to back under one COMMIT_MASK. Each setup phase follows the previous
+// access at once, so writes without wait states complete two cycles apart.
+const char* state_name(uint32_t state);
+
+void Env::commit_series(const std::vector<int>& channels, const std::vector<bool>& aborts) {
+  uint32_t mask = 0;
+  std::string states;
+  for (int channel : channels) {
+    mask |= 1u << channel;
+    const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+    states += format(" %d:%s", channel, state_name(state));
+  }
+  bench_.progress("states before the series:%s", states.c_str());
+  write(WR_COMMIT_MASK, mask);
+
+  // Queue every write before the first setup phase
+  const size_t count = aborts.size();
+  std::vector<wr::ApbResult> results(count);
+  std::unique_ptr<bool[]> done(new bool[count]());
+  for (size_t n = 0; n < count; ++n)
+    apb_.push({true, static_cast<uint16_t>(WR_COMMIT), aborts[n] ? WR_COMMIT_ABORT : 0u, 0xF, &results[n], &done[n]});
+  const double time = air();
+  const uint64_t limit = cycle_ + count * (wr::register_wait_limit(WR_COMMIT, true) + 2) + 64;
+  while (!done[count - 1] && bench_.running()) {
+    tick();
+    if (cycle_ > limit) {
+      fail("COMMIT writes of the series got no PREADY by cycle %" PRIu64, limit);
+      apb_.reset();
+      return;
+    }
+  }
+
+  // Check each write and its spacing
+  std::string spacing;
+  for (size_t n = 0; n < count; ++n) {
+    const wr::ApbResult& result = results[n];
+    if (result.error) fail("COMMIT write %zu of the series returned PSLVERR", n + 1);
+    if (result.wait_states > 0) cover("commit_wait_states");
+    if (result.wait_states > wr::register_wait_limit(WR_COMMIT, true))
+      fail("COMMIT write %zu took %" PRIu64 " wait states, at most %" PRIu64 " allowed", n + 1, result.wait_states,
+           wr::register_wait_limit(WR_COMMIT, true));
+    if (n > 0) {
+      const uint64_t gap = result.done_cycle - results[n - 1].done_cycle;
+      if (gap != 2 + result.wait_states)
+        fail("COMMIT write %zu completed %" PRIu64 " cycles after the one before, with %" PRIu64 " wait states",
+             n + 1, gap, result.wait_states);
+      spacing += format("%s+%" PRIu64, spacing.empty() ? "" : ", ", gap);
+    }
+  }
+
+  // Every write makes its own epoch, in order
+  for (size_t n = 0; n < count; ++n) {
+    ++epoch_;
+    cover(aborts[n] ? "commit_abort" : "commit");
+    for (int channel : channels) {
+      scoreboard_.commit(channel, time, epoch_, aborts[n], !active_enable_[channel], settings_[channel].antenna,
+                         &settings_[channel]);
+      active_enable_[channel] = settings_[channel].enable;
+    }
+  }
+  cover("commit_series");
+  bench_.progress("%zu COMMIT writes to channels 0x%08x at %.6f s, completed %s cycles apart, epoch %u", count, mask,
+                  time, spacing.c_str(), epoch_);
+  const uint32_t epoch = read(WR_EPOCH) & 0xFFFF;
+  if (epoch != epoch_) fail("EPOCH reads %u after the series, expected %u", epoch, epoch_);
+
+  // An OFF channel and an aborted one have adopted the last epoch within 2 us
+  idle(static_cast<uint64_t>(2.0e-6 * wr::kClockHz));
+  for (int channel : channels) {
+    if (!aborts.back() && active_enable_[channel]) continue;
+    const uint32_t state = read(status_register(channel, WR_CHAN_STATE));
+    if ((state & WR_STATE_PENDING) || (state >> WR_STATE_EPOCH_SHIFT) != epoch_)
+      fail("channel %d: STATE 0x%08x 2 us after the series, expected epoch %u adopted", channel, state, epoch_);
+  }
 }
 
 // Commit to idle channels and time the adoption through the status block
@@ -1205,6 +1291,44 @@ void Env::pulse_pps(bool load, uint64_t value) {
                   capture, now);
 }
 
+// A reset while pps is high gives no PPS event, and the next rise after it is captured
+void Env::pps_across_reset(uint64_t cycles) {
+  host_service();
+
+  // Raise pps and clear its event
+  pps_level_ = 1;
+  pps_until_ = UINT64_MAX;
+  const double rise = timebase_.value(cycle_ + 3);
+  idle(16);
+  const uint64_t capture = read(WR_PPS_CAPTURE_LO) | (static_cast<uint64_t>(read(WR_PPS_CAPTURE_HI)) << 32);
+  if (std::fabs(static_cast<double>(capture) - rise) > 6.0 * timebase_.step())
+    fail("PPS_CAPTURE 0x%016" PRIx64 " before the reset, expected about %.0f", capture, rise);
+  if ((read(WR_IRQ_STATUS) & WR_IRQ_PPS) == 0) fail("PPS bit of IRQ_STATUS not set by the rise before the reset");
+  write(WR_IRQ_STATUS, WR_IRQ_PPS);
+  if (read(WR_IRQ_STATUS) & WR_IRQ_PPS) fail("PPS bit of IRQ_STATUS still set after its clear");
+
+  // Reset with pps held high; the ID read of the first cycle after it is checked on release
+  bench_.progress("reset for %" PRIu64 " cycles with pps high at %.6f s", cycles, air());
+  pps_hold_ = true;
+  mid_reset(cycles, false, {});
+  pps_hold_ = false;
+  cover("pps_high_across_reset");
+
+  // No event while pps stays high
+  idle(2000);
+  const uint32_t status = read(WR_IRQ_STATUS);
+  const uint64_t held = read(WR_PPS_CAPTURE_LO) | (static_cast<uint64_t>(read(WR_PPS_CAPTURE_HI)) << 32);
+  if (status & WR_IRQ_PPS) fail("PPS bit of IRQ_STATUS set after a reset with pps held high (IRQ_STATUS 0x%08x)", status);
+  if (held != 0) fail("PPS_CAPTURE 0x%016" PRIx64 " after a reset with pps held high, expected 0", held);
+  bench_.progress("pps still high after the reset and the configuration: IRQ_STATUS 0x%08x, PPS_CAPTURE %" PRIu64,
+                  status, held);
+
+  // The next rise is captured
+  pps_level_ = 0;
+  idle(16);
+  pulse_pps(false, 0);
+}
+
 void Env::move_ring(int ring, uint64_t base, int size) {
   HostRing& host = rings_[ring];
   host.next = {true, base, size};
@@ -1577,6 +1701,157 @@ void Env::register_test() {
   disable.fields["enable"] = 0;
   commit_watch({3}, disable);
   bench_.progress("register test done");
+}
+
+
+// Every register acts on its word at byte offsets 1 to 3 of paddr
+void Env::byte_offset_test() {
+  bench_.progress("byte offset test");
+  const std::vector<wr::RegisterSpec> map = wr::register_map();
+  wr::Rng rng(91);
+  size_t accesses = 0;
+  auto access = [this, &accesses](bool write, uint16_t address, uint32_t data = 0) {
+    ++accesses;
+    const wr::ApbResult result = apb(write, address, data);
+    if (result.error) fail("%s of 0x%04x returned PSLVERR", write ? "write" : "read", address);
+    return result.data;
+  };
+  auto volatile_register = [](uint16_t address) {
+    return address == WR_POWER || address == WR_GAIN || address == wr::kRegPowerB || address == wr::kRegGainB;
+  };
+
+  for (const wr::RegisterSpec& spec : map) {
+    if (!bench_.running()) return;
+    for (uint16_t offset = 1; offset < 4; ++offset) {
+      const auto address = static_cast<uint16_t>(spec.address + offset);
+      switch (spec.access) {
+        // Reads agree with the word's, and writes change nothing
+        case wr::Access::kRo:
+        case wr::Access::kLive:
+        case wr::Access::kWindow: {
+          const uint32_t before = read(spec.address);
+          const uint32_t value = access(false, address);
+          const uint32_t after = read(spec.address);
+          const bool live = spec.access == wr::Access::kLive || volatile_register(spec.address);
+          if (value != before && value != after && !(live && value >= before && value <= after))
+            fail("%s at 0x%04x reads 0x%08x, the word reads 0x%08x then 0x%08x", spec.name.c_str(), address, value,
+                 before, after);
+          if (spec.access != wr::Access::kRo) break;
+          access(true, address, ~before);
+          const uint32_t kept = read(spec.address);
+          if (!volatile_register(spec.address) && kept != before)
+            fail("%s changed from 0x%08x to 0x%08x by a write at 0x%04x", spec.name.c_str(), before, kept, address);
+          break;
+        }
+
+        // Written at the offset, read back at the word and at the offset
+        case wr::Access::kRw: {
+          uint32_t value = static_cast<uint32_t>(rng.next()) & spec.fields;
+          if (spec.address == WR_TB_STEP_NS) value = 20 + offset;
+          if (spec.address == WR_TB_CTRL) value = WR_TB_CTRL_ARM;
+          access(true, address, value);
+          if (spec.address == WR_TB_STEP_NS) timebase_.set_step(cycle_, value, WR_TB_STEP_FRAC_RESET);
+          if (spec.address == WR_TB_STEP_FRAC) timebase_.set_step(cycle_, WR_TB_STEP_NS_RESET, value);
+          const uint32_t stored = wr::register_stored(spec.address, value);
+          const uint32_t word = read(spec.address);
+          const uint32_t back = access(false, address);
+          if (word != stored || back != stored)
+            fail("%s: wrote 0x%08x at 0x%04x, read 0x%08x at the word and 0x%08x at 0x%04x, expected 0x%08x",
+                 spec.name.c_str(), value, address, word, back, address, stored);
+          access(true, address, spec.reset);
+          if (spec.address == WR_TB_STEP_NS || spec.address == WR_TB_STEP_FRAC)
+            timebase_.set_step(cycle_, WR_TB_STEP_NS_RESET, WR_TB_STEP_FRAC_RESET);
+          if (read(spec.address) != (spec.reset & spec.fields))
+            fail("%s: not restored by a write at 0x%04x", spec.name.c_str(), address);
+          break;
+        }
+
+        // A PPS rise sets the bit that a write at the offset clears
+        case wr::Access::kW1c: {
+          pps_level_ = 1;
+          pps_until_ = cycle_ + 16;
+          idle(24);
+          const uint32_t set = access(false, address);
+          if ((set & WR_IRQ_PPS) == 0) fail("IRQ_STATUS at 0x%04x reads 0x%08x after a PPS rise", address, set);
+          access(true, address, WR_IRQ_PPS);
+          const uint32_t cleared = read(spec.address);
+          if (cleared & WR_IRQ_PPS) fail("IRQ_STATUS reads 0x%08x after a clear at 0x%04x", cleared, address);
+          break;
+        }
+
+        // An empty COMMIT at the offset counts the epoch
+        case wr::Access::kWo:
+          if (spec.address == WR_COMMIT) {
+            access(true, static_cast<uint16_t>(WR_COMMIT_MASK + offset), 0);
+            const uint32_t epoch = read(WR_EPOCH);
+            access(true, address, 0);
+            ++epoch_;
+            if (read(WR_EPOCH) != ((epoch + 1) & 0xFFFF))
+              fail("COMMIT at 0x%04x left EPOCH at 0x%08x", address, read(WR_EPOCH));
+          } else if (spec.address != WR_NODE_LOAD && spec.address != WR_NODE_WRITE) {
+            access(true, address, 0);
+          }
+          if (access(false, address) != 0) fail("%s at 0x%04x does not read as 0", spec.name.c_str(), address);
+          break;
+
+        // The ring's APPLY is written at an offset when the ring is configured
+        case wr::Access::kApply:
+          if (access(false, address) != 0) fail("%s at 0x%04x reads as set before any APPLY", spec.name.c_str(), address);
+          break;
+      }
+    }
+  }
+  for (int offset = 1; offset < 4; ++offset) byte_offset_node_test(offset);
+  cover("byte_offsets");
+  bench_.progress("byte offset test done: %zu accesses at offsets 1 to 3", accesses);
+}
+
+// NODE_WRITE, the window and NODE_LOAD with every access at one byte offset
+void Env::byte_offset_node_test(int offset) {
+  const auto at = [offset](uint32_t address) { return static_cast<uint16_t>(address + static_cast<uint32_t>(offset)); };
+  const int node = 40 + offset;
+  const int channel = 4 + offset;
+  wr::NodeValue value;
+  value.valid = true;
+  value.frequency = 0x00012340u + static_cast<uint32_t>(offset);
+  value.time = 0x000100u * static_cast<uint32_t>(offset);
+
+  // Store the holding registers into the entry
+  write(at(WR_NODE_FREQ), value.frequency);
+  write(at(WR_NODE_TIME), WR_NODE_TIME_VALID | value.time);
+  write(at(WR_NODE_WRITE), static_cast<uint32_t>(node));
+  value.source = format("NODE_WRITE at offset %d", offset);
+  nodes_.write(clock_time(), node, value);
+
+  // Read it back through the window
+  write(at(WR_NODE_INDEX), static_cast<uint32_t>(node));
+  const uint32_t frequency = read(at(WR_NODE_FREQ));
+  const uint32_t time = read(at(WR_NODE_TIME));
+  const uint32_t wanted_time = WR_NODE_TIME_VALID | WR_NODE_TIME_FRESH | value.time;
+  if (frequency != value.frequency || time != wanted_time)
+    fail("node %d at offset %d: NODE_FREQ 0x%08x and NODE_TIME 0x%08x, expected 0x%08x and 0x%08x", node, offset,
+         frequency, time, value.frequency, wanted_time);
+
+  // Load it into an OFF channel's shadow, then restore the shadow
+  write(at(WR_NODE_LOAD), (static_cast<uint32_t>(node) << WR_NODE_LOAD_NODE_SHIFT) |
+                              (static_cast<uint32_t>(channel) << WR_NODE_LOAD_CHANNEL_SHIFT));
+  const uint32_t status = read(at(WR_NODE_STATUS));
+  const uint32_t loaded = read(shadow_register(channel, WR_CHAN_AID_FREQ));
+  const uint32_t aid = read(shadow_register(channel, WR_CHAN_AID));
+  if (status != (WR_NODE_STATUS_VALID | WR_NODE_STATUS_FRESH) || loaded != value.frequency ||
+      (aid & WR_AID_ENABLE) == 0)
+    fail("NODE_LOAD of node %d to channel %d at offset %d: NODE_STATUS 0x%x, AID 0x%08x, AID_FREQ 0x%08x", node,
+         channel, offset, status, aid, loaded);
+  write(shadow_register(channel, WR_CHAN_AID), WR_AID_RESET);
+  write(shadow_register(channel, WR_CHAN_AID_FREQ), WR_AID_FREQ_RESET);
+
+  // Clear the memory with NODE_CTRL at the offset
+  write(at(WR_NODE_CTRL), WR_NODE_CTRL_UPDATE | WR_NODE_CTRL_CLEAR);
+  nodes_.clear(clock_time());
+  write(at(WR_NODE_INDEX), static_cast<uint32_t>(node));
+  if (read(at(WR_NODE_FREQ)) != 0 || (read(at(WR_NODE_TIME)) & WR_NODE_TIME_VALID))
+    fail("node %d still valid after CLEAR at offset %d", node, offset);
+  write(WR_NODE_INDEX, 0);
 }
 
 
@@ -2604,6 +2879,8 @@ bool Env::plan() {
         host_interval_ = static_cast<uint64_t>(wr::parse_number(directive.words.at(0), nullptr));
       } else if (name == "registers") {
         registers_ = true;
+      } else if (name == "byte_offsets") {
+        byte_offsets_ = true;
       } else if (name == "isolation") {
         isolation_b_ = !directive.words.empty() && directive.words[0] == "b";
       } else if (name == "antenna_b") {
@@ -2741,6 +3018,25 @@ bool Env::plan() {
           for (int channel : channels) planned_rates_[channel][at] = static_cast<int>(directive.integer("rate", 0));
         for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
         add_event(at, name, true, [this, channels, abort, change] { commit(channels, abort, change); });
+      } else if (name == "commits") {
+        const std::vector<int> channels = directive.channels("channels");
+        std::vector<bool> aborts;
+        std::stringstream stream(directive.text("sequence"));
+        std::string item;
+        while (std::getline(stream, item, ',')) {
+          if (item != "commit" && item != "abort") {
+            fail("%s line %d: commits sequence= takes commit and abort", file_.path().c_str(), directive.line);
+            return false;
+          }
+          aborts.push_back(item == "abort");
+        }
+        if (aborts.empty()) {
+          fail("%s line %d: commits needs a sequence", file_.path().c_str(), directive.line);
+          return false;
+        }
+        const double at = directive.number("at", 0.1);
+        for (int channel : channels) touched.insert(channel), scoreboard_.plan_disturbance(channel, at);
+        add_event(at, name, true, [this, channels, aborts] { commit_series(channels, aborts); });
       } else if (name == "commit_idle") {
         const std::vector<int> channels = directive.channels("channels");
         const SettingsChange change = SettingsChange::from(directive);
@@ -2898,6 +3194,18 @@ bool Env::plan() {
         const bool load = directive.has("load");
         const uint64_t value = directive.integer("load", 0);
         add_event(directive.number("at", 0.1), name, false, [this, load, value] { pulse_pps(load, value); });
+      } else if (name == "pps_reset") {
+        const double at = directive.number("at", 0.1, plan_rng_);
+        const uint64_t cycles = directive.integer("cycles", kResetCycles, plan_rng_);
+        if (cycles < kMinResetCycles) {
+          fail("%s line %d: a reset of %" PRIu64 " cycles is shorter than the minimum of %" PRIu64,
+               file_.path().c_str(), directive.line, cycles, kMinResetCycles);
+          return false;
+        }
+        bench_.progress("reset with pps high planned at %.6f s for %" PRIu64 " cycles", at, cycles);
+        scoreboard_.plan_reset(at);
+        reset_times_.push_back(at);
+        add_event(at, name, false, [this, cycles] { pps_across_reset(cycles); });
       } else if (name == "hold_consumer") {
         rings_[directive.integer("ring", 0)].hold_until = directive.number("until", 0.0);
       } else if (name == "ring_move") {
@@ -3086,6 +3394,7 @@ void Env::run() {
   hold_reset(kResetCycles);
   release_reset(true);
   if (registers_) register_test();
+  if (byte_offsets_) byte_offset_test();
   configure();
 
   double next_progress = 0.0;
