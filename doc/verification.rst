@@ -114,14 +114,18 @@ A number can be a range ``low..high``, drawn once from the case's seed, and a ch
      - Host commits with new settings. ``commit_idle`` also times the adoption through the channel status. ``random_commits`` draws commits and aborts on 1 to 3 channels at a time.
    * - ``reset at= cycles= busy= abort=``, ``pps at= load=``, ``hold_consumer``, ``ring_move``, ``axi_error``
      - Reset in traffic, PPS edges with an optional armed load, a full ring, a ring move, error responses on one ring. A reset with ``abort`` channels first aborts them, then waits up to 2 ms for a record write on the bus and fails if none is in flight. With ``busy=1`` the reset also waits for a write, and fails unless a commit is pending and a channel is inside a burst as well. The time and the length of a reset can be ranges, and a length under the specified minimum of 16 cycles is refused.
+   * - ``commits at= channels= sequence=``
+     - One COMMIT_MASK of the listed channels, then one COMMIT write for each item of the sequence (``commit`` or ``abort``, such as ``abort,abort``), queued so that each setup phase follows the previous access at once. Writes without wait states complete two cycles apart, and any other gap fails the run. Every write makes its own epoch for the checks of the records. An OFF channel and an aborted one must show the last epoch, adopted, 2 us after the series.
+   * - ``pps_reset at= cycles=``
+     - Raise pps and check and clear its event, then reset for the given cycles with pps held high and configure again. IRQ_STATUS and PPS_CAPTURE must read their reset values after the reset and 2,000 cycles later, and a new rise of pps must then be captured.
    * - ``abort_drain at= channel=``
      - From the given time, wait until the channel is in DRAIN with its decoded record read, then abort it.
    * - ``on_state channel= state= from= until= delay= abort= hold= adopt= drain_adopt= rest=``
      - From ``from``, poll the channel's STATE until it reads ``state`` (``search``, ``timing``, ``track``, ``frame``, ``drain``, or ``any`` to act at once), wait ``delay`` cycles, then commit or abort with the settings given as for ``commit``. The run fails if the state is not read by ``until``. After a commit that leaves the channel pending, a shadow write must be refused. The channel must then stay pending for at least ``hold`` seconds and adopt within ``adopt`` seconds, with the status showing the committed settings and SEARCH (OFF if disabled). With ``drain_adopt=1`` the adoption must come at most 258 frames after STATE first read DRAIN. The ABORTED record of an abort in TIMING, TRACK or FRAME must have In progress set, and one in SEARCH must have it clear. A decoded record of the aborted burst may follow only an abort in TIMING or TRACK that came before the burst's sync word ended. With ``rest=1`` the channel's state is also watched until the aborted burst has left the air. After such an abort the channel may reach FRAME once on the rest of the burst, and after an abort in FRAME, or a second time, FRAME or DRAIN on the rest fails the run, because that burst would get a second record.
    * - ``burst ... open=1``, ``train ... open=1``
      - A burst that may outlast the run. It has no expected record.
-   * - ``registers``, ``isolation``, ``expect``
-     - The register test, the isolation comparison, and expected drops, missed windows or header-only records.
+   * - ``registers``, ``byte_offsets``, ``isolation``, ``expect``
+     - The register test, the test of every register at paddr byte offsets 1 to 3 (which also configures the rings at offsets), the isolation comparison, and expected drops, missed windows or header-only records.
    * - ``expect clipping=1``
      - Allows input samples at the 12-bit limit, which otherwise fail the run (Checks).
    * - ``expect agc=unsettled``
@@ -292,7 +296,7 @@ Tests
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute. The CI set holds about 14.2 s of air (the sum of the CI rows below, reference runs included), and the builds of ``tb_top`` are trained on ``speed.case`` with GCC's profile-guided optimisation, which took about a quarter to a third off the processor time of the cases (Verification flow, Full-size top-level runs).
+With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute. The CI set holds about 14.5 s of air (the sum of the CI rows below, reference runs included), and the builds of ``tb_top`` are trained on ``speed.case`` with GCC's profile-guided optimisation, which took about a quarter to a third off the processor time of the cases (Verification flow, Full-size top-level runs).
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -311,6 +315,10 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
    * - ``top_registers``
      - Reset values, read-back of every RW register, unmapped addresses, clear strobes, read-only and write-only registers, timebase rate at two steps, PPS capture, interrupt line and armed load, empty COMMIT, a record for an unapplied ring, first APPLY, shadow lock and adoption timing.
      - 0.06
+     - CI
+   * - ``top_byte_offsets``
+     - Every register of the map (global, ring, shadow bank, status block and node registers) read and written at paddr byte offsets 1, 2 and 3. Each access must act on the register of its word without PSLVERR: RW registers read back at the word, IRQ_STATUS clears a PPS event, COMMIT counts the epoch, and NODE_WRITE, the window, NODE_LOAD and CLEAR act on the node memory. The rings are then configured and applied at offsets of their own.
+     - 0.02
      - CI
    * - ``top_one_burst``
      - One 8-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
@@ -360,9 +368,25 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - Commits to searching channels (new threshold, rate, range), to channels that are off, and to disable searching channels; adoption timed through the status block.
      - 0.16
      - CI
+   * - ``top_commit_pair_aborts``
+     - Every channel OFF at epoch 0, rings 0 and 1 applied with 64 slots. Two aborts of channels 0 to 15 whose COMMIT writes complete two cycles apart must give two ABORTED records on each channel, with epochs 0 and 1 in order.
+     - 0.02
+     - CI
+   * - ``top_commit_then_abort``
+     - Every channel OFF at epoch 0, rings 2 and 3 applied with 64 slots. A commit and then an abort of channels 16 to 31, two cycles apart, must give one ABORTED record on each channel with epoch 1, which the channel adopted from the commit.
+     - 0.02
+     - CI
+   * - ``top_commit_aborts_busy``
+     - Three aborts two cycles apart on channels 0 to 3, in FRAME past their sync words, and on searching channels 4 to 7. Each channel must give three ABORTED records with epochs 1, 2 and 3 in order. In progress must be set on the first record of a channel inside a burst and clear on the other two.
+     - 0.17
+     - CI
    * - ``top_ring_full_pps``
      - Ring 0 of four slots held full with eight records staged and eight dropped, PPS capture and an armed load meanwhile, bursts with sync words before and after the step.
      - 0.63
+     - CI
+   * - ``top_pps_reset``
+     - pps rises and its event is cleared, then rst_n is held low for 16, 56 and 16 to 56 cycles with pps high, and an APB access is made in the first cycle after each reset. No PPS event may follow and PPS_CAPTURE must read 0 while pps stays high, and the next rise must be captured.
+     - 0.016
      - CI
    * - ``top_ring_move``
      - Ring 1 moved to a new base and then resized while records are written.
@@ -1418,11 +1442,11 @@ Requirements and findings
      - ``top_reset_traffic``
      - ``abort_in_drain_after_record``
    * - Register map, access types, PSLVERR
-     - ``top_registers``
-     - ``apb_wait_states``
+     - ``top_registers``, ``top_byte_offsets``
+     - ``apb_wait_states``, ``byte_offsets``
    * - Shadow lock and commit semantics
-     - ``top_registers``, ``top_commit_idle``, ``top_disable_busy``
-     - ``shadow_write_refused``, ``commit``, ``commit_abort``
+     - ``top_registers``, ``top_commit_idle``, ``top_disable_busy``, ``top_commit_pair_aborts``, ``top_commit_then_abort``, ``top_commit_aborts_busy``
+     - ``shadow_write_refused``, ``commit``, ``commit_abort``, ``commit_series``, ``commit_wait_states``
    * - Isolation target (200 commits, 20 aborts)
      - ``top_isolation_full``; reduced in ``top_isolation``
      - ``commit``, ``commit_abort``, ``record_in_progress``

@@ -40,7 +40,8 @@ TOP_CI_CASES := registers:300 back_to_back:750 corners:500 \
                 global_settings:700 agc_interferer:600 mixed_rates:1260 \
                 combined:500 pairing:520 antenna_commits:500 reset_two_streams:560 \
                 isolation_antenna:460 capacity_combined:600 antenna_levels:480 node_window:200 \
-                node_memory:1100
+                node_memory:1100 byte_offsets:60 commit_pair_aborts:60 commit_then_abort:60 \
+                commit_aborts_busy:200 pps_reset:60
 
 # Cases whose every feature and corner a CI case also runs, kept out of CI for its time on 2 cores
 # and run by make test-top-regress on the CI build: one burst (every case with bursts), a burst on
