@@ -240,8 +240,9 @@ bool register_is_status(uint16_t address) {
 }
 
 // The status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE take up to six.
-// A COMMIT write is held until the channel control takes it. The specification gives that wait no
-// bound, so kCommitWaitLimit only stops a COMMIT that never completes.
+// A COMMIT write is held until the channel control takes it, which behind an abort that waits for
+// its record slot depends on the record port. The specification gives that wait no bound, so
+// kCommitWaitLimit (100 us) only stops a COMMIT that never completes.
 uint64_t register_wait_limit(uint16_t address, bool write) {
   const auto word = static_cast<uint16_t>(address & ~3u);
   if (register_is_status(word)) return 6;

@@ -134,7 +134,7 @@ bool register_mapped(uint16_t address);
 bool register_is_status(uint16_t address);
 
 // Wait states that an access may take
-constexpr uint64_t kCommitWaitLimit = 256;
+constexpr uint64_t kCommitWaitLimit = 8000;
 uint64_t register_wait_limit(uint16_t address, bool write);
 
 // Timebase in ns as a function of the cycle count
