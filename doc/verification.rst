@@ -296,7 +296,7 @@ Tests
 
 All tests use fixed seeds.
 Air time maps to cycles at 80,000 cycles per millisecond, so 0.1 s of air is 8 million cycles.
-With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute. The CI set holds about 14.5 s of air (the sum of the CI rows below, reference runs included), and the builds of ``tb_top`` are trained on ``speed.case`` with GCC's profile-guided optimisation, which took about a quarter to a third off the processor time of the cases (Verification flow, Full-size top-level runs).
+With every checker bound, Verilator simulates the whole chain at about 0.18 million cycles a second of processor time (0.3 to 0.45 without the checkers), so 0.1 s of air takes about a minute. The CI set holds about 14.4 s of air (the sum of the CI rows below, reference runs included), and the builds of ``tb_top`` are trained on ``speed.case`` with GCC's profile-guided optimisation, which took about a quarter to a third off the processor time of the cases (Verification flow, Full-size top-level runs).
 The time limits in ``dv/top/test.mk`` allow 0.1 million cycles a second.
 The default simulator runs the chain with its checkers at about 10,000 cycles a second, so the top-level tests run under Verilator, while ``top_selftest`` runs under the default simulator.
 
@@ -318,7 +318,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - CI
    * - ``top_byte_offsets``
      - Every register of the map (global, ring, shadow bank, status block and node registers) read and written at paddr byte offsets 1, 2 and 3. Each access must act on the register of its word without PSLVERR: RW registers read back at the word, IRQ_STATUS clears a PPS event, COMMIT counts the epoch, and NODE_WRITE, the window, NODE_LOAD and CLEAR act on the node memory. The rings are then configured and applied at offsets of their own.
-     - 0.02
+     - 0.002
      - CI
    * - ``top_one_burst``
      - One 8-byte burst on channel 5 at 15 dB, +400 Hz, +10 ppm.
@@ -370,11 +370,11 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - CI
    * - ``top_commit_pair_aborts``
      - Every channel OFF at epoch 0, rings 0 and 1 applied with 64 slots. Two aborts of channels 0 to 15 whose COMMIT writes complete two cycles apart must give two ABORTED records on each channel, with epochs 0 and 1 in order.
-     - 0.02
+     - 0.003
      - CI
    * - ``top_commit_then_abort``
      - Every channel OFF at epoch 0, rings 2 and 3 applied with 64 slots. A commit and then an abort of channels 16 to 31, two cycles apart, must give one ABORTED record on each channel with epoch 1, which the channel adopted from the commit.
-     - 0.02
+     - 0.003
      - CI
    * - ``top_commit_aborts_busy``
      - Three aborts two cycles apart on channels 0 to 3, in FRAME past their sync words, and on searching channels 4 to 7. Each channel must give three ABORTED records with epochs 1, 2 and 3 in order. In progress must be set on the first record of a channel inside a burst and clear on the other two.
@@ -386,7 +386,7 @@ The default simulator runs the chain with its checkers at about 10,000 cycles a 
      - CI
    * - ``top_pps_reset``
      - pps rises and its event is cleared, then rst_n is held low for 16, 56 and 16 to 56 cycles with pps high, and an APB access is made in the first cycle after each reset. No PPS event may follow and PPS_CAPTURE must read 0 while pps stays high, and the next rise must be captured.
-     - 0.016
+     - 0.004
      - CI
    * - ``top_ring_move``
      - Ring 1 moved to a new base and then resized while records are written.
