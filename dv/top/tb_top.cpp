@@ -1307,7 +1307,7 @@ void Env::pps_across_reset(uint64_t cycles) {
   write(WR_IRQ_STATUS, WR_IRQ_PPS);
   if (read(WR_IRQ_STATUS) & WR_IRQ_PPS) fail("PPS bit of IRQ_STATUS still set after its clear");
 
-  // Reset with pps held high; the ID read of the first cycle after it is checked on release
+  // Reset with pps held high, with the ID read in the first cycle after it
   bench_.progress("reset for %" PRIu64 " cycles with pps high at %.6f s", cycles, air());
   pps_hold_ = true;
   mid_reset(cycles, false, {});
