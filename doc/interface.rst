@@ -355,7 +355,7 @@ Record header, as four little-endian 64-bit words:
      - Sync stamp in ns of the timebase, 0 if no sync word was found.
    * - 2
      - 31:0
-     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). Once the frame is complete it is the tracked frequency at the end of the frame's last coded symbol, so a drifting carrier is reported at the end of the burst. A record written before that carries the search estimate.
+     - Carrier frequency offset from the channel centre as a signed NCO word at 64 kS/s (f = word x 64,000 / 2^32 Hz). Once the frame is complete it is the tracked frequency at the end of the frame's last coded symbol, so a drifting carrier is reported at the end of the burst. A record written before that, other than an ABORTED record, carries the search estimate.
    * - 2
      - 47:32
      - Es/N0 estimate as an unsigned 8.8 linear ratio, 0 if the frame was never complete. It saturates at 0xFFFF (24.08 dB) and never wraps.
@@ -382,6 +382,7 @@ Record header, as four little-endian 64-bit words:
      - Search noise floor (mean |X|^2 over the search range) at the block exponent.
 
 Reserved bits are written as 0.
+An ABORTED record carries Valid, Status, Channel, ANTENNA, Epoch, Sequence number and In progress, and 0 in every other field.
 
 In a combined record the search fields are in units of the antennas' own noise floors.
 Each antenna's power |X_i(k)|^2 is divided by F_i, the mean of |X_i|^2 over every bin in the search range, and P(k) is the sum over the antennas that have weight (an antenna that is absent or whose F_i is 0 has none).
