@@ -87,7 +87,7 @@ Ports
    * - ``pps``
      - in
      - 1
-     - Pulse per second, asynchronous. Its rising edge is taken after a two-flop synchronizer.
+     - Pulse per second, asynchronous. Its rising edge is taken after a two-flop synchronizer. A rise is sure to be taken when ``pps`` was low for at least 15 ns before it and stays high for at least 15 ns.
    * - ``irq_records``
      - out
      - 1
@@ -104,12 +104,13 @@ AW and W are independent, so the first W beat can come before its AW.
 Reset
 -----
 
-While ``rst_n`` is low, ``s_axis_tready``, ``s_axis_b_tready`` and ``pready`` are low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and both interrupts are low.
+From the first clock edge that samples ``rst_n`` low until ``rst_n`` rises, ``s_axis_tready``, ``s_axis_b_tready`` and ``pready`` are low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low, and both interrupts are low.
 Reset returns every register to the value in the register map, every channel to OFF, every ring to unapplied, and the timebase to zero.
 A record or AXI write in progress when reset is asserted is lost.
 There is one reset domain, so nothing in the block keeps state across a reset.
 The rest of a burst that is still on the air after the reset is received like any other signal, so it can give a decoded record, if enough of its preamble is left, or a header-only record.
-In the first cycle after ``rst_n`` rises the block accepts a transfer on each stream and an APB access.
+The first cycle after reset is the cycle that ends with the first clock edge that samples ``rst_n`` high.
+In it the block accepts a transfer on each stream and the setup phase of an APB access.
 
 IQ stream and channels
 ----------------------
@@ -161,6 +162,7 @@ At the end of each A frame the channelizer waits up to 700 cycles for the B samp
 A B sample still missing then is taken as zero, and it is dropped when it arrives.
 So a B stream that is late, stalls or runs ahead never moves the pairing.
 A frame in which any of B's 16 samples was taken as zero is a slip, counted in B_SLIPS.
+The frame in which B starts is not a slip.
 
 After B_LOSS_FRAMES consecutive slips, B is declared lost.
 B_STATUS then shows LOST, the B lost bit of IRQ_STATUS is set, and lane B is absent for every channel.
@@ -427,6 +429,8 @@ Record status:
      - ABORTED
      - The channel was aborted. One record per aborted channel, whether or not it was inside a burst.
 
+A burst whose carrier stops before its sync word (for example after the 64 carrier symbols) can end in NO_TIMING, NO_SYNC or LOST_LOCK, and any of the three may come.
+
 The checks on a record are these.
 Payload, node, length, status, channel, epoch and sequence number must match exactly.
 The frequency must be within 2 Hz plus 1 % of the symbol rate of the true carrier offset at the end of the burst's last coded symbol.
@@ -437,6 +441,7 @@ Where B is absent for part of the frame, the true value is 1 / mean(1 / E_k) ove
 E_k is the sum of the two antennas' Es/N0 for a symbol in which B is present, and A's Es/N0 for a symbol in which B is absent or that is one of the first 8 symbols after B returns.
 The estimate measures the mean noise of the combined symbols, each scaled to the same amplitude, so a stretch with A alone counts by its larger noise rather than by its lower Es/N0.
 A burst whose B is absent from the sync word to the end of the frame therefore has A's Es/N0 as its true value.
+The Es/N0 of a burst in the B setting whose B is absent for part of the frame is not held to the tolerance.
 The B share of a combined burst whose two antennas are each at 3 dB or more throughout must be within 32 of 256 x the true share, which is B's Es/N0 divided by the sum, each antenna's Es/N0 taken as its linear mean over the burst from its first symbol to the end of the frame.
 Above 20 dB it must be within 1.5 dB of the true value or of 24.08 dB, whichever is lower, because 24.08 dB is the largest value that the field holds.
 A burst above 20 dB therefore never reads below 18.5 dB, and a burst above 25.58 dB reads at least 22.58 dB.
@@ -474,13 +479,19 @@ Full rings and errors
 ~~~~~~~~~~~~~~~~~~~~~
 
 A full ring holds up to eight complete records in the block's staging buffer for that ring.
-When the staging is full as well, a new record for that ring is dropped and counted in DROPS, and the drop bit of IRQ_STATUS is set.
+While the bus is stalled, a ring holds eight staged records and one more whose writes have begun before it drops.
+When the staging is full, a new record for that ring is dropped and counted in DROPS.
+Every dropped record sets the ring's drop bit of IRQ_STATUS.
 Other rings are not affected.
 A record is never held back waiting for the bus, so a stalled bus ends in drops, not in lost bursts.
 
 An error response (SLVERR or DECERR) halts the ring.
 The block records the address of the failed burst and the response, sets the ring's error bit in IRQ_STATUS, and drops and counts every further record of that ring until you write RESTART.
+The record that got the error is counted in DROPS too.
 The producer index does not move for a record whose writes had an error.
+RESTART takes effect once no write of the ring is outstanding.
+A record whose writes had begun when the ring halted is dropped and counted even if its writes succeed, and its bytes can be left in a free slot past PRODUCER.
+The ring then writes from PRODUCER.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
@@ -497,17 +508,18 @@ A write to COMMIT increments the 16-bit epoch counter and makes every channel in
 From then on the shadow words of a pending channel are locked, and a write to them returns PSLVERR and changes nothing.
 A pending channel adopts its shadow bank when it reaches its next idle point:
 
-* A channel that is OFF adopts at once.
+* A channel that is OFF adopts within 65 cycles after the COMMIT write completes.
 * A searching channel adopts 512 frames (8 ms) after the COMMIT, unless a burst detected in a window that ended before the COMMIT begins first; it then adopts when that burst ends. This is always within one window hop.
 * A channel inside a burst adopts when the burst ends: at its record, or for a decoded frame at the end of DRAIN, 256 frames after the frame was complete.
 
 Adoption copies the shadow bank into the active bank in one step, sets the channel's epoch to the pending epoch, restarts its search, and unlocks its shadow words when no newer commit is pending.
-The channel status then shows the new epoch and settings.
+The channel status then shows the new epoch and settings, and until then STATE shows the old epoch with pending set.
 Every record carries the epoch under which its whole burst was received.
 
-With the abort bit set, the change takes effect at once in every state.
+With the abort bit set, the change takes effect in every state within 65 cycles after the COMMIT write completes, or later if the channel's previous ABORTED record has not gone out yet (table below).
 The channel's burst is ended, any record or decode of the old epoch is discarded, and an ABORTED record with the old epoch is written.
 Its In progress flag is set if the abort discarded a burst whose record had not been written, and clear otherwise, for example in DRAIN after the decoded record went out.
+Whatever the spacing of the COMMIT writes, an OFF channel adopts each COMMIT that names it, and every abort gives its own ABORTED record with the epoch it ended.
 No other channel's state, records or timing are affected by a commit or an abort.
 
 The part of a burst that an abort discarded gets no record of its own.
@@ -526,12 +538,12 @@ When requests meet on one channel:
 
    * - Case
      - Outcome
-   * - A second COMMIT names a channel that is still pending.
+   * - A second COMMIT names a channel that is still pending on a plain commit.
      - The pending epoch becomes the newer one. An abort bit, once set, stays set until the channel adopts.
    * - A COMMIT names a channel in the cycle it adopts an older epoch.
      - The older epoch is adopted, the channel stays pending with the newer epoch, and its shadow stays locked.
    * - Two aborts of one channel before its first ABORTED record has gone out.
-     - Two ABORTED records, each with the epoch it ended, in order.
+     - Two ABORTED records, each with the epoch it ended, in order. The second abort takes effect within 65 cycles after the first record has gone out.
    * - An abort while the channel's frame is being decoded.
      - The decode is discarded and the ABORTED record carries the old epoch with In progress set.
    * - A burst's result and an abort in the same cycle.
@@ -679,8 +691,10 @@ The block computes it from the frame stamps that travel with the samples, less t
 Registers
 ---------
 
-All registers are 32 bits wide and respond without wait states, except the channel status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE, which take up to six wait states.
-An address not in the map returns PSLVERR, and reads as 0.
+All registers are 32 bits wide and respond without wait states, with two exceptions.
+The channel status block, a read of NODE_FREQ and the writes of NODE_LOAD and NODE_WRITE take up to six wait states.
+A write of COMMIT takes up to 64 wait states while the previous COMMIT is being taken, and more while an abort waits for its channel's previous ABORTED record to go out.
+An address not in the map returns PSLVERR without wait states, and reads as 0.
 Read-only registers ignore writes without an error.
 W1C bits are cleared by writing 1.
 Bits outside a register's fields read as 0, and writes to them are ignored.
@@ -928,7 +942,7 @@ Ring registers, at 0x100 + 0x40 x n for ring n:
      - RESTART
      - WO
      - 
-     - Any write clears the halt.
+     - Any write clears the halt. Reads as 0.
    * - 0x20
      - DROPS
      - RO

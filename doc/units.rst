@@ -348,7 +348,10 @@ When a ring's staging is full a record for that ring is dropped and counted.
 Host side
 ---------
 
-A COMMIT write makes ``wr_regs`` pulse ``commit_valid`` with the channel mask, the abort bit and the new epoch.
+A COMMIT write makes ``wr_regs`` pulse ``commit_valid`` for one cycle with the channel mask, the abort bit and the new epoch.
+``wr_ctx`` holds ``commit_ready`` low while a channel's commit mailbox is full or an abort waits for its aborted-record slot (design of ``wr_ctx``, Commit handshake).
+``wr_regs`` holds a COMMIT write in wait states until a cycle in which ``commit_ready`` is high and ``commit_valid`` is low, completes the write in that cycle and pulses ``commit_valid`` in the next, so ``wr_ctx`` never has to refuse a commit.
+A COMMIT write with a strobe clear returns PSLVERR without waiting and issues no commit.
 The shadow words of every channel in the mask are locked until ``wr_ctx`` pulses ``unlock_valid`` for the channel, which it does when the channel's pending flag clears.
 An unlock in the cycle in which ``commit_valid`` names the same channel is ignored.
 ``wr_ctx`` reads a channel's shadow settings by driving ``shadow_channel`` and sampling ``shadow_cfg`` in the same cycle.
