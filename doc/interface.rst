@@ -543,7 +543,7 @@ When requests meet on one channel:
    * - A COMMIT names a channel in the cycle it adopts an older epoch.
      - The older epoch is adopted, the channel stays pending with the newer epoch, and its shadow stays locked.
    * - Two aborts of one channel before its first ABORTED record has gone out.
-     - Two ABORTED records, each with the epoch it ended, in order. The second abort takes effect within 65 cycles after the first record has gone out.
+     - Two ABORTED records, each with the epoch it ended, in order. The second abort takes effect within 128 cycles after the later of its COMMIT write and the first record going out.
    * - An abort while the channel's frame is being decoded.
      - The decode is discarded and the ABORTED record carries the old epoch with In progress set.
    * - A burst's result and an abort in the same cycle.
