@@ -543,8 +543,17 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - Scheduler order, OFF channels skipped and first flags, a whole burst with the hit, header and DRAIN at their frames, every burst ending with its record and sequence number, stale events, detections and decodes.
      - 309,837
    * - ``ctx_collisions``
-     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit, an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it. The active words of all 32 channels after reset and after a reset in traffic, compared with the shadow words' reset values, the first status answer within three cycles of reset, and a first adoption after it.
-     - 1,231,152
+     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit (which the handshake holds until the abort has adopted, so a searching channel takes it at its 512th token), an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it. The active words of all 32 channels after reset and after a reset in traffic, compared with the shadow words' reset values, the first status answer within three cycles of reset, and a first adoption after it.
+     - 1,232,118
+   * - ``ctx_spacing_aborts``
+     - Every channel OFF, two aborts of channels 0 to 15 as close as the handshake allows. Two ABORTED records on each channel with epochs 0 and 1 in order, and the status epoch 2.
+     - 6,743
+   * - ``ctx_spacing_commit_abort``
+     - Every channel OFF, a plain commit and then an abort of channels 16 to 31 as close as the handshake allows. One ABORTED record on each channel with epoch 1, and the status epoch 2.
+     - 6,743
+   * - ``ctx_spacing_random``
+     - 300 rounds of up to four COMMITs, plain or with abort, over OFF, searching and bursting channels, each offered as soon as the handshake allows, some with the record port held. Every ABORTED record's epoch, In progress and sequence number, the adoption of every OFF channel at each COMMIT that names it, status reads of OFF and aborted channels at the bound t + 3 + 2 r, and the low time of ``commit_ready``.
+     - 2,418,443
    * - ``ctx_commit_hit``
      - A plain commit to a searching channel: adoption at the 512th token, a hit from an earlier window that keeps its burst and epoch, a hit from a later window that is dropped.
      - 129,813
