@@ -64,6 +64,12 @@ SIM_VARIANT := verilator-coverage
 # for the whole block.
 SIM_CXX_OPTIONS  := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 SIM_FAST_OPTIONS := $(SIM_CXX_OPTIONS)
+
+# Split model functions at 3,000 statements
+# The tracker benches hold functions of 10,000 to 12,000 lines, on which GCC at -O2 took about
+# 490 s of processor time a build. Split, a build took 45 s and trk_long gave the same log and
+# coverage data.
+SIM_OPTIONS += --output-split-cfuncs 3000
 else
 SIM_VARIANT := $(SIM)
 endif
