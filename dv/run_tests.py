@@ -16,6 +16,7 @@ CYCLES = re.compile(r"([0-9][0-9,]*) cycles")
 
 print_lock = threading.Lock()
 running = set()
+shared_builds = []
 
 
 def say(text):
@@ -50,21 +51,33 @@ def kill_session(session):
 
 
 def run_make(target, log, limit, extra):
-    """Run one make target into the log; return (exit status, timed out)."""
+    """Run one make target into the log; return (exit status, timed out, processor seconds)."""
     command = ["make", "--no-print-directory", target] + extra
     log.write(f"$ {' '.join(command)}\n")
     log.flush()
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                stdin=subprocess.DEVNULL, start_new_session=True)
     running.add(process)
-    try:
-        return process.wait(timeout=limit), False
-    except subprocess.TimeoutExpired:
+
+    # Reap make with wait4, whose usage holds every process that make and its shells waited for
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
         kill_session(process.pid)
-        process.wait()
-        return -signal.SIGKILL, True
+
+    timer = threading.Timer(limit, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
     finally:
+        timer.cancel()
         running.discard(process)
+    processor = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return -signal.SIGKILL, True, processor
+    return process.returncode, False, processor
 
 
 def stop(number, _frame):
@@ -114,7 +127,7 @@ def run_build(build, name, options):
     say(f"start build {build} (through {name})")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        status, timed_out = run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+        status, timed_out, processor = run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
     seconds = time.monotonic() - start
     if timed_out:
         reason = f"build {build} stopped after {seconds:.0f} s"
@@ -122,7 +135,8 @@ def run_build(build, name, options):
         reason = last_error(log_path) or f"build {build} failed with status {status}"
     else:
         reason = ""
-    return {"build": build, "passed": not reason, "reason": reason, "seconds": seconds, "log": log_path}
+    return {"build": build, "passed": not reason, "reason": reason, "seconds": seconds,
+            "processor": processor, "log": log_path}
 
 
 def run_test(name, limit, build, options):
@@ -136,9 +150,11 @@ def run_test(name, limit, build, options):
     say(f"start {name}")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        status, timed_out = (0, False) if build else run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+        status, timed_out, build_processor = (0, False, 0.0) if build else \
+            run_make(f"build-{name}", log, BUILD_TIMEOUT, extra)
+        run_processor = 0.0
         if status == 0:
-            status, timed_out = run_make(f"run-{name}", log, limit + CHECK_MARGIN, extra)
+            status, timed_out, run_processor = run_make(f"run-{name}", log, limit + CHECK_MARGIN, extra)
             stage = "run"
         else:
             stage = "build"
@@ -155,6 +171,8 @@ def run_test(name, limit, build, options):
         "passed": passed,
         "reason": reason,
         "seconds": seconds,
+        "build_processor": build_processor,
+        "run_processor": run_processor,
         "cycles": cycle_count(os.path.join(options.run_root, name)) if stage == "run" else None,
         "log": log_path,
     }
@@ -184,6 +202,8 @@ def write_results(path, results):
 
 def report(result, known):
     figures = f"{result['seconds']:7.1f} s"
+    if "run_processor" in result:
+        figures += f"  processor {result['build_processor']:.1f} s build, {result['run_processor']:.1f} s run"
     if result["cycles"] is not None:
         figures += f"  {result['cycles']:,} cycles"
     if result.get("from"):
@@ -201,7 +221,7 @@ def report(result, known):
 
 def report_build(result):
     if result["passed"]:
-        say(f"built {result['build']:<27} {result['seconds']:7.1f} s")
+        say(f"built {result['build']:<27} {result['seconds']:7.1f} s  processor {result['processor']:.1f} s")
         return
     lines = [f"FAIL  build {result['build']:<22} {result['seconds']:7.1f} s  {result['reason']}"]
     lines += [f"      | {line}" for line in tail(result["log"], 12)]
@@ -246,6 +266,7 @@ def schedule(tests, jobs, options, known):
                 finally:
                     with ready:
                         built[build] = result
+                        shared_builds.append(result)
                         ready.notify_all()
                 if result["log"]:
                     report_build(result)
@@ -352,6 +373,9 @@ def main():
             notes.append(f"failed: {result['name']}: {result['reason']}")
     for note in notes:
         say(note)
+    say(f"processor time: shared builds {sum(result.get('processor', 0.0) for result in shared_builds):.0f} s, "
+        f"test builds {sum(result.get('build_processor', 0.0) for result in results):.0f} s, "
+        f"runs {sum(result.get('run_processor', 0.0) for result in results):.0f} s")
     say(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -30,6 +30,7 @@ MAKE_ENVIRONMENT = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES", "MAKE_TERMO
 
 print_lock = threading.Lock()
 stopping = threading.Event()
+usage = threading.local()
 
 
 def say(text):
@@ -159,15 +160,26 @@ def run_make(folder, target, log, limit, options):
     process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                stdin=subprocess.DEVNULL, env=clean_environment(),
                                start_new_session=True)
-    deadline = time.monotonic() + limit
+    return reap(process, time.monotonic() + limit)
+
+
+def reap(process, deadline):
+    """Wait for a process until the deadline; return (exit status, timed out).
+
+    The processor time of the process and of everything it waited for is added to the thread's count."""
+    timed_out = False
     while True:
-        try:
-            return process.wait(timeout=1), False
-        except subprocess.TimeoutExpired:
-            if time.monotonic() > deadline or stopping.is_set():
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return -signal.SIGKILL, True
+        pid, status, resources = os.wait4(process.pid, 0 if timed_out else os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline or stopping.is_set():
+            os.killpg(process.pid, signal.SIGKILL)
+            timed_out = True
+        else:
+            time.sleep(0.05)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    usage.processor = getattr(usage, "processor", 0.0) + resources.ru_utime + resources.ru_stime
+    return (-signal.SIGKILL, True) if timed_out else (process.returncode, False)
 
 
 def read_text(path):
@@ -212,10 +224,12 @@ def judge(row, tests, baseline, options):
     start = time.monotonic()
     name = row["id"]
     folder = options.work / name
-    result = {"row": row, "verdict": "", "detail": "", "seconds": 0.0}
+    result = {"row": row, "verdict": "", "detail": "", "seconds": 0.0, "processor": 0.0}
+    usage.processor = 0.0
 
     def done(verdict, detail):
-        result.update(verdict=verdict, detail=detail, seconds=time.monotonic() - start)
+        result.update(verdict=verdict, detail=detail, seconds=time.monotonic() - start,
+                      processor=usage.processor)
         return result
 
     make_copy(folder, options.items)
@@ -285,8 +299,9 @@ def prove_equivalent(name, options):
                    "--jobs", str(options.proof_jobs), name]
         log.write(f"$ {' '.join(command)}\n")
         log.flush()
-        status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, env=clean_environment()).returncode
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=clean_environment())
+        status, _ = reap(process, float("inf"))
     return status == 0
 
 
@@ -296,13 +311,17 @@ def run_baseline(names, tests, options):
     make_copy(folder, options.items)
     say(f"baseline: {len(names)} tests on an unchanged copy")
     results = {}
+    processors = {}
 
     def one(test):
+        usage.processor = 0.0
         with open(options.work / f"baseline-{test}.log", "w", encoding="utf-8") as log:
             verdict, detail = run_test(folder, test, tests[test], log, options)
         results[test] = verdict
+        processors[test] = usage.processor
         label = "pass " if verdict == "passed" else "FAIL "
-        say(f"{label} baseline {test}" + ("" if verdict == "passed" else f": {verdict}, {detail}"))
+        say(f"{label} baseline {test} ({usage.processor:.1f} s processor)"
+            + ("" if verdict == "passed" else f": {verdict}, {detail}"))
 
     # Run the tests of one testbench in turn, because they may share one build folder
     groups = {}
@@ -315,6 +334,7 @@ def run_baseline(names, tests, options):
 
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         list(pool.map(chain, groups.values()))
+    say(f"baseline took {sum(processors.values()):.0f} s of processor time")
     return results
 
 
@@ -375,7 +395,7 @@ def main():
             verdict = "waived"
         result["shown"] = verdict
         say(f"{row['id']:<5} {verdict:<12} {row['file']}:{row['line']:<5} {result['detail']}  "
-            f"({result['seconds']:.0f} s)")
+            f"({result['seconds']:.0f} s, {result['processor']:.0f} s processor)")
 
     # Start the rows with a proof first, because each runs all its tests and then a proof of minutes
     started = sorted(rows, key=lambda row: not (PROOFS / row["id"]).is_dir())
@@ -397,11 +417,11 @@ def main():
 
     # Keep the outcome beside the copies
     with open(options.work / "results.tsv", "w", encoding="utf-8") as handle:
-        handle.write("id\tfile\tline\tverdict\tdetail\tseconds\n")
+        handle.write("id\tfile\tline\tverdict\tdetail\tseconds\tprocessor\n")
         for result in results:
             row = result["row"]
             handle.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{result['shown']}\t"
-                         f"{result['detail']}\t{result['seconds']:.0f}\n")
+                         f"{result['detail']}\t{result['seconds']:.0f}\t{result['processor']:.0f}\n")
 
     # Summarize
     counts = {}
