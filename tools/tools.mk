@@ -70,6 +70,14 @@ SIM_FAST_OPTIONS := $(SIM_CXX_OPTIONS)
 # 490 s of processor time a build. Split, a build took 45 s and trk_long gave the same log and
 # coverage data.
 SIM_OPTIONS += --output-split-cfuncs 3000
+
+# Compile through ccache where it is installed
+# Every coverage build compiles the same runtime library files with the same options, about 12 s of
+# processor time a build, and the cache in build/ccache compiles them once for the whole run.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR := $(ROOT)/build/ccache
+endif
 else
 SIM_VARIANT := $(SIM)
 endif
