@@ -32,16 +32,16 @@ include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
-# Coverage builds of tests with the same testbench, sources and flags are shared, named after the first test.
-# Other builds stay apart, because the default simulator relinks a folder on every build, which could replace
-# a binary just as another test starts it, while Verilator skips a folder that is up to date.
-ifeq ($(COVERAGE),1)
-build_key   = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $($(1)_FLAGS) $($(1)_CFLAGS)))
-first_alike = $(firstword $(foreach other,$(TESTS),$(if $(filter $(call build_key,$(1)),$(call build_key,$(other))),$(other))))
-BUILD_KEYS := $(foreach test,$(TESTS),$(call build_key,$(test)))
+# Tests with the same testbench, sources, flags and simulator share one build, named after the first test.
+# The default simulator relinks a folder on every build and removes the binary for a moment, so the test
+# runner makes each shared build once, before any of its tests starts.
+build_key   = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $($(1)_FLAGS) $($(1)_CFLAGS) \
+	$($(1)_SIM) $($(1)_THREADS)))
+BUILD_KEYS  := $(foreach test,$(TESTS),$(call build_key,$(test)))
+BUILD_PAIRS := $(join $(addsuffix @,$(BUILD_KEYS)),$(TESTS))
+first_alike  = $(patsubst $(1)@%,%,$(firstword $(filter $(1)@%,$(BUILD_PAIRS))))
 $(foreach test,$(TESTS),$(if $($(test)_BUILD),,$(if $(word 2,$(filter $(call build_key,$(test)),$(BUILD_KEYS))),\
-	$(eval $(test)_BUILD := $(call first_alike,$(test))))))
-endif
+	$(eval $(test)_BUILD := $(call first_alike,$(call build_key,$(test)))))))
 
 .PHONY: help ci lint lint-rtl lint-tests test list-tests clean
 

@@ -231,10 +231,14 @@ def report_build(result):
 def schedule(tests, jobs, options, known):
     """Run the shared builds first and then the tests, longest time limit first, on jobs workers."""
     builds = {}
-    for name, _, build in tests:
+    longest = {}
+    for name, limit, build in tests:
         if build:
             builds.setdefault(build, name)
-    pending = [("build", build, name) for build, name in builds.items()]
+            longest[build] = max(limit, longest.get(build, 0))
+
+    # Start the builds whose tests have the longest time limits first, so that those tests can start early
+    pending = [("build", build, builds[build]) for build in sorted(builds, key=lambda build: -longest[build])]
     pending += [("test", name, limit, build) for name, limit, build in
                 sorted(tests, key=lambda test: -test[1])]
     built = {}
