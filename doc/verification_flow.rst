@@ -253,6 +253,7 @@ Against the run with the four cases and ``lane_lock`` it misses only the 2 lines
 Its longest parts were ``trk_long`` (167 s) and the coverage builds of the two tracker benches (146 s each).
 The runner's times of its 14 shared builds (965 s) and of its 65 tests, their own builds included (547 s), add up to 1,512 s.
 The step has not been timed on 2 cores.
+Most of the time of those builds went into the two tracker benches, whose coverage builds now split the model's functions (see Processor time under Continuous integration).
 
 Mutants
 -------
@@ -294,6 +295,7 @@ It first runs every named test once on an unchanged copy in ``build/mutants/base
 It then takes the rows in parallel, up to one per core.
 For each row it copies ``rtl/``, ``dv/``, ``sw/``, ``tools/``, the ``Makefile`` and every other folder that holds a makefile of the build (such as ``formal/``) into ``build/mutants/<id>/``, checks that the line still reads the old text, and replaces it by the new text with the old indentation.
 It builds and runs each named test in the copy with ``make build-<test>`` and ``make run-<test>``, in the order given, and stops at the first test that kills the mutant.
+Named tests of one testbench share a build (see Test runner), so only the first of them compiles the mutated copy and the others relink it.
 The tree itself is never touched.
 
 The run of a test may take twice the test's own time limit plus two minutes of wall-clock time, and a build 30 minutes.
@@ -343,6 +345,7 @@ Old text that stands on several lines is an error, because the row would be ambi
 Every row runs in CI, and ``MUTANT_UNITS`` picks the rows of some units for a run by hand.
 
 The runner prints one line per mutant and a summary, and writes ``build/mutants/results.tsv``.
+Each line gives the row's wall time and its processor time, which counts its builds, runs and proof, and the baseline prints the processor time of each test and of the whole baseline.
 The output of each mutant's builds and runs is in ``build/mutants/<id>.log``.
 The copy of a killed mutant keeps its run folders but not its builds.
 
@@ -561,14 +564,18 @@ Every test must end with exactly one verdict, taken or run, and the runner fails
 Tests that declare the same ``NAME_BUILD`` share one build folder, ``$(SIM_ROOT)/<build>/<variant>``.
 Every top-level case declares ``tb_top``, because the harness is the same for all of them and only ``+case`` differs.
 ``make test`` therefore builds it once, and ``make coverage`` once more with coverage.
-With ``COVERAGE=1``, tests that declare no build name but have the same testbench, sources and flags share the build of the first of them, such as ``lane_ber`` for the six lane tests.
-Other builds of the unit tests stay apart.
+Tests that declare no build name but have the same testbench, sources, flags and simulator share the build of the first of them, such as ``ddc_tones`` for the eleven DDC tests.
 The runner builds each shared folder once, first and with every core, while the other workers start on the unit tests, and it starts the tests of that folder once the build is done.
 Those tests then run the binary as it stands (``make run-NAME SKIP_BUILD=1``) and never build again, because the default simulator relinks a folder on every build and removes the binary for a moment, so that a test starting beside such a build would find no binary.
 If the shared build fails, each of its tests fails with that reason.
 
+The runner prints the processor time (user plus system) of each build and test run beside its wall time, and the totals of the shared builds, the test builds and the runs before its summary line.
+It reads them from ``wait4`` on the ``make`` it starts, so they hold every compiler, simulator and check that ``make`` waited for.
+Compare these figures rather than wall times when other jobs share the machine.
+
 The build of a test holds a lock on its folder (``flock``), so two builds never write into one folder at once, for example when you run ``make run-top_registers`` and ``make run-top_axi_error`` side by side.
 A later build of an unchanged folder only checks it, which takes well under a second.
+The default simulator relinks even an unchanged folder, so two ``make run-NAME`` of unit tests that share a build (``make run-ddc_tones`` and ``make run-ddc_nco``) can still find no binary for a moment when started side by side. Run such tests together through ``make test TEST_FILTER=...``.
 Note that Verilator rebuilds the whole folder when its command line changes, the job count included.
 
 Run time
@@ -653,6 +660,76 @@ The coverage step's 1,095 s in the last 2-core run, against 899 s in the run bef
 On 2 cores the longest tests were ``top_isolation`` (720 s, 72.4 million cycles and its reference run), ``top_mixed_rates`` (647 s, 126 million cycles) and ``top_reset_traffic`` (410 s).
 The coverage run holds no top-level case and no test of the lane bench, so its longest chain is no longer the coverage build of ``tb_top`` and its four cases (see Top-level cases), and ``make test`` runs those four cases on its own build of ``tb_top``.
 Taking the verdicts of the unit tests from the coverage run would save several minutes more on 2 cores, but those tests would then run in CI only on Verilator, not in the four-state default simulator.
+
+Processor time
+^^^^^^^^^^^^^^
+
+Wall time on 2 cores is roughly the processor time of the whole run over two, plus the tail in which one core waits for the other, so the parts are compared by processor time (user plus system).
+The table gives the parts that were measured on commit 7874466, before and after the changes listed below.
+The runs were pinned to cores 2 and 3 (``taskset``), which other jobs also used at times, and the same build gave figures up to about 10 % apart between runs.
+The figures come from the runners' own reports (see Test runner and Running) and from ``/usr/bin/time`` around the make command.
+SciPy was missing in the coverage run before the changes, so the checks of the nine ``chan`` tests stopped at their import once the simulations had run, and the runs after held those checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 13 13 40
+
+   * - Part
+     - Before
+     - After
+     - Command
+   * - Coverage step
+     - 1,892 s
+     - 669 s
+     - ``make coverage NPROC=2`` before, ``make coverage NPROC=1`` after
+   * - Its shared builds
+     - 1,412 s
+     - 267 s
+     - the same runs
+   * - Its test builds and runs
+     - 478 s
+     - 401 s
+     - the same runs
+   * - Coverage build of ``trk_unit``
+     - 492 s
+     - 31 s
+     - the same runs
+   * - Coverage build of ``trk_combine``
+     - 533 s
+     - 37 s
+     - the same runs
+   * - Builds of the 120 unit tests in ``make test``
+     - 327 s
+     - 109 s
+     - ``make build-NAME`` of every unit test in turn
+   * - Mutant step
+     - 1,410 s
+     - 1,090 s
+     - ``make mutants NPROC=1 MUTANT_DEFER_PROOFS=M28``
+   * - Its baseline
+     - 286 s
+     - 187 s
+     - the same runs
+   * - Its seven rows with a proof
+     - 663 s
+     - 540 s
+     - the same runs, of which the row of ``M60`` took 333 s and 327 s
+   * - Build of ``tb_top`` with its profile training
+     - 237 s
+     - unchanged
+     - ``make build-top_registers BUILD_JOBS=2``
+
+These changes make up the difference:
+
+* The coverage builds split the model's functions at 3,000 statements (``tools/README.rst``). GCC had spent most of the time of the two tracker builds on the files that hold their two largest functions, of about 10,000 and 12,000 lines. Every one of the 90 tests of the step wrote the same ``coverage.dat``, byte for byte, on the split builds, and the report gave the same 5,228 of 5,247 lines, 2,064 of 2,100 branch arms and 49 of 49 checker cover properties. The runs of the four tests on the tracker builds took 206 s against 177 s in these two runs, and 89 s against 87 s for ``trk_long`` alone on a core of its own, so most of that difference is the spread of the machine.
+* ``make test`` and ``make mutants`` share one build among the tests of the same testbench, sources, flags and simulator, as ``make coverage`` did already (see Test runner). The 120 unit tests then need 27 builds, and the others only relink.
+* The test runner starts the shared builds whose tests have the longest time limits first, so ``tb_top`` and the coverage builds of the long unit tests no longer wait behind short builds.
+* Coverage builds compile through ccache, which ``.ci/run`` installs (``tools/README.rst``). The runtime library files, and the model files of benches that share their RTL, such as the two builds of ``tb_search``, were compiled once, and 106 of the 204 compiles of the run came from the cache. Without it the coverage step took 940 s, with 440 s of shared builds, of which 43 s and 41 s for the two tracker builds. Each of the 90 tests again wrote the same ``coverage.dat`` as before the changes.
+
+Both mutant runs gave the same verdict and detail for every one of the 58 rows.
+Together the changes take about 1,760 s off the processor time of a CI run: 1,223 s from the coverage step, 320 s from the mutant step and 218 s from the unit builds of the test step.
+The top-level cases, which take most of the test step, were not measured again, and their build, harness and training are unchanged.
+A 2-core run of ``.ci/run`` on this tree has not been made.
 
 Full-size top-level runs
 ------------------------
