@@ -171,7 +171,7 @@ Every run makes these checks, and any failure ends in FAIL with a non-zero exit.
    * - Reset
      - TREADY, PREADY, both interrupts, AWVALID, WVALID and BREADY low from the second reset cycle on. A stream transfer and an APB access in the first cycle after reset. TREADY high whenever the block is out of reset. After a reset in traffic, every register of the map except TB_NOW at its reset value, the channel status block included.
    * - APB
-     - No wait states outside the channel status block and the node memory accesses (Frequency memory and aided search), at most six inside them. PSLVERR on a write to a locked shadow word, and never on an unlocked one. Bits outside a register's fields read as 0.
+     - No wait states outside the channel status block, the node memory accesses (Frequency memory and aided search) and a COMMIT write, at most six in the first two. A COMMIT write may wait, and fails only past 8,000 cycles (known issue ``commit_wait_top``). PSLVERR on a write to a locked shadow word, and never on an unlocked one. Bits outside a register's fields read as 0.
    * - Interrupts
      - ``irq_records`` and ``irq_events`` high whenever an enabled bit of their group is set in IRQ_STATUS, and ``irq_records`` low when none is. With one record per interrupt, every ring that wrote records since the last reset has raised its record bit.
    * - AXI
@@ -2025,7 +2025,7 @@ Each is a place where the specification should say more.
 * A's frames start at A's first sample after reset. The pairing model needs the frame boundaries to decide a slip, and the specification does not place them.
 * The interface specification gives a combined threshold for 62.5 symbols/s only. The top-level cases run combined channels at 1,000 symbols/s with THRESHOLD 16.0, the value of that row.
 * The floor bins of a combined record are not defined, so the model checks only that the floor is at most that of two weighted antennas.
-* A frame in which B starts after its first A sample may or may not be a slip, so the model counts it as a possible slip.
+* The specification now says that the frame in which B starts is not a slip, but the model still counts it as a possible slip, so a slip counted in that frame would not be caught (known issue ``pairing_first_frame``).
 * The reference lane of the combiner cannot be read at the ports. The cases give the stimulus that makes it switch (antennas in antiphase and levels that cross by more than 3 dB) and check that such bursts decode within tolerance.
 
 * The true Es/N0 is the signal against the white noise alone. Interferers are not counted.

@@ -114,7 +114,7 @@ Each figure names the make target that measured it.
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
-They cover one burst, all 32 channels at once, back-to-back bursts, bursts at 250, 500 and 1,000 symbols/s at once with a commit that moves a channel from one rate to another, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that switches on and off, AXI error responses, a reset in traffic and a reset at a random time, the register map, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
+They cover one burst, all 32 channels at once, back-to-back bursts, bursts at 250, 500 and 1,000 symbols/s at once with a commit that moves a channel from one rate to another, carriers at half a bin and at +/-1.5 kHz with a preamble in mid-window, an adjacent channel 40 dB stronger, channels 0 and 31 with a DC offset and step, bursts at 25 to 30 dB, disable and abort while engines are busy, commits to idle channels, a full ring while PPS steps the timebase, a ring move under traffic, the gain target, timebase step, coalescing and a ring's address changed while 24 channels hold lock, an interferer 40 dB above the bursts that switches on and off, AXI error responses, a reset in traffic and a reset at a random time, the register map and every register at byte offsets 1 to 3, COMMIT writes as close together as APB allows (two aborts, a plain commit and an abort, and three aborts of channels in FRAME and in search), `pps` held high through resets, and reduced isolation (commits and aborts that leave the other channels' records bit-identical) and capacity runs with the AXI manager stalled on half the cycles.
 With B_ENABLE clear, every one of these release 1.0 cases runs unchanged.
 Four of them run outside CI in `make test-top-regress`, because CI cases run each of their features: one burst, all 32 channels at once (`top_capacity`), the single-antenna reduced isolation (`top_isolation_antenna` holds channels in the A setting, and `top_disable_busy` aborts a channel while its frame decodes) and the reset at a random time (`top_reset_traffic` and `top_reset_two_streams`).
 All four passed on commit 14b7554, whose RTL and harness are those of this tree (`make test-top-regress`).
