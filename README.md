@@ -43,7 +43,7 @@ AXI4 <----------------------------------------- wr_dma (rings) <---- wr_vit (Vit
 - NODE_LOAD, which copies a node's entry into a channel's shadow AID and AID_FREQ words, to be adopted by the channel's next commit like every other setting, so a channel's search depends only on its own settings.
 - An aided test in the same pass over the bins as the full search: the peak over the bins around AID_FREQ against AID_THRESHOLD (14.0), on the full search's floor, with the Aided flag in the record when it alone finds the burst, and a quiet time after a NO_TIMING or NO_SYNC record of an aided channel.
 - Six release cases run with aiding on every channel and AID_FREQ at each burst's carrier, and all passed (`make test-top-aided`).
-- Not done yet for the release: aiding on the other release cases of CI and the full set, isolation and capacity at full size with aiding on, the slotted case of eight nodes, the proofs, and the layouts of `wr_node`, `wr_fft`, `wr_ctx` and `wr_regs`.
+- Not done yet for the release: aiding on the other release cases of CI and the full set, isolation and capacity at full size with aiding on, the slotted case of eight nodes, and the proofs. Every unit that the frequency memory changed or added has been laid out and proved equal to its RTL (Measured results).
 
 The ports, registers, record format, commit rules and the detection threshold for each symbol rate are in `doc/interface.rst`, and `sw/wr_regs.h` is the register header.
 `doc/architecture.rst` describes the design, `doc/units.rst` the interfaces between units, and `doc/design/` each unit.
@@ -145,23 +145,15 @@ Every case reported 0 clipped input samples.
 | `top_combine_span` | combined Es/N0 at COMBINE_SPAN 0 and 3, with B at A's level or noise alone on B | PASS: 9 of 9 decoded, Es/N0 within 1.32 dB | 40,001,144 |
 | `top_strong_slow` | 32 bursts at 20 to 25 dB at 62.5 symbols/s, every Es/N0 within 1.5 dB of the true value or of 24.08 dB, whichever is lower | PASS: 32 of 32 decoded, lowest reading 19.89 dB, worst 0.88 dB from the true value or full scale | 483,600,437 |
 
-Synthesis of the whole block on the release 1.0 RTL (`make synth`) gives 413,351 cells and a timing estimate of +0.11 ns at the slow corner.
-That is past the 40,000 cells at which a block is laid out whole, so the release layouts run unit by unit from one configuration and constraint file, and the whole block is laid out as well.
-Every unit routed at full size with no router DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), and each routed netlist was proved equal to its RTL (`make equiv`).
-The seven units whose RTL or tap interface changed for the gain path were laid out and proved again on the release 1.0 RTL, `wr_acqbuf` with a macro halo of 40 um.
-The whole block also routed on the release 1.0 RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it), with worst slacks of +1.32 ns for setup and +0.164 ns for hold, and at least +0.12 ns of hold at both corners in the open timer.
-The equivalence check of the routed whole block ended without an answer (see the known issues).
-The synthesized netlist passed `top_registers` and `top_axi_error`, the routed netlist of the whole block passed `top_registers` (`make gls-routed`), and both leave reset with every control output known (`make gls-reset`).
-The layout of `wr_ingress` passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
-On the release 1.1 RTL (commit eff7d36), synthesis of the whole block gives 627,959 cells and a timing estimate of +0.06 ns (`make synth`).
-Every unit routed with no router DRC, antenna or unrouted faults and positive setup and hold slack at both corners (`make pnr DESIGN=wr_<unit>`, `wr_ingress_b` included), and every routed unit was proved equal to its RTL (`make equiv`, `wr_trk` in two steps through its synthesized netlist with `EQUIV_THROUGH_SYNTH=1`).
-The whole block routed as well (`make -o synth pnr`), on a die of 64.01 mm^2 with worst slacks of +0.97 ns for setup and +0.187 ns for hold over both corners, no router DRC, antenna or unrouted faults, and at least +0.68 ns of setup and +0.11 ns of hold at both corners in the open timer.
-The synthesized netlist leaves reset with every control output known (`make gls-reset`), and so does the routed netlist of the whole block, which also passed `top_registers` (`make gls-routed`, with a time limit of 12,000 s on a loaded machine).
-The equivalence check of the routed whole block was not run on this layout (see the known issues).
-The fixes after release 1.1 and the frequency memory changed the RTL of `wr_trk`, `wr_fft`, `wr_ddc`, `wr_acqbuf`, `wr_ctx` and `wr_regs`, and added `wr_node`.
-`wr_trk`, reorganised to 220,679 cells and 13 SRAM macros (from 32 before the reorganisation and 27 at release 1.1), was laid out again with positive slack at both corners (slow corner +1.46 ns setup and +0.04 ns hold, fast corner +6.39 ns and +0.09 ns) and its routed netlist proved equal to its RTL (`make pnr DESIGN=wr_trk`, `make equiv` with `EQUIV_THROUGH_SYNTH=1`).
-Synthesis of the whole block on this RTL gives 677,873 cells and a timing estimate of +0.39 ns (`make synth`).
-The other changed units and `wr_node` have not been laid out or proved equal to their RTL again, and the whole block has not been laid out again, so their layout and proof figures above belong to commit eff7d36.
+Synthesis of the whole block on the present RTL gives 675,894 cells, 108,540 of them registers, and 80 SRAM macros, with a timing estimate of +0.30 ns at the slow corner (`make synth`).
+That is past the 40,000 cells at which a block is laid out whole, so the layouts run unit by unit from one configuration and constraint file, and the whole block is laid out as well.
+Every unit routed at full size with no router DRC, antenna or unrouted faults and positive setup and hold slack at the slow and fast corners (`make pnr DESIGN=wr_<unit>`), and each routed netlist was proved equal to its RTL (`make equiv`, `wr_trk` in two steps through its synthesized netlist with `EQUIV_THROUGH_SYNTH=1`).
+`wr_regs` and `wr_ctx` were laid out on the present RTL, and `wr_node`, `wr_acqbuf`, `wr_ddc`, `wr_fft` and `wr_trk` on RTL that is unchanged in this tree. The other units were last laid out on the release 1.1 RTL (commit eff7d36), and their RTL has changed since only in the shared package.
+The whole block routed on the present RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it) on a die of 63.99 mm^2, with worst slacks of +0.49 ns for setup and +0.146 ns for hold over both corners and no router DRC, antenna or unrouted faults. The open timer gives +0.29 ns of setup and +0.13 ns of hold at the slow corner and +3.88 ns and +0.08 ns at the fast corner.
+The routed netlist of the whole block was proved equal to its RTL in two steps through the synthesized netlist (`make equiv` with `EQUIV_THROUGH_SYNTH=1`, 496 s and 31 s).
+The synthesized netlist and the routed netlist of the whole block leave reset with every control output known, both streams' `tready` included, and take a transfer on each stream in the first cycle after reset (`make gls-reset`, `make gls-routed`).
+GLS_ROUTED_LINE
+The layout of `wr_ingress` on the release 1.0 RTL passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
 ## Known issues
@@ -174,14 +166,14 @@ At the time of writing it holds these:
 - The carrier loop runs at half its bandwidth in FRAME, which removed the cycle slips at low Es/N0 but leaves four times the phase lag behind a drifting carrier: at 1 Hz/s at 62.5 symbols/s or 256 Hz/s at 1,000 symbols/s, bursts at 3 dB mostly fail in a probe. The specification bounds no drift, and no lane or tracker test drives one.
 - The Es/N0 estimate spreads by 0.2 to 0.4 dB from burst to burst, and by about 0.4 dB for 8-byte frames, whose moments average only 220 to 290 symbols, so about one such frame in 500 at 10 to 16 dB reads more than 1.5 dB high (`lane_estimates_short`, and one reading of 1.52 dB in `top_isolation_antenna_full`), and 8-byte frames at 3 to 6 dB spread further. The 3 dB point reads about 0.3 dB high, and one burst of 59 read 1.51 dB high with another seed.
 - With seed 1 the gain-step runs at every stored POWER_LOG2 miss the uncoded BER of 1e-3 in the -20 dB dip cells at 125 and 31.25 symbols/s (1.1e-3 and 1.3e-3), on wrong decisions that fall outside the dip in cells of six bursts, too few symbols to measure 1e-3 (`lane_gain_blocks_*`, `lane_gain_short_blocks`). At the weakest tap level of the DDC's budget a -20 dB dip still reads about 0.3 dB low.
-- Aided search: R1 at 2 to 3 dB over the aided detection phases is 0.896 to 0.990 against the 0.95 that the release states at 3 dB, where it passes (`lane_aided_r1`). The top-level check allows the Aided flag one bin outside the aided bins, and places a record's update of the node memory anywhere in the 20 ms before its header's response. `wr_node`'s path from the timebase through the age compare meets the clock by an estimated 0.10 ns in synthesis of the unit alone.
+- Aided search: R1 at 2 to 3 dB over the aided detection phases is 0.896 to 0.990 against the 0.95 that the release states at 3 dB, where it passes (`lane_aided_r1`). The top-level check allows the Aided flag one bin outside the aided bins, and places a record's update of the node memory anywhere in the 20 ms before its header's response.
 - A search hit with a spread peak is held for one window, and the few weak bursts reported that late often reach TRACK too late for the sync word at 1,000 symbols/s (about 0.3 % of bursts at 3 dB).
 - Combining rules checked only in part: the true Es/N0 of a combined burst with B absent for part of the frame is checked in the tracker harness but not at the top level, the weight scaling at a gain step inside a symbol is checked for bit equality only, the combined prompt's test cannot tell -(2^21 - 1) from -2^21, the timing search runs on wr_fft's shift rule applied to modelled windows but not on windows that the DDC and `wr_acqbuf` formed, and `ddc_antenna`'s frequent outages seldom let B's presence count pass a tap's memory (`ddc_outage` covers that).
 - The AGC's settling limit inside its dead band (96 blocks in at least 99 % of cases) is statistical, and one seed of `ingress_agc_settle` cannot show it. The end-of-run AGC check has so far decided every run on its first five blocks, never on its window sums.
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
+- Top-level checks looser than the specification: a COMMIT write fails only when held past 8,000 cycles, because its bound of 64 wait states holds only while no abort waits for an earlier ABORTED record, which the ports do not show (the channel control's checker and its unit bench check the bounds), the model still takes the frame in which B starts as a possible slip, and RESTART at a byte offset is written only to rings that are not halted.
 - The full-size and regress runs are outside CI and ran once each, with one seed. On the tracker's narrowed loop only the two full-size isolation cases ran, and `top_isolation_antenna_full` failed on one 8-byte burst that read 1.52 dB high. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
-- The equivalence check of the routed whole block ended without an answer on the release 1.0 layout, which counts as a failure, and it was not run on the release 1.1 layout. Every unit netlist of both releases is proved.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
 - CI on 2 pinned cores took 93.9 minutes on commit 7ead973, past the 90 minutes it aims at: the frequency memory's tests, mutant rows and proofs and the larger coverage build added about 25 minutes to the 70.3 of the tree before. The commits after it change only documents, the known issues and three coverage exclusions, and `make coverage` passed with those exclusions.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
