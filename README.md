@@ -152,7 +152,7 @@ Every unit routed at full size with no router DRC, antenna or unrouted faults an
 The whole block routed on the present RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it) on a die of 63.99 mm^2, with worst slacks of +0.49 ns for setup and +0.146 ns for hold over both corners and no router DRC, antenna or unrouted faults. The open timer gives +0.29 ns of setup and +0.13 ns of hold at the slow corner and +3.88 ns and +0.08 ns at the fast corner.
 The routed netlist of the whole block was proved equal to its RTL in two steps through the synthesized netlist (`make equiv` with `EQUIV_THROUGH_SYNTH=1`, 496 s and 31 s).
 The synthesized netlist and the routed netlist of the whole block leave reset with every control output known, both streams' `tready` included, and take a transfer on each stream in the first cycle after reset (`make gls-reset`, `make gls-routed`).
-GLS_ROUTED_LINE
+`top_registers` on the routed netlist of the whole block, which passed on the release 1.1 layout, had not finished on this layout when this was written.
 The layout of `wr_ingress` on the release 1.0 RTL passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
