@@ -124,13 +124,13 @@ The full-size runs (`make test-top-full`) are outside CI.
 Each ran once, with seed 1, on commit 14b7554, whose RTL and harness are those of this tree (the end-of-run AGC check and the clipping check included), on the full-size build.
 Twelve passed, and `top_isolation_full` and `top_isolation_antenna_full` failed on one Es/N0 reading each of a short frame, 1.50 and 1.62 dB high.
 Both passed with seed 1 on the tracker with the two-term moment weights (commit bc58dc2), before its carrier loop was narrowed in FRAME and its rotated samples rounded to nearest.
-On the present RTL (commit 52f11d7) `top_isolation_full` passed and `top_isolation_antenna_full` failed again on one 8-byte burst that read 1.52 dB high (known issue), and the rows below give those two runs. The other twelve cases have not run on the present RTL.
+On the tracker's present RTL (commit 52f11d7) `top_isolation_full` passed and `top_isolation_antenna_full` failed again on one 8-byte burst that read 1.52 dB high (known issue), and `top_isolation_full` passed again with the same figures on the present RTL with the commit handshake (commit 644285b). The rows below give those runs. The other twelve cases have not run on the present RTL.
 On the release 1.1 RTL (commit eff7d36) all but `top_strong_slow`, which is new, passed, and the eight cases of release 1.0 also passed on its RTL (commit 661dea7).
 Every case reported 0 clipped input samples.
 
 | Case | Target | Result | Cycles |
 | --- | --- | --- | --- |
-| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS on 52f11d7: 96 records of the 16 quiet channels identical, 153 decoded records within 1.40 dB (+0.09 dB mean, 0.44 dB RMS) | 200,400,451 |
+| `top_isolation_full` | 32 channels receiving short bursts back to back, 200 random commits and 20 aborts on channels 16 to 31, every record of channels 0 to 15 bit-identical to a run without them | PASS on 644285b, with the commit handshake: 96 records of the 16 quiet channels identical, 153 decoded records within 1.40 dB (+0.09 dB mean, 0.44 dB RMS), 220 commits and aborts | 200,400,451 |
 | `top_capacity_full` | 32 channels tracking at 1,000 symbols/s with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 128 of 128 bursts decoded, AW or W stalled on 54 % of busy cycles | 396,400,439 |
 | `top_payload_lengths` | payloads of 8 to 128 bytes, one length a channel, all 32 channels at once | PASS: 32 of 32 decoded | 194,800,448 |
 | `top_rates_full` | all six rates at once, two channels a rate, 104 bursts, every one decoded | PASS: 104 of 104 decoded; worst errors 1.52 Hz, 0.074 symbol and 1.22 dB | 959,600,442 |
