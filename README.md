@@ -124,7 +124,7 @@ The full-size runs (`make test-top-full`) are outside CI.
 Each ran once, with seed 1, on commit 14b7554, whose RTL and harness are those of this tree (the end-of-run AGC check and the clipping check included), on the full-size build.
 Twelve passed, and `top_isolation_full` and `top_isolation_antenna_full` failed on one Es/N0 reading each of a short frame, 1.50 and 1.62 dB high.
 Both passed with seed 1 on the tracker with the two-term moment weights (commit bc58dc2), before its carrier loop was narrowed in FRAME and its rotated samples rounded to nearest.
-On the tracker's present RTL (commit 52f11d7) `top_isolation_full` passed and `top_isolation_antenna_full` failed again on one 8-byte burst that read 1.52 dB high (known issue), and on the present RTL with the commit handshake both gave the same results again (commits 644285b and 3aa8a89). The rows below give those runs. The other twelve cases have not run on the present RTL.
+On the tracker's present RTL (commit 52f11d7) `top_isolation_full` passed and `top_isolation_antenna_full` failed again on one 8-byte burst that read 1.52 dB high (known issue), and on the present RTL with the commit handshake both gave the same results again (commits 644285b and 5aaa4d6). The rows below give those runs. The other twelve cases have not run on the present RTL.
 On the release 1.1 RTL (commit eff7d36) all but `top_strong_slow`, which is new, passed, and the eight cases of release 1.0 also passed on its RTL (commit 661dea7).
 Every case reported 0 clipped input samples.
 
@@ -138,7 +138,7 @@ Every case reported 0 clipped input samples.
 | `top_slow_reset` | a reset while channels at 31.25 to 125 symbols/s are inside bursts, a commit is pending and a record write is on the bus | PASS: 36 of 36 bursts after the reset decoded, every register back at its reset value | 169,930,358 |
 | `top_slow_states` | 11 aborts and 6 commits aimed at SEARCH, TIMING, TRACK and FRAME at 31.25, 62.5 and 125 symbols/s while 16 other channels decode | PASS: 62 of 62 bursts of the other channels decoded, every ABORTED record with the right In progress flag | 208,400,446 |
 | `top_abort_rest` | an abort before a burst's sync word, after which the channel finds and decodes the rest of the burst under the new epoch | PASS: the rest decoded with the new epoch, within every tolerance | 42,000,446 |
-| `top_isolation_antenna_full` | channels in A, B and combined settings receiving bursts back to back, 40 random commits that change ANTENNA among other settings and 4 aborts on channels 24 to 31, every record of channels 0 to 7 bit-identical to a run without them | FAIL on 52f11d7 and again on 3aa8a89 with the commit handshake (known issue): 24 records of the 8 quiet channels identical, 86 of 87 decoded records within 1.5 dB, one 8-byte burst at 14.84 dB read 1.52 dB high (PASS on bc58dc2, within 1.48 dB) | 109,601,148 |
+| `top_isolation_antenna_full` | channels in A, B and combined settings receiving bursts back to back, 40 random commits that change ANTENNA among other settings and 4 aborts on channels 24 to 31, every record of channels 0 to 7 bit-identical to a run without them | FAIL on 52f11d7 and again on 5aaa4d6 with the commit handshake (known issue): 24 records of the 8 quiet channels identical, 86 of 87 decoded records within 1.5 dB, one 8-byte burst at 14.84 dB read 1.52 dB high (PASS on bc58dc2, within 1.48 dB) | 109,601,148 |
 | `top_capacity_combined_full` | 32 combined channels tracking at 1,000 symbols/s on both antennas with the AXI manager stalled on half the cycles lose no sample and no record | PASS: 64 of 64 bursts decoded, AW or W stalled on 54 % of busy cycles | 116,801,149 |
 | `top_dead_b_gain` | a dead B with its noise 13 dB above A's on 16 combined channels never hides A's bursts | PASS: 32 of 32 decoded, Es/N0 within 1.37 dB | 76,801,151 |
 | `top_strong_antenna` | one antenna 40 dB stronger than the other on 16 combined channels, and a carrier 40 dB above the bursts on B beside a combined channel, with no clipped input sample | PASS: 17 of 17 decoded, the weak channel 0.99 dB below its true Es/N0 | 42,401,136 |
