@@ -11,11 +11,12 @@ module tb_reset_check
     parameter int unsigned CHECK_CYCLES = 4000
 );
 
-  localparam int unsigned CONTROL_W = 7;
+  localparam int unsigned CONTROL_W = 8;
   localparam int unsigned PAYLOAD_W = 7;
   localparam logic [APB_ADDR_W-1:0] EPOCH_ADDR = APB_ADDR_W'(32'h028);
   localparam int unsigned REPORT_EVERY = 1000;
   localparam int unsigned APB_TIMEOUT = 16;
+  localparam logic [AXIS_W-1:0] SAMPLE = {16'hFF9C, 16'h0064};
 
   logic                         clk;
   logic                         rst_n;
@@ -25,7 +26,14 @@ module tb_reset_check
   logic        [APB_DATA_W-1:0] prdata;
   logic                         pready;
   logic                         pslverr;
+  logic                         s_axis_tvalid;
   logic                         s_axis_tready;
+  logic        [    AXIS_W-1:0] s_axis_tdata;
+  logic                         s_axis_b_tvalid;
+  logic                         s_axis_b_tready;
+  logic        [    AXIS_W-1:0] s_axis_b_tdata;
+  logic                         a_taken;
+  logic                         b_taken;
   logic        [  AXI_ID_W-1:0] m_axi_awid;
   logic        [AXI_ADDR_W-1:0] m_axi_awaddr;
   logic        [           7:0] m_axi_awlen;
@@ -55,50 +63,69 @@ module tb_reset_check
   end
 
   wr_top u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tvalid (1'b0),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  ('0),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awqos   (m_axi_awqos),
-      .m_axi_awregion(m_axi_awregion),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (1'b1),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (1'b1),
-      .m_axi_bid     ('0),
-      .m_axi_bresp   ('0),
-      .m_axi_bvalid  (1'b0),
-      .m_axi_bready  (m_axi_bready),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (1'b0),
-      .paddr         (paddr),
-      .pwdata        ('0),
-      .pstrb         ('0),
-      .pprot         ('0),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .pps           (1'b0),
-      .irq_records   (irq_records),
-      .irq_events    (irq_events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_b_tvalid(s_axis_b_tvalid),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (s_axis_b_tdata),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_awregion (m_axi_awregion),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (1'b1),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (1'b1),
+      .m_axi_bid      ('0),
+      .m_axi_bresp    ('0),
+      .m_axi_bvalid   (1'b0),
+      .m_axi_bready   (m_axi_bready),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (1'b0),
+      .paddr          (paddr),
+      .pwdata         ('0),
+      .pstrb          ('0),
+      .pprot          ('0),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .pps            (1'b0),
+      .irq_records    (irq_records),
+      .irq_events     (irq_events)
   );
+
+  // Offer one sample on each stream, held until its stream takes it
+  assign s_axis_tdata   = s_axis_tvalid ? SAMPLE : '0;
+  assign s_axis_b_tdata = s_axis_b_tvalid ? SAMPLE : '0;
+
+  always @(posedge clk) begin
+    if (s_axis_tvalid && s_axis_tready === 1'b1) begin
+      s_axis_tvalid <= 1'b0;
+      a_taken       <= 1'b1;
+    end
+    if (s_axis_b_tvalid && s_axis_b_tready === 1'b1) begin
+      s_axis_b_tvalid <= 1'b0;
+      b_taken         <= 1'b1;
+    end
+  end
 
   // Require known handshakes and interrupts, while AXI payloads may stay unknown until valid
   assign controls = {
     s_axis_tready,
+    s_axis_b_tready,
     m_axi_awvalid,
     m_axi_wvalid,
     m_axi_bready,
@@ -130,11 +157,15 @@ module tb_reset_check
 
   // Check every control output from the end of reset on
   initial begin
-    errors  = 0;
-    rst_n   = 1'b0;
-    psel    = 1'b0;
-    penable = 1'b0;
-    paddr   = '0;
+    errors          = 0;
+    rst_n           = 1'b0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    paddr           = '0;
+    s_axis_tvalid   = 1'b0;
+    s_axis_b_tvalid = 1'b0;
+    a_taken         = 1'b0;
+    b_taken         = 1'b0;
     $display("reset held for %0d cycles from unknown state", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
     #1;
@@ -143,7 +174,10 @@ module tb_reset_check
       errors++;
     end
 
-    rst_n = 1'b1;
+    rst_n           = 1'b1;
+    s_axis_tvalid   = 1'b1;
+    s_axis_b_tvalid = 1'b1;
+    $display("sample %h offered on streams A and B in the first cycle after reset", SAMPLE);
     for (int unsigned cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;
@@ -152,6 +186,13 @@ module tb_reset_check
           $display("ERROR cycle %0d after reset: control outputs %b", cycle, controls);
         end
         errors++;
+      end
+      if (cycle == 0) begin
+        $display("first cycle after reset: stream A taken %b, stream B taken %b", a_taken, b_taken);
+        if (a_taken !== 1'b1 || b_taken !== 1'b1) begin
+          $display("ERROR first cycle after reset: the offered samples were not both taken");
+          errors++;
+        end
       end
       if (cycle % REPORT_EVERY == 0) begin
         $display(
