@@ -32,6 +32,12 @@ ifeq ($(DESIGN_NAME),wr_acqbuf)
 export MACRO_PLACE_HALO = 40 40
 endif
 
+# Make the core of wr_node wider than high. Its one SRAM macro (256 x 64) is 784 um wide, and the
+# square core that 40 % utilization gives it is 576 um wide, so the floorplan cannot place the macro.
+ifeq ($(DESIGN_NAME),wr_node)
+export CORE_ASPECT_RATIO = 0.4
+endif
+
 # Timing repair
 export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.0
