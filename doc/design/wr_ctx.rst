@@ -35,7 +35,7 @@ The arbiter takes, in this order:
    * - Operation
      - Taken when
    * - Commit walk
-     - A channel has a commit waiting, or an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage. In the cycle after a walk step, any other operation that is waiting goes first.
+     - A channel has a commit waiting, or, once no commit waits, an abort that was waiting for its aborted record to leave. The lowest such channel goes first, except the channel in the write stage. In the cycle after a walk step, any other operation that is waiting goes first.
    * - Token
      - A frame pass is running, the next channel that is not OFF has been found, the token queue has room for every token already in the pipeline, and, for a channel in FRAME, the record queue has room too.
    * - Detection
@@ -303,7 +303,7 @@ Commit handshake
 ``wr_regs`` completes a COMMIT write only in a cycle with ``commit_ready`` high and ``commit_valid`` low, and pulses ``commit_valid`` in the next cycle.
 A COMMIT therefore always finds the mailboxes of its mask empty, so an OFF channel adopts every COMMIT that names it and every abort writes its own ABORTED record with the epoch it ended.
 A COMMIT that reaches a channel pending on a plain commit, searching or inside a burst, joins that commit in the control word: the pending epoch becomes the newer one, and an abort bit is applied at once.
-``commit_ready`` is a combinational OR of flops, and the walk takes one channel a cycle, so no step searches a memory.
+``commit_ready`` is an OR of mailbox and control-word flops, so it adds no memory read to the APB path.
 
 The timing is counted from the cycle t in which the COMMIT write completes (PREADY high), for a channel with r channels of the same mask below it:
 
@@ -335,15 +335,18 @@ The bounds are:
    * - OFF, or committed with abort, with no other operation waiting
      - t + 3 + r
    * - Committed with abort while its previous ABORTED record is still in its slot
-     - h + 3 + 2 r, where h is the cycle in which the record port takes that record
+     - e + 2 + 2 r, where e is the first cycle in which the slot is free and no mailbox is full
 
-The last case arises only when a channel is aborted again before its previous ABORTED record has left, and h depends on the records ahead of it at the record port and on the port's ``ready``.
+The last case arises only when a channel is aborted again before its previous ABORTED record has left.
+Because the walk serves every mailbox before such an abort, e is at most the later of h + 1 and t + 2 M + 2, where h is the cycle in which the record port takes that record and M is the number of channels in the mask.
+h depends on the records ahead of it at the record port and on the port's ``ready``.
 
 A COMMIT write sees wait states while the walk of the previous COMMIT runs and while an abort waits for its slot.
 If the previous COMMIT named M channels and none of its aborts had to wait, a COMMIT whose access phase directly follows it sees at most 2 M wait states (64 for 32 channels), and M + 1 with no other operation waiting.
-If one of its aborts waits, every COMMIT is held until that channel has adopted, h + 3 + 2 r at the latest.
+If one of its aborts waits, every COMMIT is held until that channel has adopted, e + 2 + 2 r at the latest.
 A COMMIT that comes later sees fewer wait states, and none once the walk has ended.
 The record port frees a slot without any commit, so the wait always ends.
+The assertions ``a_commit_in_time`` and ``a_abort_in_time`` check these bounds in every test of ``make test``.
 
 Records
 -------
@@ -450,7 +453,7 @@ For the commit handshake the core checker checks:
    * - ``a_commit_in_time``
      - A mailbox is taken at the latest 2 + 2 r cycles after its ``commit_valid`` pulse, which is t + 3 + 2 r.
    * - ``a_abort_in_time``
-     - An abort of channel k that waited for its slot is adopted at the latest 3 + 2 k cycles after the record port took the slot's record.
+     - An abort of channel k that waited for its slot is adopted at the latest 2 + 2 k cycles after the first cycle in which its slot is free and no mailbox is full.
 
 Cover points ``g_antenna[0]`` to ``g_antenna[3]`` (``c_antenna_adopted``) record an adoption of each ANTENNA code.
 
@@ -489,7 +492,7 @@ Its harness pulses ``commit_valid`` only as ``wr_regs`` does, after a cycle with
      - Run time
    * - ``prove``
      - k-induction of depth 6 (smtbmc with Yices), unbounded
-     - about 15 s
+     - about 25 s (make formal)
    * - ``cover``
      - a burst's record, an abort inside a burst, an adoption that clears a pending flag and an adoption of combined settings with a non-zero COMBINE_SPAN, within 30 cycles of reset
      - about 5 s
@@ -504,6 +507,8 @@ Its harness pulses ``commit_valid`` only as ``wr_regs`` does, after a cycle with
      - A channel's control word changes only in a cycle whose write stage serves that channel.
    * - Waiting commit
      - A mailbox changes only for a COMMIT that names the channel or for the write stage taking it.
+   * - Commit walk
+     - A mailbox of channel k is taken at the latest 2 + 2 k cycles after its ``commit_valid`` pulse, full mailboxes were filled by the same pulse, and no mailbox is full, or taken, beside a waiting abort of its channel.
    * - Pending cleared by adoption
      - A pending flag clears only in an adoption whose new epoch is the epoch the flag held.
    * - Epoch by adoption
@@ -538,8 +543,17 @@ The model applies the inputs in the order the ports took them, and takes the ord
      - Scheduler order, OFF channels skipped and first flags, a whole burst with the hit, header and DRAIN at their frames, every burst ending with its record and sequence number, stale events, detections and decodes.
      - 309,837
    * - ``ctx_collisions``
-     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit, an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it. The active words of all 32 channels after reset and after a reset in traffic, compared with the shadow words' reset values, the first status answer within three cycles of reset, and a first adoption after it.
-     - 1,231,152
+     - COMMIT then COMMIT with abort (and the reverse) at gaps of 0 to 4 cycles in SEARCH, TIMING and OFF, two aborts while the record port is stalled, an abort waiting for its record and then a plain commit (which the handshake holds until the abort has adopted, so a searching channel takes it at its 512th token), an abort during a decode, a burst result and an old-epoch hit in the cycle of an abort, reset with records held and inputs in the first cycle after it. The active words of all 32 channels after reset and after a reset in traffic, compared with the shadow words' reset values, the first status answer within three cycles of reset, and a first adoption after it.
+     - 1,232,118
+   * - ``ctx_spacing_aborts``
+     - Every channel OFF, two aborts of channels 0 to 15 as close as the handshake allows. Two ABORTED records on each channel with epochs 0 and 1 in order, and the status epoch 2.
+     - 6,743
+   * - ``ctx_spacing_commit_abort``
+     - Every channel OFF, a plain commit and then an abort of channels 16 to 31 as close as the handshake allows. One ABORTED record on each channel with epoch 1, and the status epoch 2.
+     - 6,743
+   * - ``ctx_spacing_random``
+     - 300 rounds of up to four COMMITs, plain or with abort, over OFF, searching and bursting channels, each offered as soon as the handshake allows, some with the record port held. Every ABORTED record's epoch, In progress and sequence number, the adoption of every OFF channel at each COMMIT that names it, status reads of OFF and aborted channels at the bound t + 3 + 2 r, and the low time of ``commit_ready``.
+     - 2,418,443
    * - ``ctx_commit_hit``
      - A plain commit to a searching channel: adoption at the 512th token, a hit from an earlier window that keeps its burst and epoch, a hit from a later window that is dropped.
      - 129,813

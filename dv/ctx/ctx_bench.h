@@ -116,6 +116,10 @@ class Bench {
   bool hold_records = false;
   bool status_on = false;
   int update_stall_percent = 0;
+  int window_percent = 4;
+  uint64_t ready_low_longest = 0;
+  uint64_t ready_held_by_slot = 0;
+  int window_delay = 440;
   uint64_t updates_seen = 0;
 
   uint64_t now() const { return run_.cycles(); }
@@ -143,6 +147,7 @@ class Bench {
     int state;
     uint16_t epoch;
     Cfg cfg;
+    bool timed;
   };
   std::vector<StatusSeen> status_log;
   uint64_t tokens_seen = 0;
@@ -151,6 +156,13 @@ class Bench {
   uint64_t detection_cycle = 0;
   uint64_t event_cycle[4] = {0, 0, 0, 0};
   uint64_t commit_cycle = 0;
+  struct CommitSeen {
+    uint64_t cycle;
+    uint32_t mask;
+    bool abort;
+    uint16_t epoch;
+  };
+  std::vector<CommitSeen> commit_log;
 
   // Stimulus
   void detection(const Detection& item, uint64_t delay = 0) { detections_.push(item, now() + delay); }
@@ -174,6 +186,18 @@ class Bench {
     host(op);
   }
   void status(int channel) { status_queue_.push_back(channel); }
+
+  // A status read whose request starts in a given cycle; false while another is waiting
+  bool status_at(int channel, uint64_t cycle) {
+    if (timed_channel_ >= 0 || cycle < now() + 1) {
+      return false;
+    }
+    timed_channel_ = channel;
+    timed_cycle_ = cycle;
+    return true;
+  }
+  bool timed_waiting() const { return timed_channel_ >= 0; }
+  uint64_t timed_request() const { return timed_request_; }
   bool host_idle() const { return host_ops_.empty(); }
 
   // Reset for a number of cycles, dropping everything in flight
@@ -193,8 +217,16 @@ class Bench {
       source.clear();
     }
     host_ops_.clear();
+    commit_allowed_ = false;
+    commit_waited_ = false;
+    commit_count_ = 0;
+    ready_low_ = 0;
+    ready_limit_ = 0;
+    blocked_seen_ = false;
+    ready_late_ = false;
     status_queue_.clear();
     status_pending_ = -1;
+    timed_channel_ = -1;
     status_expected_cycle_ = 0;
     status_idle_ = true;
     unlock_expected_ = -1;
@@ -406,11 +438,13 @@ class Bench {
     if (!in_reset_ && !host_ops_.empty() && host_ops_.front().release <= now()) {
       const HostOp& op = host_ops_.front();
       if (op.kind == HostOp::COMMIT) {
-        top_->commit_valid = 1;
-        top_->commit_mask = op.mask;
-        top_->commit_abort = op.abort;
-        top_->commit_epoch = static_cast<uint16_t>(epoch_ + 1);
-        host_now_ = 0;
+        if (commit_allowed_) {
+          top_->commit_valid = 1;
+          top_->commit_mask = op.mask;
+          top_->commit_abort = op.abort;
+          top_->commit_epoch = static_cast<uint16_t>(epoch_ + 1);
+          host_now_ = 0;
+        }
       } else if (!locked_[op.channel]) {
         top_->shadow_write = 1;
         top_->shadow_write_channel = op.channel;
@@ -419,9 +453,22 @@ class Bench {
       }
     }
 
-    // Status reads, holding the request until the answer
-    if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() && now() >= status_gap_until_) {
+    // Status reads, holding the request until the answer. A timed read keeps the port free for a
+    // few cycles before its cycle, so that it starts exactly then.
+    bool timed_near = timed_channel_ >= 0 && now() + 8 >= timed_cycle_;
+    if (!in_reset_ && status_pending_ < 0 && timed_channel_ >= 0 && now() >= timed_cycle_) {
+      if (now() > timed_cycle_) {
+        run_.error("timed status read of channel %d started %llu cycles late", timed_channel_,
+                   static_cast<unsigned long long>(now() - timed_cycle_));
+      }
+      status_pending_ = timed_channel_;
+      timed_channel_ = -1;
+      timed_request_ = now();
+      status_timed_ = true;
+    } else if (!in_reset_ && status_pending_ < 0 && !status_queue_.empty() &&
+               now() >= status_gap_until_ && !timed_near) {
       status_pending_ = status_queue_.front();
+      status_timed_ = false;
       status_queue_.pop_front();
     }
     top_->status_req = status_pending_ >= 0;
@@ -501,8 +548,59 @@ class Bench {
     if (host_now_ == 0) {
       const HostOp& op = host_ops_.front();
       model_.commit(op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1));
+      if (commit_count_ > 0) {
+        uint64_t gap = now() - commit_cycle;
+        coverage_.add(gap > 8 ? "commit gap over 8" : "commit gap " + std::to_string(gap));
+      }
+      ++commit_count_;
       commit_cycle = now();
+      commit_log.push_back({now(), op.mask, op.abort, static_cast<uint16_t>(epoch_ + 1)});
       coverage_.add(op.abort ? "abort" : "commit");
+      if (commit_waited_) {
+        coverage_.add("commit as soon as allowed");
+      }
+      commit_waited_ = false;
+    } else if (!host_ops_.empty() && host_ops_.front().kind == HostOp::COMMIT &&
+               host_ops_.front().release <= now()) {
+      commit_waited_ = true;
+      if (!commit_ready_seen_) {
+        coverage_.add("commit held by ready");
+      }
+    }
+
+    // A COMMIT write completes only in a cycle with commit_ready high and commit_valid low, and
+    // commit_valid follows in the next cycle
+    commit_allowed_ = top_->commit_ready && !top_->commit_valid;
+    commit_ready_seen_ = top_->commit_ready;
+
+    // Wait states of a COMMIT write: at most 2 M after a COMMIT of M channels, or until an abort
+    // that waits for its aborted-record slot has adopted, 2 x CHANNELS + 2 cycles after the slot
+    // frees (design of wr_ctx, Commit handshake)
+    if (host_now_ == 0) {
+      ready_limit_ = now() + 2 * static_cast<uint64_t>(__builtin_popcount(host_ops_.front().mask));
+    }
+    if (model_.abort_blocked()) {
+      blocked_last_ = now();
+      blocked_seen_ = true;
+    }
+    ready_low_ = top_->commit_ready ? 0 : ready_low_ + 1;
+    ready_low_longest = std::max(ready_low_longest, ready_low_);
+    uint64_t allowed = ready_limit_;
+    if (blocked_seen_) {
+      allowed = std::max(allowed, blocked_last_ + 2 * kChannels + 2);
+    }
+    if (!top_->commit_ready && now() > allowed) {
+      if (!ready_late_) {
+        run_.error("commit_ready low %llu cycles after the last COMMIT's walk may end (cycle %llu)",
+                   static_cast<unsigned long long>(now() - allowed),
+                   static_cast<unsigned long long>(allowed));
+      }
+      ready_late_ = true;
+    } else {
+      ready_late_ = false;
+    }
+    if (!top_->commit_ready && now() > ready_limit_) {
+      ++ready_held_by_slot;
     }
 
     // Shadow unlock, one cycle after the adoption
@@ -652,7 +750,7 @@ class Bench {
         BitReader reader(words, CFG_W);
         got.get(reader);
         status_log.push_back({now(), status_channel_, static_cast<int>(top_->status_state),
-                              static_cast<uint16_t>(top_->status_epoch), got});
+                              static_cast<uint16_t>(top_->status_epoch), got, status_timed_});
         if (top_->status_state != want.state || top_->status_epoch != want.epoch ||
             top_->status_pending != want.pending || got != want.cfg) {
           run_.error("status of channel %d: state %d epoch %u pending %d rate %d enable %d, expected "
@@ -801,6 +899,15 @@ class Bench {
   InputQueue<Event> events_[4];
   std::deque<HostOp> host_ops_;
   int host_now_ = -1;
+  bool commit_allowed_ = false;
+  bool commit_ready_seen_ = true;
+  bool commit_waited_ = false;
+  uint64_t ready_low_ = 0;
+  uint64_t ready_limit_ = 0;
+  uint64_t blocked_last_ = 0;
+  bool blocked_seen_ = false;
+  bool ready_late_ = false;
+  uint64_t commit_count_ = 0;
   std::vector<Accepted> accepted_;
   int unlock_expected_ = -1;
   bool took_token_ = false;
@@ -811,6 +918,10 @@ class Bench {
 
   std::deque<int> status_queue_;
   int status_pending_ = -1;
+  int timed_channel_ = -1;
+  bool status_timed_ = false;
+  uint64_t timed_cycle_ = 0;
+  uint64_t timed_request_ = 0;
   uint64_t status_gap_until_ = 0;
   bool status_idle_ = true;
   uint64_t status_expected_cycle_ = 0;
