@@ -86,8 +86,21 @@ module wr_sram_2p_model #(
       (A_MEN |-> 32'(A_ADDR) < WORDS) and (B_MEN |-> 32'(B_ADDR) < WORDS))
   else $error("%m: access past the end");
 
+  // Skip the collision check in the first cycles after power-up, as the checker of the RAM wrapper does,
+  // because the enables and addresses are known only once the reset of the unit around it has taken effect
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  int unsigned cycles = 0;
+
+  always_ff @(posedge A_CLK) begin
+    if (cycles < SETTLE_CYCLES) begin
+      cycles <= cycles + 1;
+    end
+  end
+
   a_no_collision :
-  assert property (@(posedge A_CLK) A_MEN && B_MEN && (A_WEN || B_WEN) |-> A_ADDR != B_ADDR)
+  assert property (@(posedge A_CLK) disable iff (cycles < SETTLE_CYCLES)
+      A_MEN && B_MEN && (A_WEN || B_WEN) |-> A_ADDR != B_ADDR)
   else $error("%m: both ports on word %0d with a write", A_ADDR);
 
 endmodule
