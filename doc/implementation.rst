@@ -9,6 +9,7 @@ No unit needed a reduced size.
 The routed netlist of every unit is proved equal to its RTL, and the synthesized netlist of ``wr_top`` runs two top-level tests and a reset check from unknown state.
 The routed netlist of ``wr_top`` passes the reset check and ``top_registers``. The ``wr_ingress`` layout passes the kit's LVS and fails only the density rules of its DRC.
 The RTL with two-antenna combining synthesizes to 627,959 cells. Every unit has been laid out and proved equal to its RTL, ``wr_trk`` through its synthesized netlist, and ``wr_top`` has been laid out whole with positive setup and hold slack at both corners (next section).
+The present RTL, with the register decode, commit handshake and PPS fixes, has been laid out whole with positive setup and hold slack at both corners and proved equal to its RTL through the synthesized netlist, and every unit that it or the frequency memory changed has been laid out and proved equal to its RTL (section Register decode, commit handshake and PPS reset).
 The tools behind each make target are listed in ``tools/README.rst``.
 
 Tracker and combining fixes
@@ -17,7 +18,7 @@ Tracker and combining fixes
 The fixes that followed release 1.1 changed the RTL of ``wr_trk`` (the slip loop's leak and dead band, the learned transition losses, the combiner's weight scaling and longer magnitude average), ``wr_fft`` (lane shifts without the peak bins, kept hits within one lane set), ``wr_ddc`` (the presence count of antenna B), ``wr_acqbuf`` (lane 0's scale at a change of antenna, B's presence over every slot of a hop) and ``wr_regs`` (the smallest stored POWER_LOG2).
 ``make synth`` on commit 14b7554 gives 646,137 cells, 102,042 of them registers, against 627,959 on the release 1.1 RTL, and a timing estimate of +0.06 ns at the slow corner, the same as before.
 The latest path of the estimate runs inside the AGC of antenna B's front end, which did not change.
-These five units have not been laid out or proved equal to their RTL again, so the layouts and proofs below belong to the release 1.1 RTL (commit eff7d36).
+The layouts and proofs of these five units under Two-antenna combining belong to the release 1.1 RTL (commit eff7d36). The next two sections give the layouts and proofs of all five on later RTL.
 
 Tracker reorganisation and frequency memory
 -------------------------------------------
@@ -60,10 +61,403 @@ The reorganisation keeps the 108-bit combiner word in flops, which adds most of 
 The slow-corner hold slack of +0.04 ns is the smallest of any unit layout so far.
 
 The frequency memory added ``wr_node`` and changed ``wr_fft``, ``wr_acqbuf``, ``wr_ctx`` and ``wr_regs``.
-Synthesis of ``wr_node`` alone gives 3,078 cells, 316 of them registers, and one 256 x 64 macro, with a timing estimate of +0.10 ns on the path from ``now_time`` through the age compare (known issue ``node_port_timing``), and ``wr_regs`` 35,964 cells with +0.28 ns.
+Synthesis of ``wr_node`` alone gives 3,078 cells, 316 of them registers, and one 256 x 64 macro, with a timing estimate of +0.10 ns on the path from ``now_time`` through the age compare, which the layout of ``wr_node`` in the next section meets with 1.97 ns to spare at the slow corner, and ``wr_regs`` 35,964 cells with +0.28 ns.
 The settings RAM of ``wr_ctx`` now holds 4,832 bits, past the wrapper's flop limit, so it becomes a two-port macro.
-None of ``wr_node``, ``wr_fft``, ``wr_acqbuf``, ``wr_ctx``, ``wr_regs`` and ``wr_ddc`` has been laid out or proved equal to its RTL on this tree, and the whole block has not been laid out again.
-``make synth`` of the whole block on commit 52f11d7, whose RTL is that of this tree, gives 677,873 cells, 108,539 of them registers, against 646,137 before the reorganisation and the frequency memory, and a timing estimate of +0.39 ns at the slow corner, on a path in the lane 1 squares of ``wr_tsrch``.
+The layouts and proofs of these six units, and of the whole block, are in the next section, on the RTL that followed.
+``make synth`` of the whole block on commit 52f11d7, with the RTL of the frequency memory, gives 677,873 cells, 108,539 of them registers, against 646,137 before the reorganisation and the frequency memory, and a timing estimate of +0.39 ns at the slow corner, on a path in the lane 1 squares of ``wr_tsrch``.
+
+Register decode, commit handshake and PPS reset
+-----------------------------------------------
+
+After the frequency memory, the host interface between ``wr_regs`` and ``wr_ctx`` gained ``commit_ready`` (commit 7874466), and both units were then mended.
+``wr_regs`` decodes every register from the word address, so ``paddr[1:0]`` are ignored, resets the PPS synchronizer and its previous level high, so that a ``pps`` held high across a reset gives no event, and holds a COMMIT write until ``commit_ready``.
+``wr_ctx`` drives ``commit_ready`` low while a commit mailbox is full or an abort waits for its slot for the ABORTED record, so a COMMIT is never merged into an earlier one, and its commit walk serves every full mailbox before an abort whose slot has freed.
+The final RTL of these fixes is that of commit 0f23431 (the RTL of commit 19dbd2c), and the figures that count are those of its runs.
+Commit b23feb6 held an earlier ``wr_ctx``, whose walk could serve a freed abort between two mailboxes, and was laid out and proved first. Its runs are kept below, each marked with its commit, and the RTL of the other units is the same on both.
+Synthesis, layouts and proofs used ``NPROC=3``, and the netlist runs ``NPROC=2``, on four of the eight cores of a machine shared with test runs, at a load average of 5 to 12.
+Run times are wall-clock times.
+
+Synthesis and reset check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``make synth`` on ``wr_top``, slow corner
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Figure
+     - Commit 7874466
+     - Commit b23feb6
+     - Commit 0f23431 (final)
+   * - Cells
+     - 678,071
+     - 676,146
+     - 675,894
+   * - Registers
+     - 108,539
+     - 108,539
+     - 108,540
+   * - SRAM macros
+     - 80
+     - 80
+     - 80
+   * - Area
+     - 25.40 mm^2
+     - 25.38 mm^2
+     - 25.40 mm^2 (macros 14.82 mm^2, standard cells 10.58 mm^2)
+   * - Worst setup slack, by the synthesis estimate of the layout
+     - +0.07 ns, from ``u_trk.u_sample.s4_symbol[214]`` to ``u_trk.u_join.u_weigh.prompt_low[1][2][29]``
+     - +0.27 ns, from ``u_trk.u_sample.s4_symbol[209]`` to ``u_trk.u_join.u_weigh.edge_low[0][0][28]``
+     - +0.30 ns, from ``u_trk.u_sample.u_rotator.u_mult_qs.product[1]`` to ``u_trk.u_join.u_weigh.prompt_high[0][3][28]``
+   * - Run time
+     - 84 s
+     - 134 s
+     - 95 s
+
+The reset check now drives antenna B's stream like antenna A's.
+Both streams offer one sample in the first cycle after ``rst_n`` rises, and the check fails unless both samples are taken in that cycle.
+``s_axis_b_tready`` is one of the control outputs that must stay known, and every port of ``wr_top`` is connected (Verilator's ``-Wall`` finds no missing pin in the testbench).
+
+.. list-table:: Reset check (``make gls-reset``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - Netlist of 7874466, check at commit e78910a
+     - PASS in 2 s. Both samples were taken in the first cycle after reset, and every control output, ``s_axis_b_tready`` included, was known for the 4,000 cycles that followed.
+   * - Netlist of b23feb6
+     - PASS in 2 s, with the same outputs.
+   * - Netlist of 0f23431
+     - PASS in 2 s, with the same outputs.
+   * - The RTL of 7874466, the same testbench (``rtl/wr_top.f``)
+     - PASS.
+   * - Netlist of 7874466 with ``RESET_CYCLES=0``
+     - FAIL, as it must: without the reset ``m_axi_awvalid``, ``m_axi_wvalid`` and the interrupts stay unknown.
+
+Units
+~~~~~
+
+Every unit that the tracker fixes, the frequency memory or these fixes changed, and that had not been laid out since, was laid out with ``make pnr DESIGN=wr_<unit> DESIGN_LIST=syn/blocks/wr_<unit>.f NPROC=3``, timed at both corners with ``syn/report_corners.tcl`` and proved equal to its RTL with ``make equiv`` on the routed netlist.
+``wr_node``, ``wr_acqbuf`` and ``wr_ddc`` were run on commit 9464dbf, ``wr_regs`` on commit 8404961 and ``wr_fft`` on b23feb6. The RTL of these five is that of the final commit.
+``wr_ctx`` was run on b23feb6 and again on 0f23431.
+The first layout of ``wr_node`` stopped at the floorplan, because its 256 x 64 macro is 784 um wide and the square core of 40 % utilization is 576 um wide.
+``syn/config.mk`` therefore gives ``wr_node`` a core aspect ratio of 0.4, and the second layout passed.
+Cells and registers are those of the unit's own synthesis, slack is the worst over both corners as ``make pnr`` reports it, and run times include synthesis.
+
+.. list-table:: Unit layouts (``make pnr``)
+   :header-rows: 1
+   :widths: 13 10 9 8 10 8 10 10 10 12
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Die (mm^2)
+     - Utilization
+     - Setup slack (ns)
+     - Hold slack (ns)
+     - DRC, antenna, unrouted
+     - Run time (s)
+   * - ``wr_node``
+     - 3,078
+     - 316
+     - 1
+     - 0.38
+     - 0.43
+     - 2.13
+     - 0.183
+     - 0, 0, 0
+     - 42
+   * - ``wr_acqbuf``
+     - 20,909
+     - 4,709
+     - 24
+     - 16.71
+     - 0.40
+     - 1.77
+     - 0.184
+     - 0, 0, 0
+     - 133
+   * - ``wr_regs``
+     - 36,117
+     - 6,453
+     - 0
+     - 1.55
+     - 0.44
+     - 1.30
+     - 0.198
+     - 0, 0, 0
+     - 101
+   * - ``wr_ddc``
+     - 41,927
+     - 5,260
+     - 6
+     - 4.66
+     - 0.41
+     - 4.01
+     - 0.167
+     - 0, 0, 0
+     - 125
+   * - ``wr_ctx``
+     - 45,721
+     - 9,440
+     - 9
+     - 3.81
+     - 0.43
+     - 2.23
+     - 0.172
+     - 0, 0, 0
+     - 156
+   * - ``wr_ctx`` (b23feb6)
+     - 45,700
+     - 9,440
+     - 9
+     - 3.80
+     - 0.43
+     - 2.01
+     - 0.163
+     - 0, 0, 0
+     - 195
+   * - ``wr_fft``
+     - 103,773
+     - 16,737
+     - 4
+     - 6.84
+     - 0.42
+     - 2.10
+     - 0.115
+     - 0, 0, 0
+     - 142
+
+``wr_ctx`` has fewer cells and registers than on the combining RTL (56,484 and 11,588), because its settings RAM is now a two-port macro.
+``wr_regs`` has grown from 24,574 cells to 36,117 with the registers of the frequency memory, and ``wr_fft`` from 90,420 to 103,773.
+
+.. list-table:: Slack by corner (``syn/report_corners.tcl``), in ns
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - Latest endpoint, slow corner
+   * - ``wr_node``
+     - 1.97
+     - 0.18
+     - 4.53
+     - 0.20
+     - ``host.read_fresh`` (output)
+   * - ``wr_acqbuf``
+     - 1.75
+     - 0.43
+     - 6.60
+     - 0.18
+     - ``windows.rd_data_lane1[17]``
+   * - ``wr_regs``
+     - 0.93
+     - 0.28
+     - 4.18
+     - 0.19
+     - ``u_timebase.timebase[63]``
+   * - ``wr_ddc``
+     - 3.75
+     - 0.29
+     - 5.41
+     - 0.15
+     - ``u_gain_b.base_gain[5]``
+   * - ``wr_ctx``
+     - 1.93
+     - 0.31
+     - 4.72
+     - 0.15
+     - ``u_core.u_result.s3_token[118]``
+   * - ``wr_ctx`` (b23feb6)
+     - 1.87
+     - 0.34
+     - 4.71
+     - 0.14
+     - ``late_result`` (output)
+   * - ``wr_fft``
+     - 1.97
+     - 0.03
+     - 6.58
+     - 0.18
+     - ``u_engine.g_lane[1].u_lane.u_butterfly.difference_re[15]``
+
+The slow-corner setup slack of ``wr_regs``, 0.93 ns at the top bit of the timebase increment, is the smallest of any unit layout so far, and the slow-corner hold slack of ``wr_fft`` (0.03 ns) equals that of ``wr_acqbuf`` on the combining RTL, the smallest so far.
+
+.. list-table:: Equivalence of the routed netlists (``make equiv``, single job)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit
+     - Result
+   * - ``wr_node``
+     - Equal, 1 s
+   * - ``wr_acqbuf``
+     - Equal, 6 s
+   * - ``wr_regs``
+     - Equal, 9 s
+   * - ``wr_ddc``
+     - Equal, 59 s
+   * - ``wr_ctx``
+     - Equal, 50 s
+   * - ``wr_ctx`` (b23feb6)
+     - Equal, 56 s
+   * - ``wr_fft``
+     - Equal, 118 s
+
+Whole block
+~~~~~~~~~~~
+
+``make -o synth pnr NPROC=3`` laid out the netlist of each commit in the synthesis table and passed every item of the layout check on its first run, in 1,129 s on 0f23431 and 1,355 s on b23feb6, without synthesis and with the merge of the GDS.
+The hold margin is the 0.3 ns that ``syn/config.mk`` gives the whole block.
+
+.. list-table:: Layout of ``wr_top`` (``make pnr``), slack over both corners
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Figure
+     - Combining (eff7d36)
+     - Commit b23feb6
+     - Commit 0f23431 (final)
+   * - Die
+     - 64.01 mm^2, utilization 0.43
+     - 63.95 mm^2, utilization 0.43
+     - 63.99 mm^2, utilization 0.43
+   * - Worst setup slack
+     - +0.97 ns
+     - +0.67 ns at the slow corner, from ``paddr[9]`` to ``prdata[17]``
+     - +0.49 ns at the slow corner, from ``u_trk.s5_ctx[82]`` to ``u_trk.u_normalise.u_gain.u_mult_amp.partial_low[19]``
+   * - Worst hold slack
+     - +0.187 ns
+     - +0.125 ns at the fast corner, into the output RAM of ``wr_chan``
+     - +0.146 ns at the fast corner, from ``u_ddc.u_chain.stage_input[20]`` into the line RAM of ``wr_ddc``
+   * - Slack by corner (``syn/report_corners.tcl``)
+     - Setup 0.68 ns slow and 4.15 ns fast, hold 0.17 ns slow and 0.11 ns fast
+     - Setup 0.41 ns slow and 3.92 ns fast, hold 0.04 ns slow and 0.04 ns fast
+     - Setup 0.29 ns slow and 3.88 ns fast, hold 0.13 ns slow and 0.08 ns fast
+   * - Global route overflow
+     - 0
+     - 0
+     - 0
+   * - Router DRC errors, antenna violations, unrouted nets
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - Standard cells without fill
+     - 800,735
+     - 865,586
+     - 855,411
+   * - Buffers and inverters of timing repair
+     - 145,046 and 47,321
+     - 165,243 and 47,944
+     - 154,029 and 48,434
+   * - Hold buffers after clock tree synthesis and after global routing
+     - 92,141 and 3,284
+     - 98,598 and 4,691
+     - 97,538 and 4,583
+   * - Run time
+     - 7,182 s
+     - 1,355 s
+     - 1,129 s
+
+The clock tree of the final layout reaches 108,260 sinks.
+Detailed routing took 168 s, and the final report peaked at 9.8 GB.
+
+The open timer (``DESIGN=wr_top sta -no_init -exit syn/report_corners.tcl``, 432 s and about 7 GB) times the final layout with less slack than the router's own timing.
+At the slow corner its latest endpoints are ``u_trk.u_normalise.u_gain.u_mult_amp.partial_low[19]`` (0.29 ns), a shadow register of ``wr_regs`` (``u_regs.shadow_search_word[21][4]``, 0.37 ns) and ``prdata[8]`` (0.44 ns, the combinational APB read).
+Its earliest endpoint at both corners is ``A_ADDR[6]`` of a macro of the low bank of ``wr_fsync``, reached from ``u_vit.u_acs.words_requested[6]`` in ``wr_vit``, a path between units that only the whole-block layout times (0.13 ns slow, against a hold time of 0.71 ns, and 0.08 ns fast).
+It left out 70 antenna diodes that the parasitics name but the routed netlist does not hold.
+On the layout of b23feb6 the open timer found its earliest endpoints at address inputs of two-port SRAM macros: ``A_ADDR[6]`` of the output RAM of ``wr_chan`` at the slow corner (0.04 ns, against a hold time of 0.78 ns) and ``A_ADDR[1]`` and ``B_ADDR[1]`` of the estimates RAM of the combiner in ``wr_trk`` at the fast corner (0.04 ns).
+
+``make equiv NPROC=3 EQUIV_WALL_S=3600 EQUIV_THROUGH_SYNTH=1 EQUIV_NETLIST=build/pnr/wr_top/results/ihp-sg13g2/wr_top/base/6_final.v`` proved the routed ``wr_top`` equal to its RTL through the synthesized netlist, in 530 s on 0f23431 and 574 s on b23feb6, reference included.
+These are the first proofs of the whole block.
+The single job, which compares the routed netlist with the RTL directly and had no answer on the release layout, was not run on these layouts.
+
+.. list-table:: Proof of the routed ``wr_top`` (``make equiv`` with ``EQUIV_THROUGH_SYNTH=1``)
+   :header-rows: 1
+   :widths: 28 12 12 12 12 24
+
+   * - Job
+     - Result
+     - Wall time (s)
+     - Processor time (s)
+     - Peak memory (GB)
+     - Registers (first design, second)
+   * - RTL against the synthesized netlist, 0f23431
+     - Equal
+     - 494
+     - 889
+     - 9.3
+     - 116,239, 108,544
+   * - Synthesized against the routed netlist, 0f23431
+     - Equal
+     - 31
+     - 58
+     - 2.0
+     - 108,544, 108,143
+   * - RTL against the synthesized netlist, b23feb6
+     - Equal
+     - 544
+     - 805
+     - 9.1
+     - 116,239, 108,543
+   * - Synthesized against the routed netlist, b23feb6
+     - Equal
+     - 25
+     - 50
+     - 2.0
+     - 108,543, 108,133
+
+Register counts are the state bits that each job reads, the four clock gates included.
+The floorplan step of the final layout removed 1,393 cells that drive nothing, and its routed netlist holds 401 flip-flops fewer than the synthesized one.
+
+Netlist runs
+~~~~~~~~~~~~
+
+The first run of ``top_registers`` on the final routed netlist stopped at cycle 1, inside the reset, where the collision check of the two-port SRAM model found both ports of five macros of the lane RAM of ``wr_trk`` writing one word.
+The flip-flops that drive those ports start from random values and are set by the reset only after its first edges.
+The checker of the RAM wrapper in the RTL skips the first four cycles after power-up for that reason, and the model of ``dv/common/cell_models`` now skips them too (commit ce74510).
+
+.. list-table:: Netlist runs
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make gls-reset``, 0f23431 and b23feb6
+     - PASS in 2 s on each (under Synthesis and reset check).
+   * - ``make gls-routed NPROC=2 GLS_ROUTED_TIMEOUT=7200`` on 0f23431, reset check
+     - PASS. Both samples were taken in the first cycle after reset, every control output was known for the 4,000 cycles after reset, and the EPOCH read was known, as on the synthesized netlist.
+   * - The same, ``top_registers``
+     - FAIL at cycle 1, inside the reset, by the collision check of the SRAM model (above). The case stopped at cycle 5.
+   * - The same on ce74510, with the model's power-up window, reset check
+     - PASS in 23 s, with the same outputs.
+   * - The same, ``top_registers``
+     - PASS, 5,520,681 cycles in 1,996 s (2,770 cycles/s), after a build of about 55 s. Every register read its reset value after power-up (506 registers), the three commits were adopted, the slowest 7.999 ms after its COMMIT, and the case wrote no record and met no AXI error.
+   * - ``top_registers`` on the synthesized netlist of 0f23431, on commit 7ef490f with the same model (command under Commands, ``top_registers_TIMEOUT=4200 NPROC=2``)
+     - PASS, 5,520,681 cycles in 1,731 s. Its event, record and coverage lines equal those of the run on the routed netlist line for line.
+   * - ``make gls-routed NPROC=2 GLS_ROUTED_CASE=top_axi_error GLS_ROUTED_TIMEOUT=4800 GLS_ROUTED_DIR=build/gls_routed_axi`` on 7ef490f, with the same model
+     - The reset check passed in 25 s. ``top_axi_error`` passed, 8,400,440 cycles in 3,017 s (2,780 cycles/s), after a build of about 70 s: 18 AXI bursts with 3 error responses, 15 ABORTED records, a ring halted by the error, and no record missed. Its lines were not compared with a run of the RTL.
+   * - ``make gls-routed NPROC=2 GLS_ROUTED_TIMEOUT=9000`` on b23feb6, reset check
+     - PASS in 13 s, with the same outputs.
+   * - The same, ``top_registers``
+     - PASS, 5,520,681 cycles in 2,051 s (2,690 cycles/s), after a build of about 50 s. Every register read its reset value after power-up (506 registers), the three commits were adopted, the slowest 7.999 ms after its COMMIT, and the case wrote no record and met no AXI error.
+   * - ``make gls-routed NPROC=2 GLS_ROUTED_CASE=top_axi_error GLS_ROUTED_TIMEOUT=7200 GLS_ROUTED_DIR=build/gls_routed_axi`` on b23feb6
+     - The reset check passed in 12 s. ``top_axi_error`` was stopped after 11 minutes, at about 0.8 million of its 8.0 million cycles and with no error by then, to free the cores for the final RTL.
+   * - ``top_registers`` on the synthesized netlist of b23feb6 (command under Commands, ``top_registers_TIMEOUT=6000``)
+     - Stopped after 10 minutes, at about 0.65 million of its 5.5 million cycles and with no error by then, for the same reason.
+
+Not run on this RTL
+~~~~~~~~~~~~~~~~~~~
+
+* The single job of ``make equiv`` on the routed ``wr_top``, which compares it with the RTL directly.
+* Layouts of ``wr_ingress``, ``wr_ingress_b``, ``wr_dma``, ``wr_vit``, ``wr_fsync``, ``wr_tsrch`` and ``wr_chan``, whose own files have not changed since their layouts on the combining RTL (commit eff7d36), except two property files of ``wr_chan`` that only the simulation build reads. The shared package that they read has gained the fields of the frequency memory. ``wr_trk`` was laid out on commit 4e9f27e, and of the files of its list only ``wr_host_if.sv``, which it does not use, has changed since.
+* Top-level cases other than ``top_registers`` on the synthesized netlist, and top-level cases longer than ``top_axi_error`` on any netlist.
+* KLayout DRC and LVS of any layout of this RTL.
+* Any netlist run with the layout's delays.
 
 Two-antenna combining
 ---------------------
@@ -522,7 +916,7 @@ The open timer left out 21 antenna diodes that the parasitics name but the route
      - PASS, 4,799,994 cycles in 2,632 s (1,820 cycles/s), after a build of 2.5 minutes. Every register read its reset value after power-up (370 registers), the three commits were adopted, the slowest 7.996 ms after its COMMIT, and the case wrote no record and met no AXI error. Its lines were not compared with a run of the RTL.
 
 The equivalence of ``wr_top`` as a whole was not run on this layout.
-It failed twice on the release layout, with no answer at the end of budgets of 3,000 s and 5,400 s, and it is listed as a known issue (``equiv_wr_top``).
+It failed twice on the release layout, with no answer at the end of budgets of 3,000 s and 5,400 s. On the layout of commit b23feb6 it passed through the synthesized netlist (section Register decode, commit handshake and PPS reset).
 
 Not run on this RTL
 ~~~~~~~~~~~~~~~~~~~
