@@ -1617,9 +1617,9 @@ The last two need the rest of an aborted burst to be decoded, which only ``top_a
 Measured outside the coverage run: ``record_antenna_a``, ``record_antenna_b``, ``record_antenna_combined``, ``combined_antiphase``, ``combined_level_crossing``, ``b_enable_cleared``, ``b_slip``, ``b_lost``, ``b_repaired``, ``irq_b_lost``, ``b_status_lost``, ``b_status_repaired`` and ``stream_b_first_cycle_after_reset``.
 These are the points of two-antenna combining, which only the cases with antenna B reach: ``top_combined``, ``top_pairing``, ``top_antenna_commits`` and ``top_reset_two_streams`` in ``make test``, whose case files name them in ``expect_cover`` lines.
 
-Measured outside the coverage run: ``record_DECODED``, ``record_inverted``, ``record_in_progress``, ``record_ABORTED``, ``commit``, ``commit_abort``, ``adopt_from_search``, ``adopt_from_off``, ``shadow_write_refused``, ``reset_in_traffic``, ``stream_first_cycle_after_reset``, ``apb_first_cycle_after_reset``, ``apb_wait_states``, ``axi_writes_outstanding_max``, ``axi_error_responses``, ``ring_halted_by_error``, ``ring_drops``, ``ring_switch``, ``record_drained_at_ring_switch``, ``pps_capture`` and ``pps_load``.
+Measured outside the coverage run: ``record_DECODED``, ``record_inverted``, ``record_in_progress``, ``record_ABORTED``, ``commit``, ``commit_abort``, ``adopt_from_search``, ``adopt_from_off``, ``shadow_write_refused``, ``reset_in_traffic``, ``stream_first_cycle_after_reset``, ``apb_first_cycle_after_reset``, ``apb_wait_states``, ``axi_writes_outstanding_max``, ``axi_error_responses``, ``ring_halted_by_error``, ``ring_drops``, ``ring_switch``, ``record_drained_at_ring_switch``, ``pps_capture``, ``pps_load``, ``byte_offsets``, ``commit_series`` and ``commit_wait_states``.
 The harness of the whole block counts these, and ``make coverage`` runs no top-level case, because the coverage build of ``tb_top`` alone takes 13 to 17 minutes on 2 cores.
-``top_registers``, ``top_axi_error``, ``top_burst_abort`` and ``top_host_actions`` reach them in ``make test``, and their case files name them in ``expect_cover`` lines.
+``top_registers``, ``top_axi_error``, ``top_burst_abort``, ``top_host_actions``, ``top_byte_offsets`` and the COMMIT cases (``top_commit_pair_aborts``, ``top_commit_then_abort``, ``top_commit_aborts_busy``) reach them in ``make test``, and their case files name them in ``expect_cover`` lines.
 
 Mutants of two-antenna combining
 --------------------------------

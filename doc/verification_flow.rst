@@ -729,7 +729,9 @@ These changes make up the difference:
 Both mutant runs gave the same verdict and detail for every one of the 58 rows.
 Together the changes take about 1,760 s off the processor time of a CI run: 1,223 s from the coverage step, 320 s from the mutant step and 218 s from the unit builds of the test step.
 The top-level cases, which take most of the test step, were not measured again, and their build, harness and training are unchanged.
-A 2-core run of ``.ci/run`` on this tree has not been made.
+A clean-clone ``.ci/run`` of commit a9420c2, which holds these changes with the register fixes, the commit handshake and their tests, pinned to two cores (``taskset -c 0,1``) while a script moved every other process to cores 2 to 7, which ran layouts, netlist runs and full-size cases, took 4,689 s (78.2 minutes): 9 s for lint, 0 s for the elaboration checks, 76 s for the proofs, 600 s for the mutants, 388 s for the coverage run and 3,616 s for the tests and the installs.
+It ended with ``160 passed, 0 failed`` but exited with status 2, because the coverage step failed on three new cover points of the test plan (``byte_offsets``, ``commit_series`` and ``commit_wait_states``) that only top-level cases reach and that the plan did not yet list as measured outside the coverage run.
+The commit after it lists them and names ``commit_wait_states`` in the two COMMIT cases' ``expect_cover`` lines. ``make coverage`` and those two cases passed on it, and the whole ``.ci/run`` was not timed again on 2 cores.
 
 Full-size top-level runs
 ------------------------

@@ -110,7 +110,7 @@ Each figure names the make target that measured it.
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of lines, 98.3 % of branches, 49 of 49 checker cover properties, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
 | Mutants (58 rows) | every one killed or proved equivalent, at most two waived | 49 killed, 6 proved equivalent, 2 waived by reasoning (M38 and M51); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it on this `wr_ctx` | `make mutants` |
-| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | missed: 93.9 minutes on commit 7ead973, 148 passed and 0 failed (lint 8 s, proofs 50 s, mutants 751 s, coverage 1,088 s, tests and installs 3,736 s; known issue) | `make ci` through `.ci/run`, pinned to two cores |
+| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 78.2 minutes on commit a9420c2, 160 passed and 0 failed (lint 9 s, proofs 76 s, mutants 600 s, coverage 388 s, tests and installs 3,616 s), but the run exited with status 2 on three cover points of the test plan that the coverage step did not yet take as measured outside it, which the next commit mends; the whole run was not timed again (Verification flow, Run time) | `make ci` through `.ci/run`, pinned to two cores |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
@@ -152,7 +152,7 @@ Every unit routed at full size with no router DRC, antenna or unrouted faults an
 The whole block routed on the present RTL (`make -o synth pnr`, with the hold margin of 0.3 ns that `syn/config.mk` gives it) on a die of 63.99 mm^2, with worst slacks of +0.49 ns for setup and +0.146 ns for hold over both corners and no router DRC, antenna or unrouted faults. The open timer gives +0.29 ns of setup and +0.13 ns of hold at the slow corner and +3.88 ns and +0.08 ns at the fast corner.
 The routed netlist of the whole block was proved equal to its RTL in two steps through the synthesized netlist (`make equiv` with `EQUIV_THROUGH_SYNTH=1`, 496 s and 31 s).
 The synthesized netlist and the routed netlist of the whole block leave reset with every control output known, both streams' `tready` included, and take a transfer on each stream in the first cycle after reset (`make gls-reset`, `make gls-routed`).
-`top_registers` on the routed netlist of the whole block, which passed on the release 1.1 layout, had not finished on this layout when this was written.
+The routed netlist of the whole block also passed `top_registers` and `top_axi_error` (`make gls-routed`, 1,996 s and 3,017 s), and `top_registers` on the synthesized netlist gave the same event, record and cover lines.
 The layout of `wr_ingress` on the release 1.0 RTL passed the kit's LVS (`make lvs`), and its DRC (`make drc`) failed only on minimum-density rules.
 `doc/implementation.rst` has the figures and the commit that each of them ran on.
 
@@ -175,5 +175,5 @@ At the time of writing it holds these:
 - The full-size and regress runs are outside CI and ran once each, with one seed. On the tracker's narrowed loop only the two full-size isolation cases ran, and `top_isolation_antenna_full` failed on one 8-byte burst that read 1.52 dB high. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
-- CI on 2 pinned cores took 93.9 minutes on commit 7ead973, past the 90 minutes it aims at: the frequency memory's tests, mutant rows and proofs and the larger coverage build added about 25 minutes to the 70.3 of the tree before. The commits after it change only documents, the known issues and three coverage exclusions, and `make coverage` passed with those exclusions.
+- CI on 2 pinned cores took 78.2 minutes on commit a9420c2 with every test passed, but that run failed its coverage step on three cover points of the test plan that it did not yet take as measured outside the step. The mend passed `make coverage` and the two cases it touches, and the whole 2-core run was not repeated on it.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
