@@ -110,7 +110,7 @@ Each figure names the make target that measured it.
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of lines, 98.3 % of branches, 49 of 49 checker cover properties, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
 | Mutants (58 rows) | every one killed or proved equivalent, at most two waived | 49 killed, 6 proved equivalent, 2 waived by reasoning (M38 and M51); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it on this `wr_ctx` | `make mutants` |
-| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 78.2 minutes on commit a9420c2, 160 passed and 0 failed (lint 9 s, proofs 76 s, mutants 600 s, coverage 388 s, tests and installs 3,616 s), but the run exited with status 2 on three cover points of the test plan that the coverage step did not yet take as measured outside it, which the next commit mends; the whole run was not timed again (Verification flow, Run time) | `make ci` through `.ci/run`, pinned to two cores |
+| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 78.2 minutes on commit a9420c2, 160 passed and 0 failed (lint 9 s, proofs 76 s, mutants 600 s, coverage 388 s, tests and installs 3,616 s), but the run exited with status 2 on three cover points of the test plan that the coverage step did not yet take as measured outside it, which the present tree mends; the whole run was not timed again (Verification flow, Run time) | `make ci` through `.ci/run`, pinned to two cores |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
