@@ -9,8 +9,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/wr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/sram/wr_sram_pkg.sv"
 
 // Checkers
-// The collision checker of wr_ram_2p counts cycles from power-up, so its counter starts from its declared value.
+// The collision checker of wr_ram_2p and the two-port SRAM model count cycles from power-up, so their counters start from
+// their declared values.
 lint_off -rule PROCASSINIT -file "*rtl/common/wr_ram_2p_checker.sv" -match "*'cycles'*"
+lint_off -rule PROCASSINIT -file "*cell_models/wr_sram_2p_model.sv" -match "*'cycles'*"
 
 // The register testbench forces the saturating counters near full scale, which Verilator counts as a
 // second writer.
