@@ -732,6 +732,8 @@ The top-level cases, which take most of the test step, were not measured again, 
 A clean-clone ``.ci/run`` of commit a9420c2, which holds these changes with the register fixes, the commit handshake and their tests, pinned to two cores (``taskset -c 0,1``) while a script moved every other process to cores 2 to 7, which ran layouts, netlist runs and full-size cases, took 4,689 s (78.2 minutes): 9 s for lint, 0 s for the elaboration checks, 76 s for the proofs, 600 s for the mutants, 388 s for the coverage run and 3,616 s for the tests and the installs.
 It ended with ``160 passed, 0 failed`` but exited with status 2, because the coverage step failed on three new cover points of the test plan (``byte_offsets``, ``commit_series`` and ``commit_wait_states``) that only top-level cases reach and that the plan did not yet list as measured outside the coverage run.
 The present tree lists them and names ``commit_wait_states`` in the two COMMIT cases' ``expect_cover`` lines. ``make coverage`` and those two cases pass on it, and the whole ``.ci/run`` was not timed again on 2 cores.
+A clean-clone ``.ci/run`` of commit e0629f5 on all eight cores, unpinned, took 1,561 s and ended with ``160 passed, 0 failed``, with the proofs, the mutants and the coverage step passed, but exited with status 2 on its lint step, which refused the power-up counter that the two-port SRAM model had gained for its collision check.
+The present tree waives that counter in ``rtl/lint_waivers.vlt``, as it does the RAM wrapper checker's, and ``make lint`` passes on it. The whole ``.ci/run`` was not run again.
 
 Full-size top-level runs
 ------------------------

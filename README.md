@@ -175,5 +175,5 @@ At the time of writing it holds these:
 - The full-size and regress runs are outside CI and ran once each, with one seed. On the tracker's narrowed loop only the two full-size isolation cases ran, and `top_isolation_antenna_full` failed on one 8-byte burst that read 1.52 dB high. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
 - KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
-- CI on 2 pinned cores took 78.2 minutes on commit a9420c2 with every test passed, but that run failed its coverage step on three cover points of the test plan that it did not yet take as measured outside the step. The mend passed `make coverage` and the two cases it touches, and the whole 2-core run was not repeated on it.
+- CI on 2 pinned cores took 78.2 minutes on commit a9420c2 with every test passed, but that run failed its coverage step on three cover points of the test plan that it did not yet take as measured outside the step. The mend passed `make coverage` and the two cases it touches. An 8-core clean-clone run of the mend (commit e0629f5) passed every test, proof, mutant and coverage check in 1,561 s but failed lint on the SRAM model's power-up counter, which the present tree waives with `make lint` passing. Neither run was repeated on the present tree.
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
