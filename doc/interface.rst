@@ -87,7 +87,7 @@ Ports
    * - ``pps``
      - in
      - 1
-     - Pulse per second, asynchronous. Its rising edge is taken after a two-flop synchronizer. A rise is sure to be taken when ``pps`` was low for at least 15 ns before it and stays high for at least 15 ns.
+     - Pulse per second, asynchronous. Its rising edge is taken after a two-flop synchronizer. A rise is sure to be taken when ``pps`` was low for at least 15 ns before it and stays high for at least 15 ns. A ``pps`` that is high at the first clock edge that samples ``rst_n`` high gives no event until it has been low.
    * - ``irq_records``
      - out
      - 1
@@ -479,7 +479,7 @@ Full rings and errors
 ~~~~~~~~~~~~~~~~~~~~~
 
 A full ring holds up to eight complete records in the block's staging buffer for that ring.
-While the bus is stalled, a ring holds eight staged records and one more whose writes have begun before it drops.
+While the bus is stalled, a ring holds eight staged records before it drops, and besides them every record whose writes have begun, at most four because at most four writes are outstanding.
 When the staging is full, a new record for that ring is dropped and counted in DROPS.
 Every dropped record sets the ring's drop bit of IRQ_STATUS.
 Other rings are not affected.
@@ -490,6 +490,7 @@ The block records the address of the failed burst and the response, sets the rin
 The record that got the error is counted in DROPS too.
 The producer index does not move for a record whose writes had an error.
 RESTART takes effect once no write of the ring is outstanding.
+A RESTART written while the ring is not halted also waits until no write of the ring is outstanding, and so clears a halt that one of those writes starts.
 A record whose writes had begun when the ring halted is dropped and counted even if its writes succeed, and its bytes can be left in a free slot past PRODUCER.
 The ring then writes from PRODUCER.
 
@@ -942,7 +943,7 @@ Ring registers, at 0x100 + 0x40 x n for ring n:
      - RESTART
      - WO
      - 
-     - Any write clears the halt. Reads as 0.
+     - Any write clears the halt, at the time given in Full rings and errors. Reads as 0.
    * - 0x20
      - DROPS
      - RO
