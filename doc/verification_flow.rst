@@ -583,7 +583,7 @@ Run time
 
 CI aims at half an hour, and a CI machine, which may have only 2 cores, may stop a run after 120 minutes.
 The table gives runs of ``.ci/run`` on a clean clone with an empty ``HOME``.
-Every run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept the other six cores busy, and every run ended with every test passed.
+Unless it says otherwise, a run restricted to 2 cores (``taskset -c 0,1``) ran while other jobs kept the other six cores busy and ended with every test passed.
 
 * Before the release work, the tree took 5,122 s (85.4 minutes) on 2 cores, and 31.5 minutes on 8 free cores.
 * The first release tree took 6,566 s (109.4 minutes) on 2 cores.
@@ -731,9 +731,15 @@ Together the changes take about 1,760 s off the processor time of a CI run: 1,22
 The top-level cases, which take most of the test step, were not measured again, and their build, harness and training are unchanged.
 A clean-clone ``.ci/run`` of commit a9420c2, which holds these changes with the register fixes, the commit handshake and their tests, pinned to two cores (``taskset -c 0,1``) while a script moved every other process to cores 2 to 7, which ran layouts, netlist runs and full-size cases, took 4,689 s (78.2 minutes): 9 s for lint, 0 s for the elaboration checks, 76 s for the proofs, 600 s for the mutants, 388 s for the coverage run and 3,616 s for the tests and the installs.
 It ended with ``160 passed, 0 failed`` but exited with status 2, because the coverage step failed on three new cover points of the test plan (``byte_offsets``, ``commit_series`` and ``commit_wait_states``) that only top-level cases reach and that the plan did not yet list as measured outside the coverage run.
-The present tree lists them and names ``commit_wait_states`` in the two COMMIT cases' ``expect_cover`` lines. ``make coverage`` and those two cases pass on it, and the whole ``.ci/run`` was not timed again on 2 cores.
+Commit 30adc17 lists them and names ``commit_wait_states`` in the two COMMIT cases' ``expect_cover`` lines, and ``make coverage`` and those two cases passed on it.
 A clean-clone ``.ci/run`` of commit e0629f5 on all eight cores, unpinned, took 1,561 s and ended with ``160 passed, 0 failed``, with the proofs, the mutants and the coverage step passed, but exited with status 2 on its lint step, which refused the power-up counter that the two-port SRAM model had gained for its collision check.
-The present tree waives that counter in ``rtl/lint_waivers.vlt``, as it does the RAM wrapper checker's, and ``make lint`` passes on it. The whole ``.ci/run`` was not run again.
+Commit 1075fd4 waives that counter in ``rtl/lint_waivers.vlt``, as it does the RAM wrapper checker's, and ``make lint`` passed on it.
+
+On a later machine of the same kind the model ran a half to a third as fast per core: ``top_node_memory`` took 834 s for 76.4 million cycles (0.092 million cycles a second) and ``top_mixed_rates`` 1,318 s for 126 million, each on a core of its own, against 0.17 to 0.26 million cycles a second in the 2-core runs above, and ``speed.case`` took 57.7 s on an idle core against 18.6 s of processor time on the earlier tree of the measurement in Full-size top-level runs.
+On that machine two clean-clone runs of commit 97544e2, which differs from commit e0629f5 only in the lint waiver, in documents and in the install of NumPy and SciPy, gave:
+
+* Pinned to cores 0 and 1 with the other six cores idle, 14 s for lint, 0 s for the elaboration checks, 110 s for the proofs, 1,014 s for the mutants and 633 s for the coverage run. The run was stopped at 120 minutes (7,213 s) in its test step, with 20 of the step's 160 tests run and passed, the longest top-level cases among them. Scaled by the times of the other run, the rest of the step needed about 45 minutes more, about 2.7 hours in all, against the 90 minutes that CI aims at on 2 cores.
+* Pinned to cores 2 to 7, with ``PATH`` holding only the system's directories so that ``python3`` was the system's Python, whose pip refuses to install, and with its first 47 minutes beside a 2-core run, it took NumPy and SciPy from Debian's packages and passed in 4,508 s with ``160 passed, 0 failed``. Its test step took 17,940 s of processor time for its runs and 867 s for its builds.
 
 Full-size top-level runs
 ------------------------

@@ -110,7 +110,7 @@ Each figure names the make target that measured it.
 | Channelizer frame delay with both streams at the worst intake jitter | a fixed delay | every frame announced exactly 1,600 cycles after its end, no slip or overflow | `make run-chan_jitter` |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of lines, 98.3 % of branches, 49 of 49 checker cover properties, from the unit tests alone (the top-level cases and `lane_lock` run in `make test` only, see Coverage and mutants, Top-level cases) | `make coverage` |
 | Mutants (58 rows) | every one killed or proved equivalent, at most two waived | 49 killed, 6 proved equivalent, 2 waived by reasoning (M38 and M51); in CI M28's proof is left to `make mutants-equiv MUTANT_PROOFS=M28`, which proved it on this `wr_ctx` | `make mutants` |
-| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | 78.2 minutes on commit a9420c2, 160 passed and 0 failed (lint 9 s, proofs 76 s, mutants 600 s, coverage 388 s, tests and installs 3,616 s), but the run exited with status 2 on three cover points of the test plan that the coverage step did not yet take as measured outside it, which the present tree mends; the whole run was not timed again (Verification flow, Run time) | `make ci` through `.ci/run`, pinned to two cores |
+| CI on 2 cores, clean clone, empty HOME | at most 90 minutes | missed on the present machine: commit 97544e2 on two pinned cores was stopped at 120 minutes in its test step with 20 of 160 tests run and passed (lint 14 s, proofs 110 s, mutants 1,014 s, coverage 633 s), about 2.7 hours in all by an estimate from a 6-core run of the same tree, which passed in 4,508 s; commit a9420c2 took 78.2 minutes on a machine two to three times as fast per core (Verification flow, Run time) | `make ci` through `.ci/run`, pinned to two cores |
 
 The tracking-lane and search-lane harnesses measure the 62.5 symbols/s targets, because the real-time chain would need 6.4e10 cycles for them.
 The top-level tests run the whole block from the C++ burst generator and check every record against the reference model.
@@ -173,7 +173,7 @@ At the time of writing it holds these:
 - A record of the rest of a burst aborted before its sync word has been seen only at 1,000 symbols/s.
 - Top-level checks looser than the specification: a COMMIT write fails only when held past 8,000 cycles, because its bound of 64 wait states holds only while no abort waits for an earlier ABORTED record, which the ports do not show (the channel control's checker and its unit bench check the bounds), the model still takes the frame in which B starts as a possible slip, and RESTART at a byte offset is written only to rings that are not halted.
 - The full-size and regress runs are outside CI and ran once each, with one seed. On the tracker's narrowed loop only the two full-size isolation cases ran, and `top_isolation_antenna_full` failed on one 8-byte burst that read 1.52 dB high. The top-level cases with aiding on every channel run outside CI (`make test-top-aided`).
-- KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers` and the reset check.
+- KLayout DRC and LVS ran only on the `wr_ingress` layout of release 1.0, whose DRC fails the minimum-density rules of Activ and Metal1 to Metal5 because the flow's fill leaves Metal1 and Activ unfilled. The routed netlists of the whole block ran only `top_registers`, `top_axi_error` (on the RTL of the register and commit fixes only) and the reset check.
 - CI runs the tests of mutant M28 but not its equivalence proof, which takes 300 to 1,100 s of one core; `make mutants-equiv MUTANT_PROOFS=M28` runs it, and proved it on this `wr_ctx`. Mutants M38 and M51 are waived by reasoning, not by a machine-checked proof.
-- CI on 2 pinned cores took 78.2 minutes on commit a9420c2 with every test passed, but that run failed its coverage step on three cover points of the test plan that it did not yet take as measured outside the step. The mend passed `make coverage` and the two cases it touches. An 8-core clean-clone run of the mend (commit e0629f5) passed every test, proof, mutant and coverage check in 1,561 s but failed lint on the SRAM model's power-up counter, which the present tree waives with `make lint` passing. Neither run was repeated on the present tree.
+- CI does not fit 90 minutes on two cores of the present machine, which runs the top-level model at a half to a third of the speed per core of the one on which it took 78.2 minutes: a 2-core run was stopped at 120 minutes with 20 of the test step's 160 tests done, and would need about 2.7 hours. On six cores of the same machine it passed in 4,508 s (75 minutes).
 - The top-level tests run under Verilator, because the default simulator ran the whole block too slowly to finish them (`tools/README.rst`).
