@@ -479,7 +479,8 @@ Full rings and errors
 ~~~~~~~~~~~~~~~~~~~~~
 
 A full ring holds up to eight complete records in the block's staging buffer for that ring.
-While the bus is stalled, a ring holds eight staged records before it drops, and besides them every record whose writes have begun, at most four because at most four writes are outstanding.
+While the bus is stalled, a ring holds eight staged records before it drops, and besides them every record that has left the staging and waits for its write responses, at most four.
+A record leaves the staging when the last beat of its data has been read into the block's four-beat write buffer, which can be after its address has gone out.
 When the staging is full, a new record for that ring is dropped and counted in DROPS.
 Every dropped record sets the ring's drop bit of IRQ_STATUS.
 Other rings are not affected.
